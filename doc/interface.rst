@@ -1,0 +1,765 @@
+Butterbur-MIMO interface specification
+======================================
+
+Butterbur-MIMO detects the received vectors of Wi-Fi 7 uplink packets with up
+to four spatial streams and four receive antennas. For each packet it takes
+the channel estimates, computes a sorted QR decomposition per subcarrier and
+stores it, then runs a K-best tree search (K = 16) on every received vector of
+the packet and emits 8-bit max-log LLRs. Everything runs on one clock. Every
+vector leaves exactly L = 133 cycles after it entered, whatever the channel,
+the noise, the modulation, the stream count or the norm.
+
+This document is what the ports and registers show. It is complete enough to
+write the reference model and the testbench from it.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk``, with a target of 480 MHz, and one reset,
+``rst_n``, active low and asynchronous. Assertion takes effect at once.
+Deassertion passes a two-flop synchronizer: if ``rst_n`` is high at rising
+edge E0, the block leaves reset at edge E1. The cycle between E1 and E2 is the
+first cycle after reset. A transfer offered in that cycle is accepted at E2 if
+the port is ready.
+
+While in reset, every ``TREADY`` and ``PREADY`` is low, ``m_axis_llr_tvalid``
+and ``irq`` are low, and no port accepts a transfer.
+
+Reset returns every queue, bank, packet context, counter, status bit and
+register to its reset value. The time base restarts at zero. RAM contents are
+never trusted after reset: nothing read from a RAM is used before the block
+has written it again. Upstream sources need not be reset with the block,
+because framing is taken from TUSER (see Framing).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 8 54
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address, bits 1:0 ignored
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4, ignored (full-word writes)
+   * - ``pprot``
+     - in
+     - 3
+     - APB4, ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB4
+   * - ``pready``
+     - out
+     - 1
+     - high whenever the block is out of reset
+   * - ``pslverr``
+     - out
+     - 1
+     - high for an access to an unmapped address
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+   * - ``s_axis_chan_*``
+     - in
+     - 128
+     - channel estimates, TUSER 22 bits, TLAST
+   * - ``s_axis_rx_*``
+     - in
+     - 128
+     - received vectors, TUSER 33 bits, TLAST
+   * - ``s_axis_prior_*``
+     - in
+     - 320
+     - a-priori LLRs, TUSER 24 bits, TLAST ignored
+   * - ``m_axis_llr_*``
+     - out
+     - 320
+     - LLRs, TUSER 104 bits, TLAST
+
+Each AXI4-Stream port has ``tvalid``, ``tready``, ``tdata``, ``tuser`` and
+``tlast``. A transfer happens at a rising edge where both ``tvalid`` and
+``tready`` are high. The block never lowers ``m_axis_llr_tvalid`` or changes
+its TDATA, TUSER or TLAST before the beat is accepted.
+
+Complex samples
+~~~~~~~~~~~~~~~
+
+A 128-bit beat holds four complex entries. Entry i (receive antenna i) sits in
+bits ``32i+31:32i``, with the real part in the low 16 bits and the imaginary
+part in the high 16 bits. Each part is a signed 16-bit integer. The channel
+estimates and the received vectors must use the same amplitude scale.
+
+TUSER fields
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Bits
+     - Field
+   * - ``s_axis_chan_tuser``
+     - 11:0
+     - subcarrier index
+   * -
+     - 13:12
+     - column index j, the stream whose column of H this beat holds
+   * -
+     - 21:14
+     - packet id
+   * - ``s_axis_rx_tuser``
+     - 11:0
+     - subcarrier index
+   * -
+     - 23:12
+     - symbol number
+   * -
+     - 31:24
+     - packet id
+   * -
+     - 32
+     - a-priori flag: a beat on ``s_axis_prior`` belongs to this vector
+   * - ``s_axis_prior_tuser``
+     - 11:0
+     - subcarrier index of the vector the beat belongs to
+   * -
+     - 23:12
+     - symbol number of that vector
+   * - ``m_axis_llr_tuser``
+     - 11:0
+     - subcarrier index
+   * -
+     - 23:12
+     - symbol number
+   * -
+     - 31:24
+     - packet id
+   * -
+     - 32
+     - marker: this beat is an overrun marker
+   * -
+     - 33
+     - not ready: the packet's channel was not available, LLRs are zero
+   * -
+     - 34
+     - index error: subcarrier index not below N_sc, LLRs are zero
+   * -
+     - 35
+     - a-priori error: the vector was flagged but got no matching a-priori
+       beat, its a-priori LLRs were taken as zero
+   * -
+     - 36
+     - a-priori used: the vector was joined with an a-priori beat
+   * -
+     - 39:37
+     - zero
+   * -
+     - 103:40
+     - timestamp
+
+Packets and descriptors
+-----------------------
+
+The host describes each packet with a descriptor, which it writes into the
+staging registers and pushes into a four-entry queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - packet id
+     - 8
+     - matched against TUSER of both the channel and the data input
+   * - N_sc
+     - 13
+     - subcarriers, 1 to 4096
+   * - N_sym
+     - 16
+     - symbols delivered for the packet, 1 or more, repeated passes of
+       iterative detection included
+   * - N_s
+     - 3
+     - streams, 1 to 4
+   * - modulation of stream j
+     - 3 each
+     - 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM, 4 1024-QAM
+   * - g
+     - 16
+     - noise scale 1/sigma, unsigned with 8 fraction bits (UQ8.8)
+   * - deadline
+     - 64
+     - time base value by which the packet's channel must be ready
+
+A push with N_sc of 0 or over 4096, N_sym of 0, N_s of 0 or over 4, or a
+modulation code over 4 for any of the N_s streams is ignored and raises
+DESC_INVALID. A push while the queue holds four descriptors is ignored and
+raises QUEUE_OVERFLOW. A descriptor leaves the queue when both its channel
+side and its data side are done with it (see below).
+
+Packets are strictly ordered. The channel input and the data input each walk
+the queue in push order, each with its own position.
+
+Channel input
+~~~~~~~~~~~~~
+
+A beat of ``s_axis_chan`` is one column of H for one subcarrier: the four
+receive-antenna entries of stream j. A packet sends N_s beats per subcarrier,
+columns 0 to N_s - 1, subcarriers in ascending order from 0, so N_s x N_sc
+beats in all, with TLAST on the last.
+
+A beat with subcarrier 0 and column 0 starts a packet when no channel packet is
+open. Its packet id is compared with the descriptors the channel side has not
+yet reached, in queue order:
+
+* The first descriptor with that id is taken. Descriptors ahead of it are
+  skipped by the channel side (PACKET_SKIPPED each): their channel never
+  arrives, so their vectors will be not ready.
+* If the taken descriptor's data is already finished, the channel is dropped
+  to TLAST without claiming a bank (CHANNEL_DROP).
+* Otherwise the packet claims a FREE bank, and the shadowed settings are copied
+  into the bank's packet context in that cycle. If no bank is FREE, the start
+  beat waits with TREADY low.
+* If no descriptor ahead of the channel side has that id, the beats are
+  dropped up to TLAST (FRAMING_DROP for each beat). If the channel side has no
+  descriptor ahead of it at all, the start beat waits with TREADY low.
+
+While no channel packet is open, every beat that does not start one is dropped
+and counted (FRAMING_DROP). Within an open packet, beats are placed by count,
+and the subcarrier and column fields of beats after the first are not checked.
+
+The sorted QR accepts one matrix every second cycle, so with N_s = 1 the
+channel input accepts at most one beat every second cycle. The last QR row of a
+packet is written within 2 N_sc + 200 cycles of its last channel beat, and
+then the bank is READY.
+
+Length errors raise CHANNEL_LENGTH:
+
+* TLAST before beat N_s x N_sc: the partial subcarrier is discarded, the
+  complete subcarriers are kept, and vectors of the missing subcarriers are not
+  ready. The bank becomes READY when the kept rows are written.
+* No TLAST on beat N_s x N_sc: the bank becomes READY as usual, and the
+  following beats are dropped up to and including TLAST.
+
+Data input
+~~~~~~~~~~
+
+A beat of ``s_axis_rx`` is one received vector y, in ascending subcarrier order
+within a symbol, TLAST on the last vector of each symbol. The data side works
+on one packet at a time, in queue order.
+
+While no data packet is open, vectors are dropped and counted (FRAMING_DROP)
+until one with symbol 0 and subcarrier 0. Its packet id is compared with the
+descriptors the data side has not reached, in queue order. The first match
+opens the packet, and descriptors ahead of it are finished without data
+(PACKET_SKIPPED each). With no match the vector is dropped (FRAMING_DROP). If
+the data side has no descriptor ahead of it, the opening vector waits with
+TREADY low. Within an open packet, symbols are delimited by TLAST, and the
+packet is finished after N_sym TLASTs. TUSER symbol and packet id are carried
+to the output but not checked after the opening vector.
+
+Each vector is checked when it is accepted:
+
+* subcarrier index not below N_sc: zero LLRs, index error flag, INDEX_ERROR;
+* the packet's channel rows for this subcarrier are not written (bank not
+  READY, channel skipped or dropped, or a row missing after an early TLAST):
+  zero LLRs, not-ready flag, NOT_READY.
+
+Both still leave at latency L, in order.
+
+A bank returns to FREE when its QR rows are all written and its packet's data
+is finished. The descriptor then leaves the queue. A descriptor whose channel
+was skipped or dropped leaves when its data is finished.
+
+A-priori input
+~~~~~~~~~~~~~~
+
+A vector whose a-priori flag is set is joined with one ``s_axis_prior`` beat.
+The beat carries the symbol number and subcarrier index of its vector. The
+join compares the beat with the vector in the order (symbol, subcarrier), with
+the symbol difference taken modulo 4096 as a signed 12-bit number:
+
+* equal: both are accepted in the same cycle, which is the vector's input
+  beat, and the vector's a-priori used flag is set;
+* beat older than the vector: the beat is dropped alone (APRIORI_ERROR), and
+  the vector keeps waiting;
+* beat newer than the vector: the vector is accepted alone with zero a-priori
+  LLRs and the a-priori error flag (APRIORI_ERROR), and the beat is held for a
+  later vector.
+
+While ``s_axis_prior`` presents no beat, a flagged vector waits. A vector
+without the flag never waits for the a-priori input. Beats on
+``s_axis_prior`` while no data packet is open are held.
+
+Framing example
+~~~~~~~~~~~~~~~
+
+The block is reset while packet 5's data and packet 6's channel are under
+way, and the sources are not. The rest of channel 6 has no start beat, so it
+is dropped. The host pushes descriptors 6 and 7. Channel 7 starts with id 7,
+so the channel side skips descriptor 6 and claims a bank for 7. Data 6 opens
+descriptor 6 and is detected as not ready. Data 7 then opens descriptor 7 and
+is detected with channel 7.
+
+Output
+------
+
+A data beat carries 40 LLRs of 8 bits each. Slot s sits in TDATA bits
+``8s+7:8s``. Stream u, in user order (the column index of the channel input),
+owns slots 10u to 10u+9, and its bit b (b = 0 to 2m-1 for a 2^(2m)-QAM
+stream) is in slot 10u + b. Unused slots, and every slot of a stream u >= N_s,
+are zero.
+
+An LLR is a two's-complement number from -127 to +127. A positive LLR favours
+bit value 0. One LLR unit is 2^-llr_shift of the metric unit below; with the
+reset settings an LLR step is a quarter of a natural-log unit.
+
+Bit labels per axis follow 802.11. For 2^(2m)-QAM the first m bits b0..b(m-1)
+label the in-phase value and the next m bits the quadrature value. On one axis
+the points are the odd integers s from -(2^m - 1) to 2^m - 1. With index
+p = (s + 2^m - 1) / 2, the label is the Gray code p XOR (p >> 1), and its most
+significant of the m bits is the first bit. For 16-QAM, I bits b0 b1 are 00,
+01, 11, 10 for s = -3, -1, +1, +3.
+
+TUSER gives the vector's subcarrier, symbol, packet id, flags, and the
+timestamp: the value of the time base in the cycle the vector was accepted.
+TLAST copies the input TLAST of the vector.
+
+Latency
+~~~~~~~
+
+A vector accepted at rising edge t appears on ``m_axis_llr`` with TVALID high
+in the cycle that ends at edge t + L, with L = 133, when the output buffer is
+empty and TREADY is high. This holds for every vector, including not-ready
+and index-error vectors. Vectors leave in input order.
+
+Skid buffer and overrun
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The output has a buffer of 65 slots. A data beat is written only if at least
+two slots are free, so 64 data beats fit and one slot is always left for a
+marker. At the full input rate the buffer drains only when the input has gaps,
+so the 64 cycles of TREADY low that it absorbs are counted since it was last
+empty.
+
+A data beat that finds fewer than two free slots is dropped, and so is every
+later vector of its symbol. The symbol is then affected. At the affected
+symbol's TLAST vector (dropped too) a marker is due:
+
+* If the newest entry of the buffer is a marker and it is not the beat
+  presented on ``m_axis_llr``, that marker is extended. Its last packet and
+  symbol become this symbol's, and its count grows by this symbol's dropped
+  vectors.
+* Otherwise a new marker is written into a free slot. There always is one,
+  because a data write leaves at least one free, and a marker is only written
+  when the newest entry is data or the newest marker is being presented.
+
+A marker beat has TLAST high, the marker flag, subcarrier 0, the last
+affected packet id and symbol in TUSER, and as timestamp the input cycle of
+the TLAST vector that closed it (of the last one, if extended). Its TDATA is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - number of vectors dropped (all affected symbols)
+   * - 39:32
+     - first affected packet id
+   * - 51:40
+     - first affected symbol
+   * - 63:56
+     - last affected packet id
+   * - 79:68
+     - last affected symbol
+   * - others
+     - zero
+
+Every accepted vector therefore leaves exactly once, in order, or is counted
+by exactly one marker. Drops never slow the input. OVERRUN counts dropped
+vectors.
+
+Detection settings
+~~~~~~~~~~~~~~~~~~
+
+The shadowed settings (norm, LLR mode, LLR shift, clip, a-priori scale) are
+copied into a packet's context in the cycle its channel start beat claims a
+bank, so the packet uses exactly the settings present then. A write to
+SETTINGS in the same cycle as the copy is not seen by that packet. A packet
+whose channel never arrived (its vectors are not ready) outputs zero LLRs, so
+its settings do not matter.
+
+Arithmetic
+----------
+
+This section fixes every operation that decides an output bit. round(x, n)
+is ``(x + 2^(n-1)) >> n`` with an arithmetic (flooring) shift. sat_w(x)
+clamps to the signed w-bit range, usat_w(x) to 0 .. 2^w - 1.
+
+Scaling
+~~~~~~~
+
+For user column j with modulation code m_j::
+
+    gc_j  = (g * NORM[m_j] + 2^15) >> 16                  unsigned 16 bits
+    a_ij  = sat16(round(h_ij * gc_j, 15))                 per real part, 8 fraction bits
+
+NORM is 46341, 20724, 10112, 5026 and 2510 for QPSK, 16, 64, 256 and
+1024-QAM (round(2^16 / sqrt(Es))). The column is thereby in noise-normalized
+units with odd-integer constellation points.
+
+Column order
+~~~~~~~~~~~~
+
+For each present column j < N_s, ``norm_j`` is the exact sum of the squares of
+the eight real parts of column j of a. The present columns are sorted by
+ascending norm, lower j first on a tie. ``perm[k]`` is the user column at
+sorted position k. For k >= N_s, ``perm[k] = k``. Sorted position N_s - 1
+(largest norm) is detected first, at the top of the tree.
+
+CORDIC QR
+~~~~~~~~~
+
+The working matrix W has 4 rows and 8 complex columns of 20-bit signed
+integers::
+
+    W[i][k]   = a[i][perm[k]]            k < N_s   (8 fraction bits)
+    W[i][k]   = 0                        N_s <= k < 4
+    W[i][4+l] = 2^16 if i = l, else 0    (16 fraction bits)
+
+A CORDIC vectoring on (x, y) with 16 iterations, and the rotation of a pair
+(u, v) by the same steps, are::
+
+    vector(x, y):
+      pre = 0
+      if x < 0 and y >= 0: (x, y) = (y, -x), pre = +1
+      if x < 0 and y < 0:  (x, y) = (-y, x), pre = -1
+      for i in 0..15:
+        d[i] = (y >= 0)
+        if d[i]: (x, y) = (x + (y >> i), y - (x >> i))
+        else:    (x, y) = (x - (y >> i), y + (x >> i))
+      return corr(x), pre, d
+
+    rotate(u, v, pre, d):
+      if pre = +1: (u, v) = (v, -u)
+      if pre = -1: (u, v) = (-v, u)
+      for i in 0..15:
+        if d[i]: (u, v) = (u + (v >> i), v - (u >> i))
+        else:    (u, v) = (u - (v >> i), v + (u >> i))
+      return corr(u), corr(v)
+
+    corr(z) = (z * 39797) >> 16
+
+Both right-hand sides of an iteration use the values from before it. Shifts
+are arithmetic. No value leaves the 20-bit range for any 16-bit input.
+
+For each column k = 0, 1, 2, 3 in turn:
+
+1. Phase. For every row i = k..3, ``vector(Re W[i][k], Im W[i][k])`` gives x
+   and the steps. W[i][k] becomes (x, 0), and every W[i][j], j = k+1..7, is
+   rotated as the pair (Re, Im) with the row's steps.
+2. Givens steps, each on pairs (p, q) that run together:
+   column 0: (0, 1) and (2, 3), then (0, 2); column 1: (1, 2), then (1, 3);
+   column 2: (2, 3); column 3: none. For a pair, ``vector(Re W[p][k],
+   Re W[q][k])`` gives x and the steps. W[p][k] becomes (x, 0), W[q][k]
+   becomes 0, and for every j = k+1..7 the pairs (Re W[p][j], Re W[q][j])
+   and (Im W[p][j], Im W[q][j]) are rotated with those steps.
+
+A zero column gives zero x for every vectoring and a fixed rotation, so Q^H
+stays unitary and no angle is undefined.
+
+The row written for the subcarrier, for k, j < N_s (all other entries zero):
+
+* ``r_diag[k] = sat16(Re W[k][k])``, never negative;
+* ``r_off`` for (j, k), j < k, in the order (0,1) (0,2) (0,3) (1,2) (1,3)
+  (2,3): ``sat16`` of each part of W[j][k];
+* ``qh[k][i] = sat16(round(W[k][4+i], 2))`` per part, 14 fraction bits;
+* ``perm``, the sorted modulation ``mods[k] = m_perm[k]``, and
+  ``zero_diag[k] = (r_diag[k] = 0)``.
+
+Rotation
+~~~~~~~~
+
+For a vector y of a ready packet, per sorted stream k < N_s::
+
+    z_k   = sum over i of qh[k][i] * y_i          exact complex products
+    t_k   = sat16(round(z_k, 15))                 per part, 14 fraction bits
+    yt_k  = sat18(round(t_k * g, 14))             per part, 8 fraction bits
+
+and yt_k = 0 for k >= N_s. A not-ready or index-error vector uses a row of
+zeros.
+
+Tree
+~~~~
+
+The tree has eight real rows. Row rho = 2k + a is the in-phase (a = 0) or
+quadrature (a = 1) part of sorted stream k. Stage t = 1..8 handles row
+rho = 8 - t, so the search starts with the quadrature part of sorted stream 3.
+With N_s < 4, the stages of rows 2 N_s to 7 pass every survivor through
+unchanged. A survivor holds a channel metric c, an a-priori metric a (both
+unsigned 20 bits, 4 fraction bits), a residual b[rho] for every row below
+(18 bits, 8 fraction bits) and its symbol choices. The root is one survivor
+with c = a = 0 and b = yt.
+
+At a stage for row rho of stream k with r = r_diag[k] and 2^m points per
+axis:
+
+1. Children. The points are the odd integers s with |s| < 2^m. A parent's
+   children are the min(2^m, 16) points nearest to b[rho] / r, nearest first.
+   Equal distances put the lower point first. With r = 0 (``zero_diag[k]``)
+   each parent has exactly one child, s = +1.
+2. Metrics, with e = b[rho] - r s exact::
+
+       q  = min(|e|, 65535)
+       dc = (q * q) >> 12
+       l2:          c' = usat20(c + dc)
+       l-infinity:  c' = max(c, dc)
+       a' = usat20(a + (pi(s) << apriori_scale))    pi = 0 with r = 0
+       key = usat20(c' + a')
+
+   pi(s) is the sum of |La_i| over the axis' bits i whose label bit
+   disagrees with La_i: bit 1 with La_i > 0, or bit 0 with La_i < 0.
+   La_i is the a-priori LLR of that bit (zero for a vector without a-priori
+   data).
+3. Selection. The candidates are listed by parent position, then child rank.
+   The new list is the 16 candidates with the smallest key, sorted by key,
+   equal keys in list order. Fewer than 16 candidates give a shorter list.
+4. Update. For each survivor with symbol s at row rho of stream k, every
+   stream j < k updates, with r_jk = r_off of (j, k)::
+
+       a = 0 (in-phase):   b[2j] -= Re r_jk * s,   b[2j+1] -= Im r_jk * s
+       a = 1 (quadrature): b[2j] += Im r_jk * s,   b[2j+1] -= Re r_jk * s
+
+   each result sat18.
+
+LLRs
+~~~~
+
+The final list is sorted, so entry 0 is the best path. For each bit of each
+present stream, the counter-hypothesis is the first entry whose bit differs
+from entry 0's. Then::
+
+    mag = min((key(counter) - key(0)) >> llr_shift, 127), at least 1
+    mag = clip                              if there is no counter-hypothesis
+    LLR = +mag if entry 0's bit is 0, else -mag
+    extrinsic mode: LLR = clamp(LLR - La, -127, 127)
+
+La is the a-priori LLR of that bit from the vector's own a-priori beat (zero
+without one). A stream with ``zero_diag`` set gives zero LLRs in both modes.
+Not-ready and index-error vectors give zero LLRs. The LLRs are placed in user
+order through ``perm``.
+
+Time base and events
+--------------------
+
+The time base is a 64-bit counter. It is zero in the first cycle after reset
+and increments at every rising edge. A load through TIME_CMD sets it to the
+staged value in the cycle after the APB write, and it increments from there;
+the load wins over the increment.
+
+For every descriptor whose channel is not READY when the time base equals or
+passes its deadline, DEADLINE_MISS is raised once.
+
+Each event sets its STATUS bit, increments its counter and updates LAST_EVENT.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Event
+     - Raised when
+   * - 0
+     - NOT_READY
+     - a vector is accepted whose channel rows are not written
+   * - 1
+     - FRAMING_DROP
+     - a vector or channel beat is dropped for framing (counts each)
+   * - 2
+     - CHANNEL_DROP
+     - a channel packet is dropped because its data finished first
+   * - 3
+     - DEADLINE_MISS
+     - deadline reached before the packet's bank is READY
+   * - 4
+     - INDEX_ERROR
+     - a vector's subcarrier index is not below N_sc
+   * - 5
+     - CHANNEL_LENGTH
+     - channel TLAST early or late
+   * - 6
+     - APRIORI_ERROR
+     - an a-priori beat does not match its vector
+   * - 7
+     - OVERRUN
+     - a vector is dropped at the output (counts each)
+   * - 8
+     - QUEUE_OVERFLOW
+     - descriptor push to a full queue
+   * - 9
+     - DESC_INVALID
+     - descriptor push with an invalid field
+   * - 10
+     - PACKET_SKIPPED
+     - a descriptor is skipped by the channel or data side
+
+Registers
+---------
+
+All registers are 32 bits. Reserved bits read zero. Writes to read-only
+registers are ignored without an error. An access to an address not listed
+completes with PSLVERR high; a write there has no effect and a read returns
+zero. Every access completes in the cycle PENABLE is high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x424D_0100
+   * - 0x004
+     - CTRL
+     - RW
+     - [0] enable (reset 1). While 0, no packet opens on either input; start
+       beats wait. [1] counter clear, write 1, reads 0
+   * - 0x008
+     - SETTINGS
+     - RW
+     - [0] norm: 0 l2, 1 l-infinity. [1] LLR mode: 0 a-posteriori,
+       1 extrinsic. [7:4] LLR shift. [14:8] clip magnitude. [18:16] a-priori
+       scale. Reset 0x0002_7F20
+   * - 0x010
+     - TIME_LO
+     - RO
+     - time base bits 31:0; a read also captures bits 63:32 for TIME_HI
+   * - 0x014
+     - TIME_HI
+     - RO
+     - time base bits 63:32 as captured by the last TIME_LO read
+   * - 0x018
+     - TIME_LOAD_LO
+     - RW
+     - staged time base bits 31:0
+   * - 0x01C
+     - TIME_LOAD_HI
+     - RW
+     - staged time base bits 63:32
+   * - 0x020
+     - TIME_CMD
+     - WO
+     - [0] write 1 to load the staged value
+   * - 0x040
+     - DESC_ID
+     - RW
+     - [7:0] packet id
+   * - 0x044
+     - DESC_NSC
+     - RW
+     - [12:0] N_sc
+   * - 0x048
+     - DESC_NSYM
+     - RW
+     - [15:0] N_sym
+   * - 0x04C
+     - DESC_STREAMS
+     - RW
+     - [2:0] N_s. [6:4], [10:8], [14:12], [18:16] modulation of streams 0 to 3
+   * - 0x050
+     - DESC_G
+     - RW
+     - [15:0] g, UQ8.8
+   * - 0x054
+     - DESC_DEADLINE_LO
+     - RW
+     - deadline bits 31:0
+   * - 0x058
+     - DESC_DEADLINE_HI
+     - RW
+     - deadline bits 63:32
+   * - 0x060
+     - DESC_PUSH
+     - WO
+     - [0] write 1 to push the staged descriptor
+   * - 0x064
+     - QUEUE_STATUS
+     - RO
+     - [2:0] descriptors in the queue
+   * - 0x080
+     - STATUS
+     - W1C
+     - bit n is event code n, sticky
+   * - 0x084
+     - IRQ_ENABLE
+     - RW
+     - bit n enables STATUS bit n onto ``irq``
+   * - 0x090
+     - LAST_EVENT
+     - RO
+     - [3:0] code, [15:8] packet id of the latest event
+   * - 0x0A0 + 4n
+     - COUNT_n
+     - RO
+     - counter of event code n, n = 0..10, saturating at 2^32 - 1
+
+Staging registers reset to zero. ``irq`` is registered: it is high in the
+cycle after any enabled STATUS bit is set and low in the cycle after all
+enabled bits are clear.
+
+Meeting requests
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - W1C to STATUS and the same event
+     - the bit stays set
+   * - counter clear and the same event
+     - the counter becomes the event's increment
+   * - time base load and increment
+     - the load wins
+   * - descriptor push and a descriptor leaving a full queue
+     - the push is refused (fullness is taken before the cycle)
+   * - SETTINGS write and the copy into a packet context
+     - the context takes the value before the write
+   * - several events in one cycle
+     - each sets its bit and counts; LAST_EVENT takes the lowest code
+   * - channel start and data start on the same descriptor
+     - independent, each side keeps its own position
+   * - bank release and a channel start waiting for a bank
+     - the start claims the bank in the cycle after the release

@@ -1,0 +1,111 @@
+// One-port RAM wrapper
+//
+// Arrays up to 4,096 bits are flops. Larger ones are tiled from the ASAP7
+// fakeram7 macros: a deep array uses the 2048x39 macro, a shallow wide one the
+// 64x256 or 256x256 macro. Read data is valid the cycle after a read.
+module bb_ram_1p #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 64
+) (
+    input  logic                     clk,
+    input  logic                     en,
+    input  logic                     we,
+    input  logic [$clog2(DEPTH)-1:0] addr,
+    input  logic [        WIDTH-1:0] wdata,
+    output logic [        WIDTH-1:0] rdata
+);
+
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned FLOP_LIMIT = 4096;
+  localparam bit USE_FLOPS = (WIDTH * DEPTH) <= FLOP_LIMIT;
+
+  // macro choice
+  localparam int unsigned MACRO_DEPTH = (DEPTH > 256) ? 2048 : (DEPTH > 64) ? 256 : 64;
+  localparam int unsigned MACRO_WIDTH = (DEPTH > 256) ? 39 : 256;
+  localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
+  localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned PAD_W = COLS * MACRO_WIDTH;
+
+  if (USE_FLOPS) begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en && we) begin
+        mem[addr] <= wdata;
+      end
+      if (en && !we) begin
+        rdata <= mem[addr];
+      end
+    end
+  end else begin : g_macros
+    logic [   PAD_W-1:0]            wdata_pad;
+    logic [    ROWS-1:0][PAD_W-1:0] rdata_row;
+    logic [   ROW_W-1:0]            row_sel;
+    logic [   ROW_W-1:0]            row_sel_q;
+    logic [MACRO_AW-1:0]            macro_addr;
+
+    assign wdata_pad = PAD_W'(wdata);
+
+    if (ROWS > 1) begin : g_split
+      assign row_sel    = ROW_W'(addr >> MACRO_AW);
+      assign macro_addr = addr[MACRO_AW-1:0];
+    end else begin : g_single
+      assign row_sel    = '0;
+      assign macro_addr = MACRO_AW'(addr);
+    end
+
+    // row select follows the read data by one cycle
+    always_ff @(posedge clk) begin
+      if (en && !we) begin
+        row_sel_q <= row_sel;
+      end
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_ce;
+      assign row_ce = en && (row_sel == ROW_W'(row));
+
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        if (MACRO_DEPTH == 2048) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (rdata_row[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (MACRO_DEPTH == 256) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (rdata_row[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (rdata_row[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+
+    assign rdata = rdata_row[row_sel_q][WIDTH-1:0];
+  end
+
+`ifndef SYNTHESIS
+  a_addr_range :
+  assert property (@(posedge clk) en |-> (32'(addr) < DEPTH))
+  else $error("bb_ram_1p: address %0d out of range", addr);
+`endif
+
+endmodule
