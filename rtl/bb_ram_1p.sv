@@ -15,7 +15,6 @@ module bb_ram_1p #(
     output logic [        WIDTH-1:0] rdata
 );
 
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned FLOP_LIMIT = 4096;
   localparam bit USE_FLOPS = (WIDTH * DEPTH) <= FLOP_LIMIT;
 
