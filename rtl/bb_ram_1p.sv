@@ -42,7 +42,6 @@ module bb_ram_1p #(
     logic [   PAD_W-1:0]            wdata_pad;
     logic [    ROWS-1:0][PAD_W-1:0] rdata_row;
     logic [   ROW_W-1:0]            row_sel;
-    logic [   ROW_W-1:0]            row_sel_q;
     logic [MACRO_AW-1:0]            macro_addr;
 
     assign wdata_pad = PAD_W'(wdata);
@@ -55,12 +54,6 @@ module bb_ram_1p #(
       assign macro_addr = MACRO_AW'(addr);
     end
 
-    // row select follows the read data by one cycle
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        row_sel_q <= row_sel;
-      end
-    end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_ce;
@@ -98,7 +91,20 @@ module bb_ram_1p #(
       end
     end
 
-    assign rdata = rdata_row[row_sel_q][WIDTH-1:0];
+    if (ROWS > 1) begin : g_read_mux
+      logic [ROW_W-1:0] row_sel_q;
+
+      // row select follows the read data by one cycle
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          row_sel_q <= row_sel;
+        end
+      end
+
+      assign rdata = rdata_row[row_sel_q][WIDTH-1:0];
+    end else begin : g_read_one
+      assign rdata = rdata_row[0][WIDTH-1:0];
+    end
   end
 
 `ifndef SYNTHESIS

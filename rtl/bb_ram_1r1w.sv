@@ -46,7 +46,6 @@ module bb_ram_1r1w #(
     logic [    ROWS-1:0][PAD_W-1:0] rd_data_row;
     logic [   ROW_W-1:0]            wr_row;
     logic [   ROW_W-1:0]            rd_row;
-    logic [   ROW_W-1:0]            rd_row_q;
     logic [MACRO_AW-1:0]            wr_macro_addr;
     logic [MACRO_AW-1:0]            rd_macro_addr;
 
@@ -64,11 +63,6 @@ module bb_ram_1r1w #(
       assign rd_macro_addr = MACRO_AW'(rd_addr);
     end
 
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_row_q <= rd_row;
-      end
-    end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_wen;
@@ -117,7 +111,20 @@ module bb_ram_1r1w #(
       end
     end
 
-    assign rd_data = rd_data_row[rd_row_q][WIDTH-1:0];
+    if (ROWS > 1) begin : g_read_mux
+      logic [ROW_W-1:0] rd_row_q;
+
+      // row select follows the read data by one cycle
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_row_q <= rd_row;
+        end
+      end
+
+      assign rd_data = rd_data_row[rd_row_q][WIDTH-1:0];
+    end else begin : g_read_one
+      assign rd_data = rd_data_row[0][WIDTH-1:0];
+    end
   end
 
 `ifndef SYNTHESIS
