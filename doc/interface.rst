@@ -449,12 +449,12 @@ sorted position k. For k >= N_s, ``perm[k] = k``. Sorted position N_s - 1
 CORDIC QR
 ~~~~~~~~~
 
-The working matrix W has 4 rows and 8 complex columns of 20-bit signed
-integers::
+The working matrix W has 4 rows and 8 complex columns of 24-bit signed
+integers. It carries four guard bits below the output words::
 
-    W[i][k]   = a[i][perm[k]]            k < N_s   (8 fraction bits)
+    W[i][k]   = a[i][perm[k]] * 2^4      k < N_s   (12 fraction bits)
     W[i][k]   = 0                        N_s <= k < 4
-    W[i][4+l] = 2^16 if i = l, else 0    (16 fraction bits)
+    W[i][4+l] = 2^20 if i = l, else 0    (20 fraction bits)
 
 A CORDIC vectoring on (x, y) with 16 iterations, and the rotation of a pair
 (u, v) by the same steps, are::
@@ -480,7 +480,7 @@ A CORDIC vectoring on (x, y) with 16 iterations, and the rotation of a pair
     corr(z) = (z * 39797) >> 16
 
 Both right-hand sides of an iteration use the values from before it. Shifts
-are arithmetic. No value leaves the 20-bit range for any 16-bit input.
+are arithmetic. No value leaves the 24-bit range for any 16-bit input.
 
 For each column k = 0, 1, 2, 3 in turn:
 
@@ -499,10 +499,10 @@ stays unitary and no angle is undefined.
 
 The row written for the subcarrier, for k, j < N_s (all other entries zero):
 
-* ``r_diag[k] = sat16(Re W[k][k])``, never negative;
+* ``r_diag[k] = sat16(round(Re W[k][k], 4))``, never negative;
 * ``r_off`` for (j, k), j < k, in the order (0,1) (0,2) (0,3) (1,2) (1,3)
-  (2,3): ``sat16`` of each part of W[j][k];
-* ``qh[k][i] = sat16(round(W[k][4+i], 2))`` per part, 14 fraction bits;
+  (2,3): ``sat16(round(W[j][k], 4))`` per part;
+* ``qh[k][i] = sat16(round(W[k][4+i], 6))`` per part, 14 fraction bits;
 * ``perm``, the sorted modulation ``mods[k] = m_perm[k]``, and
   ``zero_diag[k] = (r_diag[k] = 0)``.
 

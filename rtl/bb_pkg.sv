@@ -67,7 +67,8 @@ package bb_pkg;
 
   // CORDIC QR
   localparam int unsigned BB_CORDIC_ITER = 16;
-  localparam int unsigned BB_CORDIC_W    = 20;
+  localparam int unsigned BB_CORDIC_W    = 24;
+  localparam int unsigned BB_CORDIC_GUARD = 4;   // fraction bits below the output words
   localparam int unsigned BB_CORDIC_KINV = 39797;  // round(2^16 / K16)
 
   // QAM normalization, round(2^16 / sqrt(Es)), UQ0.16
