@@ -1,0 +1,31 @@
+# Reference model builds and self-checks; run from the repository root with make -f dv/model/Makefile
+include tools/tools.mk
+
+BUILD := build/model
+CXX ?= g++
+CXXFLAGS := -O2 -std=c++17 -Wall -Wextra
+MODEL := dv/model/bb_model.cpp dv/model/bb_model.h
+
+.PHONY: model-test selftest float layout accuracy
+
+model-test: selftest float layout
+
+$(BUILD)/bb_model_selftest: dv/model/test/bb_model_selftest.cpp $(MODEL)
+	mkdir -p $(BUILD)
+	$(CXX) $(CXXFLAGS) -o $@ dv/model/test/bb_model_selftest.cpp dv/model/bb_model.cpp
+
+$(BUILD)/libbb_model.so: dv/model/bb_model_capi.cpp $(MODEL)
+	mkdir -p $(BUILD)
+	$(CXX) $(CXXFLAGS) -shared -fPIC -o $@ dv/model/bb_model.cpp dv/model/bb_model_capi.cpp
+
+selftest: $(BUILD)/bb_model_selftest
+	$(BUILD)/bb_model_selftest
+
+float: $(BUILD)/libbb_model.so
+	python3 dv/model/test/test_bb_model_float.py
+
+layout:
+	$(call sim_cmd,dv/model/test/bb_model_layout.f,dv/model/bb_model.cpp dv/model/test/bb_layout_dpi.cpp,bb_model_layout_tb,1,)
+
+accuracy: $(BUILD)/libbb_model.so
+	cd dv/py && python3 bb_accuracy.py

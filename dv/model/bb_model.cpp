@@ -1,0 +1,1174 @@
+// Bit-exact reference model of the detector
+#include "bb_model.h"
+
+#include <algorithm>
+#include <cstdlib>
+
+namespace bb {
+
+// Bits
+
+Bits::Bits(unsigned width) : width_(width), words_((width + 31) / 32, 0) {}
+
+Bits::Bits(unsigned width, const uint32_t* words) : Bits(width) {
+  for (size_t n = 0; n < words_.size(); ++n) words_[n] = words[n];
+  if (width % 32) words_.back() &= (1u << (width % 32)) - 1;
+}
+
+uint64_t Bits::get(unsigned offset, unsigned width) const {
+  uint64_t value = 0;
+  for (unsigned n = 0; n < width; ++n) {
+    unsigned pos = offset + n;
+    if (pos < width_ && ((words_[pos / 32] >> (pos % 32)) & 1u)) value |= uint64_t{1} << n;
+  }
+  return value;
+}
+
+int64_t Bits::get_signed(unsigned offset, unsigned width) const {
+  uint64_t value = get(offset, width);
+  if (width < 64 && ((value >> (width - 1)) & 1u)) value -= uint64_t{1} << width;
+  return static_cast<int64_t>(value);
+}
+
+void Bits::set(unsigned offset, unsigned width, uint64_t value) {
+  for (unsigned n = 0; n < width; ++n) {
+    unsigned pos = offset + n;
+    if (pos >= width_) break;
+    uint32_t mask = 1u << (pos % 32);
+    if ((value >> n) & 1u)
+      words_[pos / 32] |= mask;
+    else
+      words_[pos / 32] &= ~mask;
+  }
+}
+
+void Bits::copy_to(uint32_t* words) const {
+  for (size_t n = 0; n < words_.size(); ++n) words[n] = words_[n];
+}
+
+// helpers
+
+namespace {
+
+int64_t sat(int64_t value, unsigned width) {
+  int64_t high = (int64_t{1} << (width - 1)) - 1;
+  int64_t low = -(int64_t{1} << (width - 1));
+  return std::min(high, std::max(low, value));
+}
+
+int64_t usat(int64_t value, unsigned width) {
+  int64_t high = (int64_t{1} << width) - 1;
+  return std::min(high, std::max<int64_t>(0, value));
+}
+
+// arithmetic shift, flooring
+int64_t asr(int64_t value, unsigned shift) { return value >> shift; }
+
+int64_t round_shift(int64_t value, unsigned shift) {
+  return asr(value + (int64_t{1} << (shift - 1)), shift);
+}
+
+int64_t abs64(int64_t value) { return value < 0 ? -value : value; }
+
+constexpr unsigned kCordicIter = 16;
+constexpr unsigned kCordicWidth = 24;
+constexpr int kGuard = 4;
+constexpr int64_t kCordicKinv = 39797;
+
+uint64_t g_cordic_overflows = 0;
+
+int64_t wrap_word(int64_t value) {
+  int64_t wrapped = value & ((int64_t{1} << kCordicWidth) - 1);
+  if (wrapped >> (kCordicWidth - 1)) wrapped -= int64_t{1} << kCordicWidth;
+  if (wrapped != value) ++g_cordic_overflows;
+  return wrapped;
+}
+
+int64_t corr(int64_t value) { return wrap_word(asr(value * kCordicKinv, 16)); }
+
+struct Steps {
+  int pre = 0;
+  bool d[kCordicIter] = {};
+};
+
+int64_t cordic_vector(int64_t x, int64_t y, Steps& steps) {
+  steps.pre = 0;
+  if (x < 0 && y >= 0) {
+    int64_t nx = y, ny = -x;
+    x = nx;
+    y = ny;
+    steps.pre = 1;
+  } else if (x < 0 && y < 0) {
+    int64_t nx = -y, ny = x;
+    x = nx;
+    y = ny;
+    steps.pre = -1;
+  }
+  for (unsigned i = 0; i < kCordicIter; ++i) {
+    steps.d[i] = y >= 0;
+    int64_t nx, ny;
+    if (steps.d[i]) {
+      nx = x + asr(y, i);
+      ny = y - asr(x, i);
+    } else {
+      nx = x - asr(y, i);
+      ny = y + asr(x, i);
+    }
+    x = wrap_word(nx);
+    y = wrap_word(ny);
+  }
+  return corr(x);
+}
+
+void cordic_rotate(int64_t& u, int64_t& v, const Steps& steps) {
+  if (steps.pre == 1) {
+    int64_t nu = v, nv = -u;
+    u = nu;
+    v = nv;
+  } else if (steps.pre == -1) {
+    int64_t nu = -v, nv = u;
+    u = nu;
+    v = nv;
+  }
+  for (unsigned i = 0; i < kCordicIter; ++i) {
+    int64_t nu, nv;
+    if (steps.d[i]) {
+      nu = u + asr(v, i);
+      nv = v - asr(u, i);
+    } else {
+      nu = u - asr(v, i);
+      nv = v + asr(u, i);
+    }
+    u = wrap_word(nu);
+    v = wrap_word(nv);
+  }
+  u = corr(u);
+  v = corr(v);
+}
+
+// r_off index of (j, k), j < k
+int off_index(int j, int k) {
+  static const int index[kStreams][kStreams] = {
+      {-1, 0, 1, 2}, {-1, -1, 3, 4}, {-1, -1, -1, 5}, {-1, -1, -1, -1}};
+  return index[j][k];
+}
+
+unsigned clamp_streams(unsigned n) { return std::min<unsigned>(n, kStreams); }
+
+unsigned gray_bit(unsigned index, unsigned m, unsigned bit) {
+  unsigned gray = index ^ (index >> 1);
+  return (gray >> (m - 1 - bit)) & 1u;
+}
+
+}  // namespace
+
+uint64_t cordic_overflows() { return g_cordic_overflows; }
+void clear_cordic_overflows() { g_cordic_overflows = 0; }
+
+unsigned bits_per_axis(unsigned mod) {
+  switch (mod) {
+    case 0: return 1;
+    case 1: return 2;
+    case 2: return 3;
+    case 3: return 4;
+    default: return 5;
+  }
+}
+
+unsigned qam_norm(unsigned mod) {
+  switch (mod) {
+    case 0: return 46341;
+    case 1: return 20724;
+    case 2: return 10112;
+    case 3: return 5026;
+    default: return 2510;
+  }
+}
+
+Settings settings_from_register(uint32_t value) {
+  Settings settings;
+  settings.linf = value & 1u;
+  settings.extrinsic = (value >> 1) & 1u;
+  settings.llr_shift = (value >> 4) & 0xFu;
+  settings.clip = (value >> 8) & 0x7Fu;
+  settings.apriori_scale = (value >> 16) & 0x7u;
+  return settings;
+}
+
+uint32_t settings_to_register(const Settings& settings) {
+  return (settings.linf ? 1u : 0u) | (settings.extrinsic ? 2u : 0u) | (settings.llr_shift << 4) |
+         (settings.clip << 8) | (settings.apriori_scale << 16);
+}
+
+// sorted CORDIC QR
+
+ChanRow qr(const QrReq& req) {
+  unsigned n = clamp_streams(req.n_streams);
+
+  // scaling
+  int64_t a_re[kStreams][kStreams] = {};  // [column][antenna]
+  int64_t a_im[kStreams][kStreams] = {};
+  for (unsigned j = 0; j < n; ++j) {
+    int64_t gc = (int64_t{req.g} * qam_norm(req.mods[j]) + (1 << 15)) >> 16;
+    for (int i = 0; i < kStreams; ++i) {
+      a_re[j][i] = sat(round_shift(req.h_re[j][i] * gc, 15), 16);
+      a_im[j][i] = sat(round_shift(req.h_im[j][i] * gc, 15), 16);
+    }
+  }
+
+  // column order
+  int64_t norm[kStreams] = {};
+  unsigned perm[kStreams] = {0, 1, 2, 3};
+  for (unsigned j = 0; j < n; ++j)
+    for (int i = 0; i < kStreams; ++i) norm[j] += a_re[j][i] * a_re[j][i] + a_im[j][i] * a_im[j][i];
+  std::stable_sort(perm, perm + n, [&](unsigned x, unsigned y) { return norm[x] < norm[y]; });
+
+  // working matrix, rows by antenna
+  int64_t w_re[kStreams][8] = {};
+  int64_t w_im[kStreams][8] = {};
+  for (int i = 0; i < kStreams; ++i) {
+    for (unsigned k = 0; k < n; ++k) {
+      w_re[i][k] = a_re[perm[k]][i] << kGuard;
+      w_im[i][k] = a_im[perm[k]][i] << kGuard;
+    }
+    w_re[i][4 + i] = 1 << (16 + kGuard);
+  }
+
+  struct Pair {
+    int p, q;
+  };
+  static const std::vector<Pair> givens[kStreams] = {
+      {{0, 1}, {2, 3}, {0, 2}}, {{1, 2}, {1, 3}}, {{2, 3}}, {}};
+
+  for (int k = 0; k < kStreams; ++k) {
+    // phase
+    for (int i = k; i < kStreams; ++i) {
+      Steps steps;
+      int64_t x = cordic_vector(w_re[i][k], w_im[i][k], steps);
+      w_re[i][k] = x;
+      w_im[i][k] = 0;
+      for (int j = k + 1; j < 8; ++j) cordic_rotate(w_re[i][j], w_im[i][j], steps);
+    }
+
+    // Givens steps
+    for (const Pair& pair : givens[k]) {
+      Steps steps;
+      int64_t x = cordic_vector(w_re[pair.p][k], w_re[pair.q][k], steps);
+      w_re[pair.p][k] = x;
+      w_im[pair.p][k] = 0;
+      w_re[pair.q][k] = 0;
+      w_im[pair.q][k] = 0;
+      for (int j = k + 1; j < 8; ++j) {
+        cordic_rotate(w_re[pair.p][j], w_re[pair.q][j], steps);
+        cordic_rotate(w_im[pair.p][j], w_im[pair.q][j], steps);
+      }
+    }
+  }
+
+  ChanRow row;
+  for (int k = 0; k < kStreams; ++k) row.perm[k] = perm[k];
+  for (unsigned k = 0; k < n; ++k) {
+    row.r_diag[k] = static_cast<int>(sat(round_shift(w_re[k][k], kGuard), 16));
+    row.zero_diag[k] = row.r_diag[k] == 0;
+    row.mods[k] = req.mods[perm[k]];
+    for (int i = 0; i < kStreams; ++i) {
+      row.qh_re[k][i] = static_cast<int>(sat(round_shift(w_re[k][4 + i], 2 + kGuard), 16));
+      row.qh_im[k][i] = static_cast<int>(sat(round_shift(w_im[k][4 + i], 2 + kGuard), 16));
+    }
+    for (unsigned j = 0; j < k; ++j) {
+      int index = off_index(j, k);
+      row.off_re[index] = static_cast<int>(sat(round_shift(w_re[j][k], kGuard), 16));
+      row.off_im[index] = static_cast<int>(sat(round_shift(w_im[j][k], kGuard), 16));
+    }
+  }
+  return row;
+}
+
+// rotation
+
+LaneReq rotate(const Vec& vec, const ChanRow& row_in) {
+  ChanRow row = vec.read_en ? row_in : ChanRow{};
+  unsigned n = clamp_streams(vec.n_streams);
+  LaneReq req;
+
+  for (unsigned k = 0; k < n; ++k) {
+    int64_t z_re = 0, z_im = 0;
+    for (int i = 0; i < kStreams; ++i) {
+      z_re += int64_t{row.qh_re[k][i]} * vec.y_re[i] - int64_t{row.qh_im[k][i]} * vec.y_im[i];
+      z_im += int64_t{row.qh_re[k][i]} * vec.y_im[i] + int64_t{row.qh_im[k][i]} * vec.y_re[i];
+    }
+    int64_t t_re = sat(round_shift(z_re, 15), 16);
+    int64_t t_im = sat(round_shift(z_im, 15), 16);
+    req.ytil[2 * k] = static_cast<int>(sat(round_shift(t_re * vec.g, 14), 18));
+    req.ytil[2 * k + 1] = static_cast<int>(sat(round_shift(t_im * vec.g, 14), 18));
+  }
+
+  for (int k = 0; k < kStreams; ++k) {
+    req.r_diag[k] = row.r_diag[k];
+    req.mods[k] = row.mods[k];
+    req.zero_diag[k] = row.zero_diag[k];
+    req.perm[k] = row.perm[k];
+    unsigned m = bits_per_axis(row.mods[k]);
+    for (int axis = 0; axis < 2; ++axis)
+      for (unsigned i = 0; i < m; ++i)
+        req.level_prior[2 * k + axis][i] = vec.prior[10 * row.perm[k] + axis * m + i];
+  }
+  for (int n_off = 0; n_off < kOffDiag; ++n_off) {
+    req.off_re[n_off] = row.off_re[n_off];
+    req.off_im[n_off] = row.off_im[n_off];
+  }
+  req.n_streams = vec.n_streams;
+  std::copy(vec.prior, vec.prior + kSlots, req.prior);
+  req.settings = vec.settings;
+  req.meta = vec.meta;
+  return req;
+}
+
+// K-best lane
+
+namespace {
+
+struct Survivor {
+  int64_t b[kRows] = {};
+  int64_t a = 0;
+  int64_t c = 0;
+  unsigned symbol[kRows] = {};  // PAM index per row
+};
+
+struct Candidate {
+  int parent;
+  int64_t s;
+  int64_t a;
+  int64_t c;
+  int64_t key;
+};
+
+int64_t key_of(const Survivor& survivor) { return usat(survivor.c + survivor.a, 20); }
+
+}  // namespace
+
+LaneRsp lane(const LaneReq& req, LaneTrace* trace) {
+  unsigned n = clamp_streams(req.n_streams);
+  const Settings& settings = req.settings;
+
+  std::vector<Survivor> list(1);
+  for (int rho = 0; rho < kRows; ++rho) list[0].b[rho] = req.ytil[rho];
+
+  for (int stage = 1; stage <= kRows; ++stage) {
+    int rho = kRows - stage;
+    unsigned k = rho / 2;
+    int axis = rho % 2;
+    StageList record;
+
+    if (k >= n) {
+      record.count = static_cast<int>(list.size());
+      for (size_t e = 0; e < list.size(); ++e) {
+        record.parent[e] = static_cast<unsigned>(e);
+        record.a[e] = static_cast<unsigned>(list[e].a);
+        record.c[e] = static_cast<unsigned>(list[e].c);
+        record.valid[e] = true;
+      }
+      if (trace) trace->stage[stage - 1] = record;
+      continue;
+    }
+
+    int64_t r = req.r_diag[k];
+    bool zero = req.zero_diag[k] || r == 0;
+    unsigned m = bits_per_axis(req.mods[k]);
+    int64_t points = int64_t{1} << m;
+    int children = static_cast<int>(std::min<int64_t>(points, kWindow));
+
+    // children, nearest first, lower point on a tie
+    std::vector<Candidate> candidates;
+    for (size_t p = 0; p < list.size(); ++p) {
+      const Survivor& parent = list[p];
+      int64_t b = parent.b[rho];
+      std::vector<int64_t> symbols;
+      if (zero) {
+        symbols.push_back(1);
+      } else {
+        for (int64_t s = -(points - 1); s <= points - 1; s += 2) symbols.push_back(s);
+        std::stable_sort(symbols.begin(), symbols.end(), [&](int64_t x, int64_t y) {
+          int64_t dx = abs64(b - r * x), dy = abs64(b - r * y);
+          return dx < dy || (dx == dy && x < y);
+        });
+        symbols.resize(children);
+      }
+      for (int64_t s : symbols) {
+        int64_t e = b - r * s;
+        int64_t q = std::min<int64_t>(abs64(e), 65535);
+        int64_t dc = (q * q) >> 12;
+        int64_t c = settings.linf ? std::max(parent.c, dc) : usat(parent.c + dc, 20);
+        int64_t pi = 0;
+        if (!zero) {
+          unsigned index = static_cast<unsigned>((s + points - 1) / 2);
+          for (unsigned i = 0; i < m; ++i) {
+            int64_t la = req.level_prior[rho][i];
+            unsigned bit = gray_bit(index, m, i);
+            if ((bit == 1 && la > 0) || (bit == 0 && la < 0)) pi += abs64(la);
+          }
+        }
+        int64_t a = usat(parent.a + (pi << settings.apriori_scale), 20);
+        candidates.push_back({static_cast<int>(p), s, a, c, usat(c + a, 20)});
+      }
+    }
+
+    // selection
+    std::stable_sort(candidates.begin(), candidates.end(),
+                     [](const Candidate& x, const Candidate& y) { return x.key < y.key; });
+    if (candidates.size() > static_cast<size_t>(kK)) candidates.resize(kK);
+
+    // update
+    std::vector<Survivor> next;
+    for (const Candidate& candidate : candidates) {
+      Survivor survivor = list[candidate.parent];
+      survivor.a = candidate.a;
+      survivor.c = candidate.c;
+      survivor.symbol[rho] = static_cast<unsigned>((candidate.s + points - 1) / 2);
+      int64_t s = candidate.s;
+      for (unsigned j = 0; j < k; ++j) {
+        int index = off_index(j, k);
+        int64_t re = req.off_re[index], im = req.off_im[index];
+        if (axis == 0) {
+          survivor.b[2 * j] = sat(survivor.b[2 * j] - re * s, 18);
+          survivor.b[2 * j + 1] = sat(survivor.b[2 * j + 1] - im * s, 18);
+        } else {
+          survivor.b[2 * j] = sat(survivor.b[2 * j] + im * s, 18);
+          survivor.b[2 * j + 1] = sat(survivor.b[2 * j + 1] - re * s, 18);
+        }
+      }
+      next.push_back(survivor);
+    }
+    list.swap(next);
+
+    record.count = static_cast<int>(list.size());
+    for (size_t e = 0; e < list.size(); ++e) {
+      record.symbol[e] = list[e].symbol[rho];
+      record.parent[e] = static_cast<unsigned>(candidates[e].parent);
+      record.a[e] = static_cast<unsigned>(list[e].a);
+      record.c[e] = static_cast<unsigned>(list[e].c);
+      record.valid[e] = true;
+    }
+    if (trace) trace->stage[stage - 1] = record;
+  }
+
+  LaneRsp rsp;
+  rsp.meta = req.meta;
+  if (req.meta.flags & (kFlagNotReady | kFlagIndexErr)) return rsp;
+
+  // LLRs
+  int64_t best = key_of(list[0]);
+  for (unsigned k = 0; k < n; ++k) {
+    if (req.zero_diag[k] || req.r_diag[k] == 0) continue;
+    unsigned m = bits_per_axis(req.mods[k]);
+    for (unsigned bit = 0; bit < 2 * m; ++bit) {
+      int rho = static_cast<int>(2 * k + bit / m);
+      unsigned label = bit % m;
+      unsigned own = gray_bit(list[0].symbol[rho], m, label);
+      int64_t mag = settings.clip;
+      for (size_t e = 1; e < list.size(); ++e) {
+        if (gray_bit(list[e].symbol[rho], m, label) != own) {
+          mag = std::min<int64_t>((key_of(list[e]) - best) >> settings.llr_shift, 127);
+          mag = std::max<int64_t>(mag, 1);
+          break;
+        }
+      }
+      int64_t llr = own ? -mag : mag;
+      unsigned slot = 10 * req.perm[k] + bit;
+      if (settings.extrinsic) llr = std::min<int64_t>(127, std::max<int64_t>(-127, llr - req.prior[slot]));
+      if (slot < static_cast<unsigned>(kSlots)) rsp.llr[slot] = static_cast<int8_t>(llr);
+    }
+  }
+  return rsp;
+}
+
+// packing
+
+namespace {
+
+void put_signed(Bits& bits, unsigned offset, unsigned width, int64_t value) {
+  bits.set(offset, width, static_cast<uint64_t>(value));
+}
+
+Settings unpack_settings(const Bits& bits, unsigned offset) {
+  Settings settings;
+  settings.linf = bits.get(offset, 1);
+  settings.extrinsic = bits.get(offset + 1, 1);
+  settings.llr_shift = static_cast<unsigned>(bits.get(offset + 2, 4));
+  settings.clip = static_cast<unsigned>(bits.get(offset + 6, 7));
+  settings.apriori_scale = static_cast<unsigned>(bits.get(offset + 13, 3));
+  return settings;
+}
+
+void pack_settings(Bits& bits, unsigned offset, const Settings& settings) {
+  bits.set(offset, 1, settings.linf);
+  bits.set(offset + 1, 1, settings.extrinsic);
+  bits.set(offset + 2, 4, settings.llr_shift);
+  bits.set(offset + 6, 7, settings.clip);
+  bits.set(offset + 13, 3, settings.apriori_scale);
+}
+
+void unpack_llrs(const Bits& bits, unsigned offset, int8_t* llr) {
+  for (int s = 0; s < kSlots; ++s) llr[s] = static_cast<int8_t>(bits.get_signed(offset + 8 * s, 8));
+}
+
+void pack_llrs(Bits& bits, unsigned offset, const int8_t* llr) {
+  for (int s = 0; s < kSlots; ++s) put_signed(bits, offset + 8 * s, 8, llr[s]);
+}
+
+// chan row fields, offsets inside a row
+constexpr unsigned kRowDiag = 0;
+constexpr unsigned kRowOff = 64;
+constexpr unsigned kRowQh = 256;
+constexpr unsigned kRowPerm = 768;
+constexpr unsigned kRowMods = 776;
+constexpr unsigned kRowZero = 788;
+
+// lane request fields
+constexpr unsigned kReqMeta = 0;
+constexpr unsigned kReqSettings = 41;
+constexpr unsigned kReqPrior = 57;
+constexpr unsigned kReqLevelPrior = 377;
+constexpr unsigned kReqStreams = 697;
+constexpr unsigned kReqPerm = 700;
+constexpr unsigned kReqZero = 708;
+constexpr unsigned kReqMods = 712;
+constexpr unsigned kReqOff = 724;
+constexpr unsigned kReqDiag = 916;
+constexpr unsigned kReqYtil = 980;
+
+// vector fields
+constexpr unsigned kVecLane = 0;
+constexpr unsigned kVecReadEn = 1;
+constexpr unsigned kVecBank = 2;
+constexpr unsigned kVecG = 3;
+constexpr unsigned kVecStreams = 19;
+constexpr unsigned kVecSettings = 22;
+constexpr unsigned kVecMeta = 38;
+constexpr unsigned kVecPrior = 79;
+constexpr unsigned kVecY = 399;
+
+}  // namespace
+
+Meta unpack_meta(const Bits& bits, unsigned offset) {
+  Meta meta;
+  meta.subcarrier = static_cast<unsigned>(bits.get(offset, 12));
+  meta.symbol = static_cast<unsigned>(bits.get(offset + 12, 12));
+  meta.pkt_id = static_cast<unsigned>(bits.get(offset + 24, 8));
+  meta.last = bits.get(offset + 32, 1);
+  meta.flags = static_cast<unsigned>(bits.get(offset + 33, 8));
+  return meta;
+}
+
+void pack_meta(Bits& bits, unsigned offset, const Meta& meta) {
+  bits.set(offset, 12, meta.subcarrier);
+  bits.set(offset + 12, 12, meta.symbol);
+  bits.set(offset + 24, 8, meta.pkt_id);
+  bits.set(offset + 32, 1, meta.last);
+  bits.set(offset + 33, 8, meta.flags);
+}
+
+QrReq unpack_qr_req(const Bits& bits) {
+  QrReq req;
+  req.addr = static_cast<unsigned>(bits.get(0, 12));
+  req.bank = static_cast<unsigned>(bits.get(12, 1));
+  req.g = static_cast<unsigned>(bits.get(13, 16));
+  for (int j = 0; j < kStreams; ++j) req.mods[j] = static_cast<unsigned>(bits.get(29 + 3 * j, 3));
+  req.n_streams = static_cast<unsigned>(bits.get(41, 3));
+  for (int j = 0; j < kStreams; ++j)
+    for (int i = 0; i < kStreams; ++i) {
+      unsigned offset = 44 + (4 * j + i) * 32;
+      req.h_re[j][i] = static_cast<int>(bits.get_signed(offset, 16));
+      req.h_im[j][i] = static_cast<int>(bits.get_signed(offset + 16, 16));
+    }
+  return req;
+}
+
+Bits pack_qr_req(const QrReq& req) {
+  Bits bits(kQrReqBits);
+  bits.set(0, 12, req.addr);
+  bits.set(12, 1, req.bank);
+  bits.set(13, 16, req.g);
+  for (int j = 0; j < kStreams; ++j) bits.set(29 + 3 * j, 3, req.mods[j]);
+  bits.set(41, 3, req.n_streams);
+  for (int j = 0; j < kStreams; ++j)
+    for (int i = 0; i < kStreams; ++i) {
+      unsigned offset = 44 + (4 * j + i) * 32;
+      put_signed(bits, offset, 16, req.h_re[j][i]);
+      put_signed(bits, offset + 16, 16, req.h_im[j][i]);
+    }
+  return bits;
+}
+
+ChanRow unpack_row(const Bits& bits) {
+  ChanRow row;
+  for (int k = 0; k < kStreams; ++k) {
+    row.r_diag[k] = static_cast<int>(bits.get_signed(kRowDiag + 16 * k, 16));
+    row.perm[k] = static_cast<unsigned>(bits.get(kRowPerm + 2 * k, 2));
+    row.mods[k] = static_cast<unsigned>(bits.get(kRowMods + 3 * k, 3));
+    row.zero_diag[k] = bits.get(kRowZero + k, 1);
+    for (int i = 0; i < kStreams; ++i) {
+      unsigned offset = kRowQh + (4 * k + i) * 32;
+      row.qh_re[k][i] = static_cast<int>(bits.get_signed(offset, 16));
+      row.qh_im[k][i] = static_cast<int>(bits.get_signed(offset + 16, 16));
+    }
+  }
+  for (int n = 0; n < kOffDiag; ++n) {
+    row.off_re[n] = static_cast<int>(bits.get_signed(kRowOff + 32 * n, 16));
+    row.off_im[n] = static_cast<int>(bits.get_signed(kRowOff + 32 * n + 16, 16));
+  }
+  return row;
+}
+
+Bits pack_row(const ChanRow& row) {
+  Bits bits(kRowBits);
+  for (int k = 0; k < kStreams; ++k) {
+    put_signed(bits, kRowDiag + 16 * k, 16, row.r_diag[k]);
+    bits.set(kRowPerm + 2 * k, 2, row.perm[k]);
+    bits.set(kRowMods + 3 * k, 3, row.mods[k]);
+    bits.set(kRowZero + k, 1, row.zero_diag[k]);
+    for (int i = 0; i < kStreams; ++i) {
+      unsigned offset = kRowQh + (4 * k + i) * 32;
+      put_signed(bits, offset, 16, row.qh_re[k][i]);
+      put_signed(bits, offset + 16, 16, row.qh_im[k][i]);
+    }
+  }
+  for (int n = 0; n < kOffDiag; ++n) {
+    put_signed(bits, kRowOff + 32 * n, 16, row.off_re[n]);
+    put_signed(bits, kRowOff + 32 * n + 16, 16, row.off_im[n]);
+  }
+  return bits;
+}
+
+Vec unpack_vec(const Bits& bits) {
+  Vec vec;
+  vec.lane = bits.get(kVecLane, 1);
+  vec.read_en = bits.get(kVecReadEn, 1);
+  vec.bank = static_cast<unsigned>(bits.get(kVecBank, 1));
+  vec.g = static_cast<unsigned>(bits.get(kVecG, 16));
+  vec.n_streams = static_cast<unsigned>(bits.get(kVecStreams, 3));
+  vec.settings = unpack_settings(bits, kVecSettings);
+  vec.meta = unpack_meta(bits, kVecMeta);
+  unpack_llrs(bits, kVecPrior, vec.prior);
+  for (int i = 0; i < kStreams; ++i) {
+    vec.y_re[i] = static_cast<int>(bits.get_signed(kVecY + 32 * i, 16));
+    vec.y_im[i] = static_cast<int>(bits.get_signed(kVecY + 32 * i + 16, 16));
+  }
+  return vec;
+}
+
+Bits pack_vec(const Vec& vec) {
+  Bits bits(kVecBits);
+  bits.set(kVecLane, 1, vec.lane);
+  bits.set(kVecReadEn, 1, vec.read_en);
+  bits.set(kVecBank, 1, vec.bank);
+  bits.set(kVecG, 16, vec.g);
+  bits.set(kVecStreams, 3, vec.n_streams);
+  pack_settings(bits, kVecSettings, vec.settings);
+  pack_meta(bits, kVecMeta, vec.meta);
+  pack_llrs(bits, kVecPrior, vec.prior);
+  for (int i = 0; i < kStreams; ++i) {
+    put_signed(bits, kVecY + 32 * i, 16, vec.y_re[i]);
+    put_signed(bits, kVecY + 32 * i + 16, 16, vec.y_im[i]);
+  }
+  return bits;
+}
+
+LaneReq unpack_lane_req(const Bits& bits) {
+  LaneReq req;
+  req.meta = unpack_meta(bits, kReqMeta);
+  req.settings = unpack_settings(bits, kReqSettings);
+  unpack_llrs(bits, kReqPrior, req.prior);
+  for (int rho = 0; rho < kRows; ++rho) {
+    for (int i = 0; i < 5; ++i)
+      req.level_prior[rho][i] = static_cast<int8_t>(bits.get_signed(kReqLevelPrior + 40 * rho + 8 * i, 8));
+    req.ytil[rho] = static_cast<int>(bits.get_signed(kReqYtil + 18 * rho, 18));
+  }
+  req.n_streams = static_cast<unsigned>(bits.get(kReqStreams, 3));
+  for (int k = 0; k < kStreams; ++k) {
+    req.perm[k] = static_cast<unsigned>(bits.get(kReqPerm + 2 * k, 2));
+    req.zero_diag[k] = bits.get(kReqZero + k, 1);
+    req.mods[k] = static_cast<unsigned>(bits.get(kReqMods + 3 * k, 3));
+    req.r_diag[k] = static_cast<int>(bits.get_signed(kReqDiag + 16 * k, 16));
+  }
+  for (int n = 0; n < kOffDiag; ++n) {
+    req.off_re[n] = static_cast<int>(bits.get_signed(kReqOff + 32 * n, 16));
+    req.off_im[n] = static_cast<int>(bits.get_signed(kReqOff + 32 * n + 16, 16));
+  }
+  return req;
+}
+
+Bits pack_lane_req(const LaneReq& req) {
+  Bits bits(kLaneReqBits);
+  pack_meta(bits, kReqMeta, req.meta);
+  pack_settings(bits, kReqSettings, req.settings);
+  pack_llrs(bits, kReqPrior, req.prior);
+  for (int rho = 0; rho < kRows; ++rho) {
+    for (int i = 0; i < 5; ++i) put_signed(bits, kReqLevelPrior + 40 * rho + 8 * i, 8, req.level_prior[rho][i]);
+    put_signed(bits, kReqYtil + 18 * rho, 18, req.ytil[rho]);
+  }
+  bits.set(kReqStreams, 3, req.n_streams);
+  for (int k = 0; k < kStreams; ++k) {
+    bits.set(kReqPerm + 2 * k, 2, req.perm[k]);
+    bits.set(kReqZero + k, 1, req.zero_diag[k]);
+    bits.set(kReqMods + 3 * k, 3, req.mods[k]);
+    put_signed(bits, kReqDiag + 16 * k, 16, req.r_diag[k]);
+  }
+  for (int n = 0; n < kOffDiag; ++n) {
+    put_signed(bits, kReqOff + 32 * n, 16, req.off_re[n]);
+    put_signed(bits, kReqOff + 32 * n + 16, 16, req.off_im[n]);
+  }
+  return bits;
+}
+
+LaneRsp unpack_lane_rsp(const Bits& bits) {
+  LaneRsp rsp;
+  rsp.meta = unpack_meta(bits, 0);
+  unpack_llrs(bits, kMetaBits, rsp.llr);
+  return rsp;
+}
+
+Bits pack_lane_rsp(const LaneRsp& rsp) {
+  Bits bits(kLaneRspBits);
+  pack_meta(bits, 0, rsp.meta);
+  pack_llrs(bits, kMetaBits, rsp.llr);
+  return bits;
+}
+
+Desc unpack_desc(const Bits& bits) {
+  Desc desc;
+  desc.pkt_id = static_cast<unsigned>(bits.get(0, 8));
+  desc.n_sc = static_cast<unsigned>(bits.get(8, 13));
+  desc.n_sym = static_cast<unsigned>(bits.get(21, 16));
+  desc.n_streams = static_cast<unsigned>(bits.get(37, 3));
+  for (int j = 0; j < kStreams; ++j) desc.mods[j] = static_cast<unsigned>(bits.get(40 + 3 * j, 3));
+  desc.g = static_cast<unsigned>(bits.get(52, 16));
+  desc.deadline = bits.get(68, 64);
+  return desc;
+}
+
+Bits pack_desc(const Desc& desc) {
+  Bits bits(kDescBits);
+  bits.set(0, 8, desc.pkt_id);
+  bits.set(8, 13, desc.n_sc);
+  bits.set(21, 16, desc.n_sym);
+  bits.set(37, 3, desc.n_streams);
+  for (int j = 0; j < kStreams; ++j) bits.set(40 + 3 * j, 3, desc.mods[j]);
+  bits.set(52, 16, desc.g);
+  bits.set(68, 64, desc.deadline);
+  return bits;
+}
+
+// transaction-level model of the block
+
+namespace {
+
+bool desc_valid(const Desc& desc) {
+  if (desc.n_sc == 0 || desc.n_sc > 4096 || desc.n_sym == 0) return false;
+  if (desc.n_streams == 0 || desc.n_streams > 4) return false;
+  for (unsigned j = 0; j < desc.n_streams; ++j)
+    if (desc.mods[j] > 4) return false;
+  return true;
+}
+
+// order of an a-priori beat against a vector: -1 older, 0 equal, +1 newer
+int prior_order(unsigned beat_symbol, unsigned beat_sc, unsigned symbol, unsigned sc) {
+  int diff = static_cast<int>((beat_symbol - symbol) & 0xFFFu);
+  if (diff >= 2048) diff -= 4096;
+  if (diff != 0) return diff < 0 ? -1 : 1;
+  if (beat_sc != sc) return beat_sc < sc ? -1 : 1;
+  return 0;
+}
+
+constexpr uint64_t kQrSlack = 200;
+
+}  // namespace
+
+Top::Top() { reset(); }
+
+void Top::reset() {
+  settings_ = Settings{};
+  queue_.clear();
+  next_seq_ = 0;
+  chan_pos_ = 0;
+  chan_mode_ = ChanMode::kIdle;
+  chan_packet_.reset();
+  chan_count_ = 0;
+  data_pos_ = 0;
+  data_packet_.reset();
+  data_tlasts_ = 0;
+  outputs_.clear();
+  pending_.clear();
+  for (long long& value : counts_) value = 0;
+  ready_unknown_ = 0;
+}
+
+void Top::write_settings(uint32_t value) { settings_ = settings_from_register(value); }
+
+void Top::write_ctrl(uint32_t value) {
+  if (value & 2u) {
+    for (long long& count : counts_) count = 0;
+    ready_unknown_ = 0;
+  }
+}
+
+void Top::count(int code, int amount) { counts_[code] += amount; }
+
+int Top::events(int code) const {
+  if (code < 0 || code >= kEvents) return -1;
+  if (code == kEvDeadlineMiss || code == kEvOverrun) return -1;
+  return static_cast<int>(std::min<long long>(counts_[code], 0x7FFFFFFF));
+}
+
+// A descriptor leaves once both sides are done with it. The model takes QR
+// rows as written at the last channel beat, so a slot frees up to
+// 2 N_sc + 200 cycles earlier than in the block.
+void Top::retire() {
+  for (auto it = queue_.begin(); it != queue_.end();) {
+    const Packet& packet = **it;
+    bool chan_done = packet.chan == ChanState::kSkipped || packet.chan == ChanState::kDropped ||
+                     packet.chan == ChanState::kComplete;
+    if (chan_done && packet.data_finished)
+      it = queue_.erase(it);
+    else
+      ++it;
+  }
+}
+
+bool Top::push(const Desc& desc) {
+  bool valid = desc_valid(desc);
+  bool full = queue_.size() >= 4;
+  if (!valid) count(kEvDescInvalid);
+  if (full) count(kEvQueueOverflow);
+  if (!valid || full) return false;
+  auto packet = std::make_shared<Packet>();
+  packet->seq = next_seq_++;
+  packet->desc = desc;
+  queue_.push_back(packet);
+  return true;
+}
+
+void Top::chan_beat(const int re[kStreams], const int im[kStreams], unsigned user, bool last,
+                    uint64_t cycle) {
+  unsigned subcarrier = user & 0xFFFu;
+  unsigned column = (user >> 12) & 3u;
+  unsigned pkt_id = (user >> 14) & 0xFFu;
+
+  switch (chan_mode_) {
+    case ChanMode::kOpen:
+      chan_place(re, im, last, cycle);
+      return;
+    case ChanMode::kDropFraming:
+      count(kEvFramingDrop);
+      if (last) chan_mode_ = ChanMode::kIdle;
+      return;
+    case ChanMode::kDropChannel:
+    case ChanMode::kDropLate:
+      if (last) chan_mode_ = ChanMode::kIdle;
+      return;
+    case ChanMode::kIdle:
+      break;
+  }
+
+  if (subcarrier != 0 || column != 0) {
+    count(kEvFramingDrop);
+    return;
+  }
+
+  std::shared_ptr<Packet> taken;
+  bool any_ahead = false;
+  for (const auto& packet : queue_) {
+    if (packet->seq < chan_pos_) continue;
+    any_ahead = true;
+    if (packet->desc.pkt_id == pkt_id) {
+      taken = packet;
+      break;
+    }
+  }
+  if (!any_ahead) {
+    // the start beat should have waited for a descriptor
+    ++anomalies_;
+    count(kEvFramingDrop);
+    if (!last) chan_mode_ = ChanMode::kDropFraming;
+    return;
+  }
+  if (!taken) {
+    count(kEvFramingDrop);
+    if (!last) chan_mode_ = ChanMode::kDropFraming;
+    return;
+  }
+
+  for (const auto& packet : queue_) {
+    if (packet->seq >= chan_pos_ && packet->seq < taken->seq) {
+      packet->chan = ChanState::kSkipped;
+      count(kEvPacketSkipped);
+      resolve_pending(packet);
+    }
+  }
+  chan_pos_ = taken->seq + 1;
+
+  if (taken->data_finished) {
+    taken->chan = ChanState::kDropped;
+    count(kEvChannelDrop);
+    chan_mode_ = last ? ChanMode::kIdle : ChanMode::kDropChannel;
+    retire();
+    return;
+  }
+
+  taken->chan = ChanState::kOpen;
+  taken->settings = settings_;
+  taken->first_cycle = cycle;
+  taken->rows.assign(taken->desc.n_sc, ChanRow{});
+  taken->written.assign(taken->desc.n_sc, false);
+  chan_packet_ = taken;
+  chan_count_ = 0;
+  chan_mode_ = ChanMode::kOpen;
+  retire();
+  chan_place(re, im, last, cycle);
+}
+
+void Top::chan_place(const int re[kStreams], const int im[kStreams], bool last, uint64_t cycle) {
+  Packet& packet = *chan_packet_;
+  unsigned streams = packet.desc.n_streams;
+  unsigned total = streams * packet.desc.n_sc;
+  unsigned subcarrier = chan_count_ / streams;
+  unsigned column = chan_count_ % streams;
+  for (int i = 0; i < kStreams; ++i) {
+    column_re_[column][i] = re[i];
+    column_im_[column][i] = im[i];
+  }
+  ++chan_count_;
+
+  if (column == streams - 1) {
+    QrReq req;
+    for (unsigned j = 0; j < streams; ++j)
+      for (int i = 0; i < kStreams; ++i) {
+        req.h_re[j][i] = column_re_[j][i];
+        req.h_im[j][i] = column_im_[j][i];
+      }
+    req.n_streams = streams;
+    for (int j = 0; j < kStreams; ++j) req.mods[j] = packet.desc.mods[j];
+    req.g = packet.desc.g;
+    req.addr = subcarrier;
+    packet.rows[subcarrier] = qr(req);
+    packet.written[subcarrier] = true;
+  }
+
+  if (last && chan_count_ < total) {
+    count(kEvChannelLength);
+    chan_mode_ = ChanMode::kIdle;
+    chan_complete(cycle);
+  } else if (chan_count_ == total) {
+    if (!last) {
+      count(kEvChannelLength);
+      chan_mode_ = ChanMode::kDropLate;
+    } else {
+      chan_mode_ = ChanMode::kIdle;
+    }
+    chan_complete(cycle);
+  }
+}
+
+void Top::chan_complete(uint64_t cycle) {
+  std::shared_ptr<Packet> packet = chan_packet_;
+  packet->chan = ChanState::kComplete;
+  packet->last_cycle = cycle;
+  chan_packet_.reset();
+  resolve_pending(packet);
+  retire();
+}
+
+// Vectors accepted while their channel was open learn at its end whether
+// their row exists. A missing row makes them not ready in any timing.
+void Top::resolve_pending(const std::shared_ptr<Packet>& packet) {
+  for (auto it = pending_.begin(); it != pending_.end();) {
+    Output& output = **it;
+    if (output.packet != packet) {
+      ++it;
+      continue;
+    }
+    unsigned sc = output.meta.subcarrier;
+    bool row = packet->chan == ChanState::kComplete && sc < packet->written.size() &&
+               packet->written[sc];
+    if (row) {
+      output.readiness = Readiness::kUnknown;
+      ++ready_unknown_;
+    } else {
+      output.readiness = Readiness::kNotReady;
+      count(kEvNotReady);
+    }
+    it = pending_.erase(it);
+  }
+}
+
+void Top::prior_offer(const int8_t llr[kSlots], unsigned user) {
+  PriorBeat beat;
+  std::copy(llr, llr + kSlots, beat.llr);
+  beat.subcarrier = user & 0xFFFu;
+  beat.symbol = (user >> 12) & 0xFFFu;
+  priors_.push_back(beat);
+}
+
+void Top::prior_flush() { priors_.clear(); }
+
+void Top::rx_beat(const int re[kStreams], const int im[kStreams], uint64_t user, bool last,
+                  uint64_t cycle) {
+  unsigned subcarrier = static_cast<unsigned>(user & 0xFFFu);
+  unsigned symbol = static_cast<unsigned>((user >> 12) & 0xFFFu);
+  unsigned pkt_id = static_cast<unsigned>((user >> 24) & 0xFFu);
+  bool flagged = (user >> 32) & 1u;
+
+  // opening
+  if (!data_packet_) {
+    if (symbol != 0 || subcarrier != 0) {
+      count(kEvFramingDrop);
+      return;
+    }
+    std::shared_ptr<Packet> taken;
+    bool any_ahead = false;
+    for (const auto& packet : queue_) {
+      if (packet->seq < data_pos_) continue;
+      any_ahead = true;
+      if (packet->desc.pkt_id == pkt_id) {
+        taken = packet;
+        break;
+      }
+    }
+    if (!any_ahead) ++anomalies_;
+    if (!taken) {
+      count(kEvFramingDrop);
+      return;
+    }
+    for (const auto& packet : queue_) {
+      if (packet->seq >= data_pos_ && packet->seq < taken->seq) {
+        packet->data_finished = true;
+        count(kEvPacketSkipped);
+      }
+    }
+    data_pos_ = taken->seq + 1;
+    data_packet_ = taken;
+    data_tlasts_ = 0;
+    retire();
+  }
+
+  auto output = std::make_shared<Output>();
+  output->packet = data_packet_;
+  for (int i = 0; i < kStreams; ++i) {
+    output->y_re[i] = re[i];
+    output->y_im[i] = im[i];
+  }
+  output->meta.subcarrier = subcarrier;
+  output->meta.symbol = symbol;
+  output->meta.pkt_id = pkt_id;
+  output->meta.last = last;
+  output->timestamp = cycle;
+
+  // a-priori join
+  if (flagged) {
+    bool joined = false;
+    while (!priors_.empty()) {
+      const PriorBeat& beat = priors_.front();
+      int order = prior_order(beat.symbol, beat.subcarrier, symbol, subcarrier);
+      if (order < 0) {
+        count(kEvAprioriError);
+        priors_.pop_front();
+        continue;
+      }
+      if (order == 0) {
+        std::copy(beat.llr, beat.llr + kSlots, output->prior);
+        output->meta.flags |= kFlagAprioriUsed;
+        priors_.pop_front();
+      } else {
+        output->meta.flags |= kFlagAprioriErr;
+        count(kEvAprioriError);
+      }
+      joined = true;
+      break;
+    }
+    if (!joined) {
+      // a flagged vector should have waited for an a-priori beat
+      ++anomalies_;
+      output->meta.flags |= kFlagAprioriErr;
+    }
+  }
+
+  // checks
+  const Packet& packet = *data_packet_;
+  if (subcarrier >= packet.desc.n_sc) {
+    output->meta.flags |= kFlagIndexErr;
+    output->readiness = Readiness::kNotReady;
+    count(kEvIndexError);
+  } else if (packet.chan == ChanState::kOpen && packet.first_cycle < cycle) {
+    output->readiness = Readiness::kPending;
+    pending_.push_back(output);
+  } else if (packet.chan == ChanState::kComplete && packet.first_cycle < cycle) {
+    bool row = packet.written[subcarrier];
+    if (!row) {
+      output->readiness = Readiness::kNotReady;
+      count(kEvNotReady);
+    } else if (cycle >= packet.last_cycle + 2 * uint64_t{packet.desc.n_sc} + kQrSlack) {
+      output->readiness = Readiness::kReady;
+    } else {
+      output->readiness = Readiness::kUnknown;
+      ++ready_unknown_;
+    }
+  } else {
+    output->readiness = Readiness::kNotReady;
+    count(kEvNotReady);
+  }
+  outputs_.push_back(output);
+
+  // symbol and packet end
+  if (last && ++data_tlasts_ >= packet.desc.n_sym) {
+    data_packet_->data_finished = true;
+    data_packet_.reset();
+    retire();
+  }
+}
+
+bool Top::pop(OutBeat& beat) {
+  if (outputs_.empty()) return false;
+  std::shared_ptr<Output> output = outputs_.front();
+  outputs_.pop_front();
+
+  // a vector whose channel is still open when it leaves cannot have been ready
+  if (output->readiness == Readiness::kPending) {
+    for (auto it = pending_.begin(); it != pending_.end(); ++it)
+      if (*it == output) {
+        pending_.erase(it);
+        break;
+      }
+    output->readiness = Readiness::kNotReady;
+    count(kEvNotReady);
+  }
+
+  beat = OutBeat{};
+  beat.subcarrier = output->meta.subcarrier;
+  beat.symbol = output->meta.symbol;
+  beat.pkt_id = output->meta.pkt_id;
+  beat.timestamp = output->timestamp;
+  beat.last = output->meta.last;
+  beat.flags = output->meta.flags;
+  beat.ready_known = output->readiness != Readiness::kUnknown;
+
+  if (output->readiness == Readiness::kNotReady) {
+    if (!(beat.flags & kFlagIndexErr)) beat.flags |= kFlagNotReady;
+    return true;
+  }
+
+  const Packet& packet = *output->packet;
+  Vec vec;
+  std::copy(output->y_re, output->y_re + kStreams, vec.y_re);
+  std::copy(output->y_im, output->y_im + kStreams, vec.y_im);
+  std::copy(output->prior, output->prior + kSlots, vec.prior);
+  vec.meta = output->meta;
+  vec.settings = packet.settings;
+  vec.n_streams = packet.desc.n_streams;
+  vec.g = packet.desc.g;
+  vec.read_en = true;
+  LaneRsp rsp = lane(rotate(vec, packet.rows[output->meta.subcarrier]));
+  std::copy(rsp.llr, rsp.llr + kSlots, beat.llr);
+  return true;
+}
+
+}  // namespace bb

@@ -1,0 +1,289 @@
+// Bit-exact reference model of the detector, free of simulator types
+#ifndef BB_MODEL_H
+#define BB_MODEL_H
+
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <vector>
+
+namespace bb {
+
+// widths of the packed structs of bb_pkg
+constexpr unsigned kQrReqBits = 556;
+constexpr unsigned kRowBits = 792;
+constexpr unsigned kVecBits = 527;
+constexpr unsigned kLaneReqBits = 1124;
+constexpr unsigned kLaneRspBits = 361;
+constexpr unsigned kDescBits = 132;
+constexpr unsigned kMetaBits = 41;
+constexpr unsigned kSettingsBits = 16;
+
+constexpr int kStreams = 4;
+constexpr int kRows = 8;
+constexpr int kSlots = 40;
+constexpr int kK = 16;
+constexpr int kWindow = 16;
+constexpr int kOffDiag = 6;
+
+enum Flag : unsigned {
+  kFlagMarker = 1u << 0,
+  kFlagNotReady = 1u << 1,
+  kFlagIndexErr = 1u << 2,
+  kFlagAprioriErr = 1u << 3,
+  kFlagAprioriUsed = 1u << 4,
+};
+
+enum Event : int {
+  kEvNotReady = 0,
+  kEvFramingDrop = 1,
+  kEvChannelDrop = 2,
+  kEvDeadlineMiss = 3,
+  kEvIndexError = 4,
+  kEvChannelLength = 5,
+  kEvAprioriError = 6,
+  kEvOverrun = 7,
+  kEvQueueOverflow = 8,
+  kEvDescInvalid = 9,
+  kEvPacketSkipped = 10,
+  kEvents = 11,
+};
+
+// little-endian word array as the simulator passes packed vectors
+class Bits {
+ public:
+  explicit Bits(unsigned width);
+  Bits(unsigned width, const uint32_t* words);
+  uint64_t get(unsigned offset, unsigned width) const;
+  int64_t get_signed(unsigned offset, unsigned width) const;
+  void set(unsigned offset, unsigned width, uint64_t value);
+  void copy_to(uint32_t* words) const;
+  unsigned width() const { return width_; }
+
+ private:
+  unsigned width_;
+  std::vector<uint32_t> words_;
+};
+
+struct Settings {
+  unsigned apriori_scale = 2;
+  unsigned clip = 127;
+  unsigned llr_shift = 2;
+  bool extrinsic = false;
+  bool linf = false;
+};
+
+Settings settings_from_register(uint32_t value);
+uint32_t settings_to_register(const Settings& settings);
+
+struct Meta {
+  unsigned flags = 0;
+  bool last = false;
+  unsigned pkt_id = 0;
+  unsigned symbol = 0;
+  unsigned subcarrier = 0;
+};
+
+struct QrReq {
+  int h_re[kStreams][kStreams] = {};  // [column][antenna]
+  int h_im[kStreams][kStreams] = {};
+  unsigned n_streams = 1;
+  unsigned mods[kStreams] = {};  // user order
+  unsigned g = 0;
+  unsigned bank = 0;
+  unsigned addr = 0;
+};
+
+struct ChanRow {
+  bool zero_diag[kStreams] = {};
+  unsigned mods[kStreams] = {};  // sorted order
+  unsigned perm[kStreams] = {};
+  int qh_re[kStreams][kStreams] = {};  // [k][antenna]
+  int qh_im[kStreams][kStreams] = {};
+  int off_re[kOffDiag] = {};
+  int off_im[kOffDiag] = {};
+  int r_diag[kStreams] = {};
+};
+
+struct Vec {
+  int y_re[kStreams] = {};
+  int y_im[kStreams] = {};
+  int8_t prior[kSlots] = {};
+  Meta meta;
+  Settings settings;
+  unsigned n_streams = 1;
+  unsigned g = 0;
+  unsigned bank = 0;
+  bool read_en = false;
+  bool lane = false;
+};
+
+struct LaneReq {
+  int ytil[kRows] = {};
+  int r_diag[kStreams] = {};
+  int off_re[kOffDiag] = {};
+  int off_im[kOffDiag] = {};
+  unsigned mods[kStreams] = {};
+  bool zero_diag[kStreams] = {};
+  unsigned perm[kStreams] = {};
+  unsigned n_streams = 1;
+  int8_t level_prior[kRows][5] = {};
+  int8_t prior[kSlots] = {};
+  Settings settings;
+  Meta meta;
+};
+
+struct LaneRsp {
+  int8_t llr[kSlots] = {};
+  Meta meta;
+};
+
+// survivor list after one stage, for the lane checkers
+struct StageList {
+  int count = 0;
+  unsigned symbol[kK] = {};  // PAM index
+  unsigned parent[kK] = {};
+  unsigned a[kK] = {};
+  unsigned c[kK] = {};
+  bool valid[kK] = {};
+};
+
+struct LaneTrace {
+  StageList stage[kRows];  // stage t at index t - 1
+};
+
+struct Desc {
+  unsigned pkt_id = 0;
+  unsigned n_sc = 1;
+  unsigned n_sym = 1;
+  unsigned n_streams = 1;
+  unsigned mods[kStreams] = {};
+  unsigned g = 0;
+  uint64_t deadline = 0;
+};
+
+// arithmetic units
+unsigned bits_per_axis(unsigned mod);
+unsigned qam_norm(unsigned mod);
+ChanRow qr(const QrReq& req);
+LaneReq rotate(const Vec& vec, const ChanRow& row);
+LaneRsp lane(const LaneReq& req, LaneTrace* trace = nullptr);
+
+// CORDIC words that left the 24-bit range since the last clear
+uint64_t cordic_overflows();
+void clear_cordic_overflows();
+
+// packing to and from the bb_pkg layouts
+QrReq unpack_qr_req(const Bits& bits);
+Bits pack_qr_req(const QrReq& req);
+ChanRow unpack_row(const Bits& bits);
+Bits pack_row(const ChanRow& row);
+Vec unpack_vec(const Bits& bits);
+Bits pack_vec(const Vec& vec);
+LaneReq unpack_lane_req(const Bits& bits);
+Bits pack_lane_req(const LaneReq& req);
+LaneRsp unpack_lane_rsp(const Bits& bits);
+Bits pack_lane_rsp(const LaneRsp& rsp);
+Desc unpack_desc(const Bits& bits);
+Bits pack_desc(const Desc& desc);
+Meta unpack_meta(const Bits& bits, unsigned offset);
+void pack_meta(Bits& bits, unsigned offset, const Meta& meta);
+
+// one expected output data beat
+struct OutBeat {
+  int8_t llr[kSlots] = {};
+  unsigned subcarrier = 0;
+  unsigned symbol = 0;
+  unsigned pkt_id = 0;
+  unsigned flags = 0;
+  uint64_t timestamp = 0;
+  bool last = false;
+  bool ready_known = true;
+};
+
+// transaction-level model of the whole block
+class Top {
+ public:
+  Top();
+  void reset();
+  void write_settings(uint32_t value);
+  void write_ctrl(uint32_t value);
+  bool push(const Desc& desc);
+  void chan_beat(const int re[kStreams], const int im[kStreams], unsigned user, bool last,
+                 uint64_t cycle);
+  void prior_offer(const int8_t llr[kSlots], unsigned user);
+  void prior_flush();
+  void rx_beat(const int re[kStreams], const int im[kStreams], uint64_t user, bool last,
+               uint64_t cycle);
+  bool pop(OutBeat& beat);
+  int events(int code) const;
+  int ready_unknown() const { return ready_unknown_; }
+  int anomalies() const { return anomalies_; }
+  int queue_size() const { return static_cast<int>(queue_.size()); }
+
+ private:
+  enum class ChanState { kWaiting, kSkipped, kDropped, kOpen, kComplete };
+  enum class ChanMode { kIdle, kOpen, kDropFraming, kDropChannel, kDropLate };
+  enum class Readiness { kReady, kNotReady, kPending, kUnknown };
+
+  struct Packet {
+    uint64_t seq = 0;
+    Desc desc;
+    ChanState chan = ChanState::kWaiting;
+    bool data_finished = false;
+    Settings settings;
+    std::vector<ChanRow> rows;
+    std::vector<bool> written;
+    uint64_t first_cycle = 0;
+    uint64_t last_cycle = 0;
+  };
+
+  struct Output {
+    std::shared_ptr<Packet> packet;
+    int y_re[kStreams] = {};
+    int y_im[kStreams] = {};
+    int8_t prior[kSlots] = {};
+    Meta meta;
+    uint64_t timestamp = 0;
+    Readiness readiness = Readiness::kNotReady;
+  };
+
+  struct PriorBeat {
+    int8_t llr[kSlots] = {};
+    unsigned subcarrier = 0;
+    unsigned symbol = 0;
+  };
+
+  void count(int code, int amount = 1);
+  void retire();
+  void resolve_pending(const std::shared_ptr<Packet>& packet);
+  void chan_place(const int re[kStreams], const int im[kStreams], bool last, uint64_t cycle);
+  void chan_complete(uint64_t cycle);
+
+  Settings settings_;
+  std::deque<std::shared_ptr<Packet>> queue_;
+  uint64_t next_seq_ = 0;
+
+  uint64_t chan_pos_ = 0;
+  ChanMode chan_mode_ = ChanMode::kIdle;
+  std::shared_ptr<Packet> chan_packet_;
+  unsigned chan_count_ = 0;
+  int column_re_[kStreams][kStreams] = {};
+  int column_im_[kStreams][kStreams] = {};
+
+  uint64_t data_pos_ = 0;
+  std::shared_ptr<Packet> data_packet_;
+  unsigned data_tlasts_ = 0;
+
+  std::deque<PriorBeat> priors_;
+  std::deque<std::shared_ptr<Output>> outputs_;
+  std::vector<std::shared_ptr<Output>> pending_;
+
+  long long counts_[kEvents] = {};
+  int ready_unknown_ = 0;
+  int anomalies_ = 0;
+};
+
+}  // namespace bb
+
+#endif

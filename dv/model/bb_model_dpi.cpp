@@ -1,0 +1,131 @@
+// DPI-C entry points of the reference model
+#include <cstdint>
+
+#include "bb_model.h"
+#include "svdpi.h"
+
+namespace {
+
+bb::LaneTrace g_trace;
+bool g_have_trace = false;
+bb::Top g_top;
+
+bb::Bits in_bits(unsigned width, const svBitVecVal* value) {
+  return bb::Bits(width, reinterpret_cast<const uint32_t*>(value));
+}
+
+void out_bits(const bb::Bits& bits, svBitVecVal* value) {
+  bits.copy_to(reinterpret_cast<uint32_t*>(value));
+}
+
+void read_samples(const svBitVecVal* data, int re[bb::kStreams], int im[bb::kStreams]) {
+  bb::Bits bits = in_bits(128, data);
+  for (int i = 0; i < bb::kStreams; ++i) {
+    re[i] = static_cast<int>(bits.get_signed(32 * i, 16));
+    im[i] = static_cast<int>(bits.get_signed(32 * i + 16, 16));
+  }
+}
+
+}  // namespace
+
+extern "C" {
+
+void bb_model_qr(const svBitVecVal* req, svBitVecVal* row) {
+  bb::QrReq request = bb::unpack_qr_req(in_bits(bb::kQrReqBits, req));
+  out_bits(bb::pack_row(bb::qr(request)), row);
+}
+
+void bb_model_rotate(const svBitVecVal* vec, const svBitVecVal* row, svBitVecVal* lane_req) {
+  bb::Vec vector = bb::unpack_vec(in_bits(bb::kVecBits, vec));
+  bb::ChanRow chan_row = bb::unpack_row(in_bits(bb::kRowBits, row));
+  out_bits(bb::pack_lane_req(bb::rotate(vector, chan_row)), lane_req);
+}
+
+void bb_model_lane(const svBitVecVal* req, svBitVecVal* rsp) {
+  bb::LaneReq request = bb::unpack_lane_req(in_bits(bb::kLaneReqBits, req));
+  g_trace = bb::LaneTrace{};
+  out_bits(bb::pack_lane_rsp(bb::lane(request, &g_trace)), rsp);
+  g_have_trace = true;
+}
+
+int bb_model_lane_stage(int stage, svBitVecVal* recs, svBitVecVal* metrics) {
+  bb::Bits rec_bits(16 * 9);
+  bb::Bits metric_bits(16 * 41);
+  int count = -1;
+  if (g_have_trace && stage >= 1 && stage <= bb::kRows) {
+    const bb::StageList& list = g_trace.stage[stage - 1];
+    count = list.count;
+    for (int n = 0; n < list.count; ++n) {
+      rec_bits.set(9 * n, 4, list.parent[n]);
+      rec_bits.set(9 * n + 4, 5, list.symbol[n]);
+      metric_bits.set(41 * n, 20, list.c[n]);
+      metric_bits.set(41 * n + 20, 20, list.a[n]);
+      metric_bits.set(41 * n + 40, 1, list.valid[n]);
+    }
+  }
+  out_bits(rec_bits, recs);
+  out_bits(metric_bits, metrics);
+  return count;
+}
+
+void bb_model_reset() { g_top.reset(); }
+
+void bb_model_settings(unsigned int value) { g_top.write_settings(value); }
+
+void bb_model_enable(unsigned int value) { g_top.write_ctrl(value); }
+
+int bb_model_push(const svBitVecVal* desc) {
+  return g_top.push(bb::unpack_desc(in_bits(bb::kDescBits, desc))) ? 1 : 0;
+}
+
+void bb_model_chan_beat(const svBitVecVal* data, const svBitVecVal* user, svBit last,
+                        unsigned long long cycle) {
+  int re[bb::kStreams], im[bb::kStreams];
+  read_samples(data, re, im);
+  unsigned tuser = static_cast<unsigned>(in_bits(22, user).get(0, 22));
+  g_top.chan_beat(re, im, tuser, last != 0, cycle);
+}
+
+void bb_model_prior_offer(const svBitVecVal* data, const svBitVecVal* user) {
+  bb::Bits bits = in_bits(320, data);
+  int8_t llr[bb::kSlots];
+  for (int s = 0; s < bb::kSlots; ++s) llr[s] = static_cast<int8_t>(bits.get_signed(8 * s, 8));
+  g_top.prior_offer(llr, static_cast<unsigned>(in_bits(24, user).get(0, 24)));
+}
+
+void bb_model_prior_flush() { g_top.prior_flush(); }
+
+void bb_model_rx_beat(const svBitVecVal* data, const svBitVecVal* user, svBit last,
+                      unsigned long long cycle) {
+  int re[bb::kStreams], im[bb::kStreams];
+  read_samples(data, re, im);
+  g_top.rx_beat(re, im, in_bits(33, user).get(0, 33), last != 0, cycle);
+}
+
+int bb_model_pop(svBitVecVal* data, svBitVecVal* user, svBit* last, unsigned int* ready_known) {
+  bb::OutBeat beat;
+  bb::Bits data_bits(320);
+  bb::Bits user_bits(104);
+  bool have = g_top.pop(beat);
+  if (have) {
+    for (int s = 0; s < bb::kSlots; ++s) data_bits.set(8 * s, 8, static_cast<uint8_t>(beat.llr[s]));
+    user_bits.set(0, 12, beat.subcarrier);
+    user_bits.set(12, 12, beat.symbol);
+    user_bits.set(24, 8, beat.pkt_id);
+    user_bits.set(32, 8, beat.flags);
+    user_bits.set(40, 64, beat.timestamp);
+  }
+  out_bits(data_bits, data);
+  out_bits(user_bits, user);
+  *last = have && beat.last;
+  *ready_known = have && beat.ready_known ? 1u : 0u;
+  return have ? 1 : 0;
+}
+
+int bb_model_events(int code) { return g_top.events(code); }
+
+int bb_model_ready_unknown() { return g_top.ready_unknown(); }
+
+int bb_model_anomalies() { return g_top.anomalies(); }
+
+}  // extern "C"

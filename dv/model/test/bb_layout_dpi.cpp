@@ -1,0 +1,143 @@
+// Field values as the model unpacks them, for the layout test
+#include "../bb_model.h"
+#include "svdpi.h"
+
+namespace {
+
+bb::Bits in_bits(unsigned width, const svBitVecVal* value) {
+  return bb::Bits(width, reinterpret_cast<const uint32_t*>(value));
+}
+
+int put_meta(int* values, int n, const bb::Meta& meta) {
+  values[n++] = static_cast<int>(meta.subcarrier);
+  values[n++] = static_cast<int>(meta.symbol);
+  values[n++] = static_cast<int>(meta.pkt_id);
+  values[n++] = meta.last;
+  values[n++] = static_cast<int>(meta.flags);
+  return n;
+}
+
+int put_settings(int* values, int n, const bb::Settings& settings) {
+  values[n++] = settings.linf;
+  values[n++] = settings.extrinsic;
+  values[n++] = static_cast<int>(settings.llr_shift);
+  values[n++] = static_cast<int>(settings.clip);
+  values[n++] = static_cast<int>(settings.apriori_scale);
+  return n;
+}
+
+}  // namespace
+
+extern "C" {
+
+// r_diag[4], off re/im[6], qh re/im[16], perm[4], mods[4], zero_diag[4]
+int bb_layout_row(const svBitVecVal* bits, int* values) {
+  bb::ChanRow row = bb::unpack_row(in_bits(bb::kRowBits, bits));
+  int n = 0;
+  for (int k = 0; k < 4; ++k) values[n++] = row.r_diag[k];
+  for (int o = 0; o < 6; ++o) {
+    values[n++] = row.off_re[o];
+    values[n++] = row.off_im[o];
+  }
+  for (int k = 0; k < 4; ++k)
+    for (int i = 0; i < 4; ++i) {
+      values[n++] = row.qh_re[k][i];
+      values[n++] = row.qh_im[k][i];
+    }
+  for (int k = 0; k < 4; ++k) values[n++] = static_cast<int>(row.perm[k]);
+  for (int k = 0; k < 4; ++k) values[n++] = static_cast<int>(row.mods[k]);
+  for (int k = 0; k < 4; ++k) values[n++] = row.zero_diag[k];
+  bb::Bits again = bb::pack_row(row);
+  bb::Bits original = in_bits(bb::kRowBits, bits);
+  for (unsigned b = 0; b < bb::kRowBits; ++b)
+    if (again.get(b, 1) != original.get(b, 1)) return -1;
+  return n;
+}
+
+// addr, bank, g, mods[4], n_streams, h re/im [column][antenna]
+int bb_layout_qr_req(const svBitVecVal* bits, int* values) {
+  bb::QrReq req = bb::unpack_qr_req(in_bits(bb::kQrReqBits, bits));
+  int n = 0;
+  values[n++] = static_cast<int>(req.addr);
+  values[n++] = static_cast<int>(req.bank);
+  values[n++] = static_cast<int>(req.g);
+  for (int j = 0; j < 4; ++j) values[n++] = static_cast<int>(req.mods[j]);
+  values[n++] = static_cast<int>(req.n_streams);
+  for (int j = 0; j < 4; ++j)
+    for (int i = 0; i < 4; ++i) {
+      values[n++] = req.h_re[j][i];
+      values[n++] = req.h_im[j][i];
+    }
+  return n;
+}
+
+// lane, read_en, bank, g, n_streams, settings, meta, prior[40], y re/im[4]
+int bb_layout_vec(const svBitVecVal* bits, int* values) {
+  bb::Vec vec = bb::unpack_vec(in_bits(bb::kVecBits, bits));
+  int n = 0;
+  values[n++] = vec.lane;
+  values[n++] = vec.read_en;
+  values[n++] = static_cast<int>(vec.bank);
+  values[n++] = static_cast<int>(vec.g);
+  values[n++] = static_cast<int>(vec.n_streams);
+  n = put_settings(values, n, vec.settings);
+  n = put_meta(values, n, vec.meta);
+  for (int s = 0; s < 40; ++s) values[n++] = vec.prior[s];
+  for (int i = 0; i < 4; ++i) {
+    values[n++] = vec.y_re[i];
+    values[n++] = vec.y_im[i];
+  }
+  return n;
+}
+
+// meta, settings, prior[40], level_prior[8][5], n_streams, perm[4],
+// zero_diag[4], mods[4], off re/im[6], r_diag[4], ytil[8]
+int bb_layout_lane_req(const svBitVecVal* bits, int* values) {
+  bb::LaneReq req = bb::unpack_lane_req(in_bits(bb::kLaneReqBits, bits));
+  int n = 0;
+  n = put_meta(values, n, req.meta);
+  n = put_settings(values, n, req.settings);
+  for (int s = 0; s < 40; ++s) values[n++] = req.prior[s];
+  for (int rho = 0; rho < 8; ++rho)
+    for (int i = 0; i < 5; ++i) values[n++] = req.level_prior[rho][i];
+  values[n++] = static_cast<int>(req.n_streams);
+  for (int k = 0; k < 4; ++k) values[n++] = static_cast<int>(req.perm[k]);
+  for (int k = 0; k < 4; ++k) values[n++] = req.zero_diag[k];
+  for (int k = 0; k < 4; ++k) values[n++] = static_cast<int>(req.mods[k]);
+  for (int o = 0; o < 6; ++o) {
+    values[n++] = req.off_re[o];
+    values[n++] = req.off_im[o];
+  }
+  for (int k = 0; k < 4; ++k) values[n++] = req.r_diag[k];
+  for (int rho = 0; rho < 8; ++rho) values[n++] = req.ytil[rho];
+  bb::Bits again = bb::pack_lane_req(req);
+  bb::Bits original = in_bits(bb::kLaneReqBits, bits);
+  for (unsigned b = 0; b < bb::kLaneReqBits; ++b)
+    if (again.get(b, 1) != original.get(b, 1)) return -1;
+  return n;
+}
+
+// pkt_id, n_sc, n_sym, n_streams, mods[4], g, deadline low and high words
+int bb_layout_desc(const svBitVecVal* bits, int* values) {
+  bb::Desc desc = bb::unpack_desc(in_bits(bb::kDescBits, bits));
+  int n = 0;
+  values[n++] = static_cast<int>(desc.pkt_id);
+  values[n++] = static_cast<int>(desc.n_sc);
+  values[n++] = static_cast<int>(desc.n_sym);
+  values[n++] = static_cast<int>(desc.n_streams);
+  for (int j = 0; j < 4; ++j) values[n++] = static_cast<int>(desc.mods[j]);
+  values[n++] = static_cast<int>(desc.g);
+  values[n++] = static_cast<int>(desc.deadline & 0xFFFFFFFFu);
+  values[n++] = static_cast<int>(desc.deadline >> 32);
+  return n;
+}
+
+// meta, llr[40]
+int bb_layout_lane_rsp(const svBitVecVal* bits, int* values) {
+  bb::LaneRsp rsp = bb::unpack_lane_rsp(in_bits(bb::kLaneRspBits, bits));
+  int n = put_meta(values, 0, rsp.meta);
+  for (int s = 0; s < 40; ++s) values[n++] = rsp.llr[s];
+  return n;
+}
+
+}  // extern "C"

@@ -1,0 +1,2 @@
+rtl/bb_pkg.sv
+dv/model/test/bb_model_layout_tb.sv

@@ -1,0 +1,408 @@
+// Hand-worked cases of the reference model, unit and top level
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+
+#include "../bb_model.h"
+
+namespace {
+
+int g_checks = 0;
+int g_failures = 0;
+
+void check(bool ok, const char* what) {
+  ++g_checks;
+  if (!ok) {
+    ++g_failures;
+    std::printf("FAIL %s\n", what);
+  }
+}
+
+void check_eq(long long got, long long want, const char* what) {
+  ++g_checks;
+  if (got != want) {
+    ++g_failures;
+    std::printf("FAIL %s: got %lld, want %lld\n", what, got, want);
+  }
+}
+
+// One stream, QPSK, h00 = 0.5, g = 1.0.
+// gc = (256 * 46341 + 2^15) >> 16 = 181, a00 = (16384 * 181 + 2^14) >> 15 = 91.
+// With the four guard bits the column enters as 91 * 16 = 1456. The phase
+// vectoring of (1456, 0) gives 1461 after corr, the Givens steps (0,1) and
+// (0,2) give 1464 and 1466, and round(1466, 4) = 92 against the exact 91.
+void qpsk_single_stream() {
+  bb::QrReq req;
+  req.n_streams = 1;
+  req.g = 256;
+  req.h_re[0][0] = 16384;
+  bb::ChanRow row = bb::qr(req);
+  check_eq(row.r_diag[0], 92, "qpsk r_diag[0]");
+  for (int k = 1; k < 4; ++k) check_eq(row.r_diag[k], 0, "qpsk r_diag unused");
+  for (int k = 0; k < 4; ++k) check_eq(row.perm[k], k, "qpsk perm");
+  check(!row.zero_diag[0], "qpsk zero_diag[0] clear");
+
+  // Q^H row 0 must still have unit norm, 2^14 at 14 fraction bits
+  double norm = 0;
+  for (int i = 0; i < 4; ++i) norm += double(row.qh_re[0][i]) * row.qh_re[0][i] + double(row.qh_im[0][i]) * row.qh_im[0][i];
+  check(std::fabs(std::sqrt(norm) / 16384.0 - 1.0) < 1e-3, "qpsk Q^H row norm");
+
+  // rotation of y = (0.25, 0) with that row: about 0.25 * g
+  bb::Vec vec;
+  vec.read_en = true;
+  vec.n_streams = 1;
+  vec.g = 256;
+  vec.y_re[0] = 8192;
+  bb::LaneReq lane_req = bb::rotate(vec, row);
+  check(std::abs(lane_req.ytil[0] - 64) <= 1, "qpsk ytil[0] near 64");
+  check_eq(lane_req.ytil[2], 0, "qpsk ytil of absent stream");
+}
+
+// Scaling with saturation, and the column order with a norm tie.
+void scaling_and_order() {
+  bb::QrReq req;
+  req.n_streams = 3;
+  req.g = 0xFFFF;
+  req.mods[0] = 0;
+  req.mods[1] = 1;
+  req.mods[2] = 1;
+  // gc0 = (65535 * 46341 + 2^15) >> 16 = 46340, a = sat16(round(32767 * 46340, 15)) = 32767
+  req.h_re[0][0] = 32767;
+  // gc1 = (65535 * 20724 + 2^15) >> 16 = 20724, a = round(-100 * 20724, 15) = floor(-62.75) = -63
+  req.h_re[1][0] = -100;
+  // column 2 has the same norm as column 1 (one part of 63)
+  req.h_im[2][3] = 100;
+  bb::ChanRow row = bb::qr(req);
+  // ascending norm, lower column first on the tie
+  check_eq(row.perm[0], 1, "order perm[0]");
+  check_eq(row.perm[1], 2, "order perm[1]");
+  check_eq(row.perm[2], 0, "order perm[2]");
+  check_eq(row.perm[3], 3, "order perm[3]");
+  check_eq(row.mods[2], 0, "order sorted mods[2]");
+  check_eq(row.mods[0], 1, "order sorted mods[0]");
+  check_eq(row.mods[3], 0, "order mods above N_s");
+}
+
+// A zero column is sorted first and detected last with one child.
+void zero_column() {
+  bb::QrReq req;
+  req.n_streams = 2;
+  req.g = 2048;
+  req.mods[0] = 1;
+  req.mods[1] = 1;
+  req.h_re[0][0] = 3000;
+  req.h_im[0][1] = -2000;
+  req.h_re[0][2] = 1000;
+  bb::ChanRow row = bb::qr(req);
+  check_eq(row.perm[0], 1, "zero column perm[0]");
+  check_eq(row.perm[1], 0, "zero column perm[1]");
+  check_eq(row.r_diag[0], 0, "zero column r_diag[0]");
+  check(row.zero_diag[0], "zero column zero_diag[0]");
+  check(row.r_diag[1] > 0, "zero column r_diag[1] positive");
+  for (int k = 0; k < 2; ++k) {
+    double norm = 0;
+    for (int i = 0; i < 4; ++i) norm += double(row.qh_re[k][i]) * row.qh_re[k][i] + double(row.qh_im[k][i]) * row.qh_im[k][i];
+    check(std::fabs(std::sqrt(norm) / 16384.0 - 1.0) < 2e-3, "zero column Q^H unitary");
+  }
+
+  bb::Vec vec;
+  vec.read_en = true;
+  vec.n_streams = 2;
+  vec.g = 2048;
+  vec.y_re[0] = 1200;
+  vec.y_im[1] = -800;
+  bb::LaneTrace trace;
+  bb::LaneRsp rsp = bb::lane(bb::rotate(vec, row), &trace);
+  for (int b = 0; b < 10; ++b) check_eq(rsp.llr[10 + b], 0, "zero column user stream 1 LLR");
+  bool any = false;
+  for (int b = 0; b < 4; ++b) any |= rsp.llr[b] != 0;
+  check(any, "zero column user stream 0 detected");
+  // stages 7 and 8 (rows 1 and 0) keep the parents with the one child +1 (index 2)
+  check_eq(trace.stage[6].count, 16, "zero column stage 7 count");
+  for (int n = 0; n < trace.stage[7].count; ++n) {
+    check_eq(trace.stage[7].symbol[n], 2, "zero column child +1");
+    check_eq(trace.stage[7].parent[n], n, "zero column parent kept");
+  }
+  check_eq(trace.stage[0].parent[0], 0, "pass-through stage parent");
+  check_eq(trace.stage[0].count, 1, "pass-through stage count");
+}
+
+// 16-QAM, one stream, r = 1.0, b = 2.0 on both axes: the points +1 and +3
+// tie and +1 comes first. Stage 7 (Q row) lists +1 +3 -1 -3 with dc 16 16
+// 144 400. In l2 stage 8 starts 32 32 32 32 160 160 160 ... and in
+// l-infinity 16 16 16 16 144 144 144 ... For b0 the first entry with I of -1
+// or -3 is entry 4, so mag = 128 >> 2 = 32. For b1 entry 1 (I = +3) ties
+// with entry 0, so mag = max(0, 1) = 1. Entry 0 is +1 +1, labels 11 11.
+void tie_16qam(bool linf) {
+  bb::LaneReq req;
+  req.n_streams = 1;
+  req.mods[0] = 1;
+  req.r_diag[0] = 256;
+  req.ytil[0] = 512;
+  req.ytil[1] = 512;
+  req.settings.linf = linf;
+  bb::LaneTrace trace;
+  bb::LaneRsp rsp = bb::lane(req, &trace);
+  const char* name = linf ? "tie l-inf" : "tie l2";
+  const unsigned stage7[4] = {2, 3, 1, 0};
+  const unsigned c7[4] = {16, 16, 144, 400};
+  check_eq(trace.stage[6].count, 4, name);
+  for (int n = 0; n < 4; ++n) {
+    check_eq(trace.stage[6].symbol[n], stage7[n], name);
+    check_eq(trace.stage[6].c[n], c7[n], name);
+  }
+  check_eq(trace.stage[7].count, 16, name);
+  check_eq(trace.stage[7].c[0], linf ? 16 : 32, name);
+  check_eq(trace.stage[7].c[4], linf ? 144 : 160, name);
+  const int want[4] = {-32, -1, -32, -1};
+  for (int b = 0; b < 4; ++b) check_eq(rsp.llr[b], want[b], name);
+  for (int b = 4; b < 40; ++b) check_eq(rsp.llr[b], 0, name);
+}
+
+// 1024-QAM, one stream, r = 1.0, La(b0) = +127 against the points s > 0,
+// so those cost a = 127 << 2 = 508.
+void contrary_1024(bool extrinsic) {
+  const char* name = extrinsic ? "contrary 1024 extrinsic" : "contrary 1024";
+
+  // b(I) = 2.0: I children 1 3 -1 5 -3 ..., keys 524 524 144 652 400 ...
+  // Entry 0 is I = -1, Q = +1 at 144. The first entry with b0 = 1 is
+  // I = +1, Q = +1 at 524 (after 208 208 400 400 400 464 464), so
+  // mag = 380 >> 2 = 95 for bit 0 of I = -1 (label 01000).
+  bb::LaneReq req;
+  req.n_streams = 1;
+  req.mods[0] = 4;
+  req.r_diag[0] = 256;
+  req.ytil[0] = 512;
+  req.ytil[1] = 256;
+  req.level_prior[0][0] = 127;
+  req.prior[0] = 127;
+  req.settings.extrinsic = extrinsic;
+  bb::LaneTrace trace;
+  bb::LaneRsp rsp = bb::lane(req, &trace);
+  check_eq(rsp.llr[0], extrinsic ? 95 - 127 : 95, name);
+  check_eq(trace.stage[7].a[0], 0, name);
+  check_eq(trace.stage[7].c[0], 144, name);
+  check_eq(trace.stage[7].symbol[0], 15, name);
+
+  // b(I) = 31.0: the window of 16 children (31 down to 1) holds no point
+  // with b0 = 0, so bit 0 takes the clip magnitude.
+  req.ytil[0] = 31 * 256;
+  req.settings.clip = 50;
+  rsp = bb::lane(req, &trace);
+  check_eq(rsp.llr[0], extrinsic ? -127 : -50, name);
+  check_eq(trace.stage[7].a[0], 508, name);
+  check_eq(trace.stage[7].symbol[0], 31, name);
+}
+
+// rotation arithmetic and the a-priori levels
+void rotation() {
+  bb::ChanRow row;
+  row.qh_re[0][0] = 16384;
+  row.qh_im[0][1] = -16384;
+  row.perm[0] = 2;
+  row.mods[0] = 2;
+  row.r_diag[0] = 700;
+  bb::Vec vec;
+  vec.read_en = true;
+  vec.n_streams = 1;
+  vec.g = 512;
+  vec.y_re[0] = 8192;
+  vec.y_im[0] = -4096;
+  vec.y_re[1] = 3;
+  for (int s = 0; s < 40; ++s) vec.prior[s] = static_cast<int8_t>(s + 1);
+  vec.meta.subcarrier = 77;
+  bb::LaneReq req = bb::rotate(vec, row);
+  // z = 16384 * 8192 + (-16384j)(3) -> re 2^27, im -2^26 - 49152
+  // t = round(z, 15) = (4096, floor(-2049.5 + 0.5)) = (4096, -2049)
+  // yt = round(t * 512, 14) = (128, floor(-64.03 + 0.5)) = (128, -64)
+  check_eq(req.ytil[0], 128, "rotate ytil re");
+  check_eq(req.ytil[1], -64, "rotate ytil im");
+  // 64-QAM at user column 2: I bits slots 20..22, Q bits 23..25
+  check_eq(req.level_prior[0][0], 21, "rotate level prior I");
+  check_eq(req.level_prior[0][2], 23, "rotate level prior I last");
+  check_eq(req.level_prior[0][3], 0, "rotate level prior above m");
+  check_eq(req.level_prior[1][0], 24, "rotate level prior Q");
+  check_eq(req.meta.subcarrier, 77, "rotate meta");
+  check_eq(req.r_diag[0], 700, "rotate r_diag");
+  vec.read_en = false;
+  req = bb::rotate(vec, row);
+  check_eq(req.ytil[0], 0, "rotate without read");
+  check_eq(req.r_diag[0], 0, "rotate without read r_diag");
+}
+
+// top level
+
+void make_samples(int seed, int re[4], int im[4]) {
+  for (int i = 0; i < 4; ++i) {
+    re[i] = ((seed * 7919 + i * 104729) % 12000) - 6000;
+    im[i] = ((seed * 15485863 + i * 32452843) % 12000) - 6000;
+  }
+}
+
+uint64_t rx_user(unsigned sc, unsigned sym, unsigned pkt, bool flag) {
+  return sc | (uint64_t{sym} << 12) | (uint64_t{pkt} << 24) | (uint64_t{flag} << 32);
+}
+
+unsigned chan_user(unsigned sc, unsigned column, unsigned pkt) { return sc | (column << 12) | (pkt << 14); }
+
+void send_channel(bb::Top& top, const bb::Desc& desc, unsigned pkt, unsigned beats, uint64_t& cycle) {
+  int re[4], im[4];
+  for (unsigned n = 0; n < beats; ++n) {
+    make_samples(static_cast<int>(n + 1), re, im);
+    unsigned sc = n / desc.n_streams, column = n % desc.n_streams;
+    top.chan_beat(re, im, chan_user(sc, column, pkt), n + 1 == beats, cycle);
+    cycle += 2;
+  }
+}
+
+void top_level() {
+  bb::Top top;
+  bb::Desc invalid;
+  invalid.n_sc = 0;
+  check(!top.push(invalid), "top invalid push refused");
+  check_eq(top.events(bb::kEvDescInvalid), 1, "top DESC_INVALID");
+
+  bb::Desc desc;
+  desc.n_sc = 4;
+  desc.n_sym = 2;
+  desc.n_streams = 2;
+  desc.mods[0] = 1;
+  desc.mods[1] = 2;
+  desc.g = 3000;
+  for (unsigned id = 1; id <= 4; ++id) {
+    desc.pkt_id = id;
+    check(top.push(desc), "top push");
+  }
+  desc.pkt_id = 5;
+  check(!top.push(desc), "top push to full queue refused");
+  check_eq(top.events(bb::kEvQueueOverflow), 1, "top QUEUE_OVERFLOW");
+
+  uint64_t cycle = 0;
+  int re[4], im[4];
+  make_samples(99, re, im);
+
+  // stray channel beat, then channel 2 skips descriptor 1
+  top.chan_beat(re, im, chan_user(1, 0, 2), false, cycle++);
+  check_eq(top.events(bb::kEvFramingDrop), 1, "top stray channel beat");
+  desc.pkt_id = 2;
+  send_channel(top, desc, 2, 8, cycle);
+  check_eq(top.events(bb::kEvPacketSkipped), 1, "top channel skip");
+
+  // data 1: its channel was skipped, so not ready
+  top.rx_beat(re, im, rx_user(0, 0, 1, false), false, cycle++);
+  top.rx_beat(re, im, rx_user(1, 0, 1, false), true, cycle++);
+  top.rx_beat(re, im, rx_user(0, 1, 1, false), true, cycle++);
+  check_eq(top.events(bb::kEvNotReady), 3, "top NOT_READY for skipped channel");
+  check_eq(top.queue_size(), 3, "top descriptor 1 left");
+
+  // data 2, accepted long after its channel
+  cycle += 1000;
+  top.prior_offer(std::vector<int8_t>(40, 20).data(), 0 | (0u << 12));
+  top.prior_offer(std::vector<int8_t>(40, -20).data(), 3 | (0u << 12));
+  top.rx_beat(re, im, rx_user(0, 0, 2, true), false, cycle++);
+  top.rx_beat(re, im, rx_user(1, 0, 2, true), false, cycle++);
+  top.rx_beat(re, im, rx_user(5, 0, 2, false), false, cycle++);
+  top.rx_beat(re, im, rx_user(3, 0, 2, true), true, cycle++);
+  top.rx_beat(re, im, rx_user(0, 1, 2, false), true, cycle++);
+  check_eq(top.events(bb::kEvAprioriError), 1, "top APRIORI_ERROR for the newer beat");
+  check_eq(top.events(bb::kEvIndexError), 1, "top INDEX_ERROR");
+  check_eq(top.queue_size(), 2, "top descriptor 2 left");
+
+  bb::OutBeat beat;
+  for (int n = 0; n < 3; ++n) check(top.pop(beat), "top pop not-ready beat");
+  check(beat.flags == bb::kFlagNotReady && beat.last && beat.symbol == 1, "top not-ready beat fields");
+  check(top.pop(beat), "top pop joined");
+  bb::OutBeat joined = beat;
+  check(beat.flags == bb::kFlagAprioriUsed && beat.ready_known && beat.timestamp == cycle - 5, "top joined flags");
+  bool any = false;
+  for (int s = 0; s < 40; ++s) any |= beat.llr[s] != 0;
+  check(any, "top joined beat has LLRs");
+  for (int s = 0; s < 40; ++s)
+    if (s % 10 >= (s < 10 ? 4 : 6) || s >= 20) check_eq(beat.llr[s], 0, "top unused slot");
+  check(top.pop(beat), "top pop a-priori error");
+  check(beat.flags == bb::kFlagAprioriErr, "top a-priori error flag");
+  check(top.pop(beat), "top pop index error");
+  check(beat.flags == bb::kFlagIndexErr, "top index error flag");
+  for (int s = 0; s < 40; ++s) check_eq(beat.llr[s], 0, "top index error LLR");
+  check(top.pop(beat), "top pop joined late");
+  check(beat.flags == bb::kFlagAprioriUsed, "top held beat joins a later vector");
+  check(top.pop(beat) && top.events(bb::kEvAprioriError) == 1, "top last beat");
+  check(!top.pop(beat), "top nothing more");
+
+  // the joined vector through the unit entry points
+  bb::QrReq req;
+  req.n_streams = 2;
+  req.mods[0] = 1;
+  req.mods[1] = 2;
+  req.g = 3000;
+  for (unsigned column = 0; column < 2; ++column) {
+    make_samples(static_cast<int>(column + 1), re, im);
+    for (int i = 0; i < 4; ++i) {
+      req.h_re[column][i] = re[i];
+      req.h_im[column][i] = im[i];
+    }
+  }
+  bb::Vec vec;
+  make_samples(99, vec.y_re, vec.y_im);
+  for (int s = 0; s < 40; ++s) vec.prior[s] = 20;
+  vec.n_streams = 2;
+  vec.g = 3000;
+  vec.read_en = true;
+  bb::LaneRsp unit = bb::lane(bb::rotate(vec, bb::qr(req)));
+  for (int s = 0; s < 40; ++s) check_eq(joined.llr[s], unit.llr[s], "top agrees with the units");
+
+  // channel 4 drops: data 3 and 4 finish first, 3 is skipped by the data side
+  make_samples(99, re, im);
+  top.rx_beat(re, im, rx_user(0, 0, 4, false), true, cycle++);
+  top.rx_beat(re, im, rx_user(0, 1, 4, false), true, cycle++);
+  check_eq(top.events(bb::kEvPacketSkipped), 2, "top data skip");
+  desc.pkt_id = 4;
+  send_channel(top, desc, 4, 8, cycle);
+  check_eq(top.events(bb::kEvPacketSkipped), 3, "top channel skips 3");
+  check_eq(top.events(bb::kEvChannelDrop), 1, "top CHANNEL_DROP");
+  check_eq(top.queue_size(), 0, "top queue empty");
+
+  // early TLAST, then vectors in the QR window and after it
+  desc.pkt_id = 9;
+  desc.n_sym = 1;
+  check(top.push(desc), "top push 9");
+  uint64_t start = cycle;
+  send_channel(top, desc, 9, 5, cycle);
+  check_eq(top.events(bb::kEvChannelLength), 1, "top early TLAST");
+  uint64_t last_beat = cycle - 2;
+  top.rx_beat(re, im, rx_user(0, 0, 9, false), false, start);
+  top.rx_beat(re, im, rx_user(1, 0, 9, false), false, last_beat);
+  top.rx_beat(re, im, rx_user(2, 0, 9, false), false, last_beat + 2 * 4 + 200);
+  top.rx_beat(re, im, rx_user(1, 0, 9, false), true, last_beat + 2 * 4 + 200);
+  for (int n = 0; n < 2; ++n) {
+    top.pop(beat);
+    check(beat.flags == bb::kFlagNotReady && beat.pkt_id == 4, "top data 4 not ready");
+  }
+  top.pop(beat);
+  check(beat.flags == bb::kFlagNotReady && beat.ready_known, "top same cycle as channel start");
+  top.pop(beat);
+  check(!beat.ready_known && beat.flags == 0, "top inside the QR window");
+  top.pop(beat);
+  check(beat.flags == bb::kFlagNotReady && beat.ready_known, "top row cut by early TLAST");
+  top.pop(beat);
+  check(beat.flags == 0 && beat.ready_known, "top ready row");
+  check_eq(top.ready_unknown(), 1, "top ready unknown count");
+  check_eq(top.anomalies(), 0, "top anomalies");
+}
+
+}  // namespace
+
+int main() {
+  qpsk_single_stream();
+  scaling_and_order();
+  zero_column();
+  tie_16qam(false);
+  tie_16qam(true);
+  contrary_1024(false);
+  contrary_1024(true);
+  rotation();
+  top_level();
+  std::printf("selftest: %d checks, %d failures, CORDIC overflows %llu\n", g_checks, g_failures,
+              static_cast<unsigned long long>(bb::cordic_overflows()));
+  return g_failures == 0 && g_checks > 0 ? 0 : 1;
+}

@@ -1,0 +1,94 @@
+"""Channels, symbols and noise for the detector, drawn from named fixed seeds."""
+import numpy as np
+
+SEEDS = {
+    "smoke": 1,
+    "qr_check": 11,
+    "high_snr": 23,
+    "ml_small": 37,
+    "accuracy": 4099,
+}
+
+# round(2^16 / sqrt(Es)) per modulation code
+NORM = [46341, 20724, 10112, 5026, 2510]
+
+# channel entry standard deviation, full scale 1.0
+CHANNEL_AMPLITUDE = 0.08
+
+
+def bits_per_axis(mod):
+    return min(mod, 4) + 1
+
+
+def axis_labels(m):
+    """Bit labels (index, bit) of the 2^m points of one axis, first bit = MSB of the Gray code."""
+    index = np.arange(1 << m)
+    gray = index ^ (index >> 1)
+    return (gray[:, None] >> (m - 1 - np.arange(m))[None, :]) & 1
+
+
+def axis_points(m):
+    return np.arange(-(1 << m) + 1, 1 << m, 2)
+
+
+def rng_for(name):
+    return np.random.default_rng(SEEDS[name])
+
+
+def random_symbols(rng, count, mods):
+    """Odd-integer points per stream and their bits in slot order (I bits, then Q bits)."""
+    n_streams = len(mods)
+    points = np.zeros((count, n_streams), dtype=complex)
+    bits = []
+    for u, mod in enumerate(mods):
+        m = bits_per_axis(mod)
+        labels = axis_labels(m)
+        index_i = rng.integers(0, 1 << m, count)
+        index_q = rng.integers(0, 1 << m, count)
+        points[:, u] = (2 * index_i - (1 << m) + 1) + 1j * (2 * index_q - (1 << m) + 1)
+        bits.append(np.concatenate([labels[index_i], labels[index_q]], axis=1))
+    return points, bits
+
+
+def quantize(value):
+    """Complex values at full scale 1.0 to int16 parts [..., 2]."""
+    parts = np.stack([value.real, value.imag], axis=-1) * 32768.0
+    return np.clip(np.round(parts), -32768, 32767).astype(np.int32)
+
+
+def rayleigh(name, count, mods, snr_db, n_antennas=4, rng=None):
+    """i.i.d. Rayleigh vectors, each with its own channel.
+
+    snr_db is the received signal power over the complex noise power per
+    antenna. Returns a dict with h [count, column, antenna, 2] and y
+    [count, antenna, 2] as int16 parts, g (UQ8.8), the points and the bits.
+    A running generator can stand in for the named seed.
+    """
+    rng = rng_for(name) if rng is None else rng
+    n_streams = len(mods)
+    h = CHANNEL_AMPLITUDE * (rng.standard_normal((count, n_antennas, n_streams))
+                             + 1j * rng.standard_normal((count, n_antennas, n_streams))) / np.sqrt(2)
+    points, bits = random_symbols(rng, count, mods)
+    x = points * (np.array([NORM[m] for m in mods]) / 65536.0)[None, :]
+    sigma = np.sqrt(n_streams * CHANNEL_AMPLITUDE ** 2 / 10 ** (snr_db / 10))
+    noise = sigma * (rng.standard_normal((count, n_antennas))
+                     + 1j * rng.standard_normal((count, n_antennas))) / np.sqrt(2)
+    y = np.einsum("vas,vs->va", h, x) + noise
+    g = int(min(65535, round(256.0 / sigma)))
+    h_cols = np.zeros((count, 4, 4), dtype=complex)
+    h_cols[:, :n_streams, :n_antennas] = np.transpose(h, (0, 2, 1))
+    y_full = np.zeros((count, 4), dtype=complex)
+    y_full[:, :n_antennas] = y
+    return {
+        "h": quantize(h_cols),
+        "y": quantize(y_full),
+        "g": g,
+        "mods": list(mods),
+        "points": points,
+        "bits": bits,
+        "sigma": sigma,
+    }
+
+
+def complex_of(parts):
+    return parts[..., 0].astype(float) + 1j * parts[..., 1].astype(float)
