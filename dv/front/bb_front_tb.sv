@@ -1,0 +1,912 @@
+// Directed tests of ingest, descriptor queue, channel memory and rotation
+module bb_front_tb;
+
+  import bb_pkg::*;
+  import bb_front_tb_pkg::*;
+
+  localparam int unsigned VEC_LAT = BB_INGEST_LAT + BB_MEM_LAT + BB_ROT_LAT;
+  localparam int unsigned QR_LAT = 40;
+
+  // clock, reset, time base
+  logic clk = 1'b0;
+  logic rst_n;
+  logic parity;
+  logic [63:0] time_base;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity    <= 1'b0;
+      time_base <= '0;
+    end else begin
+      parity    <= ~parity;
+      time_base <= time_base + 1'b1;
+    end
+  end
+
+  // register block side
+  logic                                           enable;
+  bb_settings_t                                   settings;
+  logic                                           desc_push;
+  bb_desc_t                                       desc;
+  logic           [            2:0]               queue_count;
+  bb_events_t                                     events;
+  logic           [  BB_EVENTS-1:0][BB_PKT_W-1:0] event_pkt;
+
+  // streams
+  logic                                           chan_tvalid;
+  logic                                           chan_tready;
+  logic           [          127:0]               chan_tdata;
+  bb_chan_user_t                                  chan_tuser;
+  logic                                           chan_tlast;
+  logic                                           rx_tvalid;
+  logic                                           rx_tready;
+  logic           [          127:0]               rx_tdata;
+  bb_rx_user_t                                    rx_tuser;
+  logic                                           rx_tlast;
+  logic                                           prior_tvalid;
+  logic                                           prior_tready;
+  logic           [BB_LLR_BITS-1:0]               prior_tdata;
+  bb_prior_user_t                                 prior_tuser;
+
+  // internal links
+  logic                                           qr_in_valid;
+  logic                                           qr_in_ready;
+  bb_qr_req_t                                     qr_in_req;
+  logic                                           qr_out_valid;
+  bb_qr_rsp_t                                     qr_out_rsp;
+  logic                                           claim;
+  logic                                           claim_bank;
+  bb_settings_t                                   claim_settings;
+  logic                                           chan_end;
+  logic                                           chan_end_bank;
+  logic           [   BB_NSC_W-1:0]               chan_end_rows;
+  logic           [            1:0]               bank_free;
+  logic           [            1:0]               bank_ready;
+  logic           [            1:0][BB_NSC_W-1:0] bank_rows;
+  bb_settings_t   [            1:0]               bank_settings;
+  logic           [            1:0]               bank_release;
+  logic           [            1:0]               bank_data_done;
+  logic                                           vec_valid;
+  bb_vec_t                                        vec;
+  logic                                           mem_valid;
+  bb_vec_t                                        mem_vec;
+  bb_chan_row_t                                   mem_row;
+  logic           [            1:0]               lane_valid;
+  bb_lane_req_t                                   lane_req;
+
+  bb_ingest u_ingest (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .enable             (enable),
+      .settings           (settings),
+      .desc_push          (desc_push),
+      .desc               (desc),
+      .queue_count        (queue_count),
+      .time_base          (time_base),
+      .cycle_parity       (parity),
+      .events             (events),
+      .event_pkt          (event_pkt),
+      .s_axis_chan_tvalid (chan_tvalid),
+      .s_axis_chan_tready (chan_tready),
+      .s_axis_chan_tdata  (chan_tdata),
+      .s_axis_chan_tuser  (chan_tuser),
+      .s_axis_chan_tlast  (chan_tlast),
+      .s_axis_rx_tvalid   (rx_tvalid),
+      .s_axis_rx_tready   (rx_tready),
+      .s_axis_rx_tdata    (rx_tdata),
+      .s_axis_rx_tuser    (rx_tuser),
+      .s_axis_rx_tlast    (rx_tlast),
+      .s_axis_prior_tvalid(prior_tvalid),
+      .s_axis_prior_tready(prior_tready),
+      .s_axis_prior_tdata (prior_tdata),
+      .s_axis_prior_tuser (prior_tuser),
+      .qr_in_valid        (qr_in_valid),
+      .qr_in_ready        (qr_in_ready),
+      .qr_in_req          (qr_in_req),
+      .claim              (claim),
+      .claim_bank         (claim_bank),
+      .claim_settings     (claim_settings),
+      .chan_end           (chan_end),
+      .chan_end_bank      (chan_end_bank),
+      .chan_end_rows      (chan_end_rows),
+      .bank_free          (bank_free),
+      .bank_ready         (bank_ready),
+      .bank_rows          (bank_rows),
+      .bank_settings      (bank_settings),
+      .bank_release       (bank_release),
+      .bank_data_done     (bank_data_done),
+      .vec_valid          (vec_valid),
+      .vec                (vec)
+  );
+
+`ifdef BB_FRONT_REAL_QR
+  localparam bit REAL_QR = 1'b1;
+
+  bb_qr u_qr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (qr_in_valid),
+      .in_ready (qr_in_ready),
+      .in_req   (qr_in_req),
+      .out_valid(qr_out_valid),
+      .out_rsp  (qr_out_rsp)
+  );
+`else
+  localparam bit REAL_QR = 1'b0;
+
+  bb_front_qr_stub #(
+      .LATENCY(QR_LAT)
+  ) u_qr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (qr_in_valid),
+      .in_ready (qr_in_ready),
+      .in_req   (qr_in_req),
+      .out_valid(qr_out_valid),
+      .out_rsp  (qr_out_rsp)
+  );
+`endif
+
+  bb_chan_mem u_mem (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .claim         (claim),
+      .claim_bank    (claim_bank),
+      .claim_settings(claim_settings),
+      .chan_end      (chan_end),
+      .chan_end_bank (chan_end_bank),
+      .chan_end_rows (chan_end_rows),
+      .qr_valid      (qr_out_valid),
+      .qr_rsp        (qr_out_rsp),
+      .bank_data_done(bank_data_done),
+      .bank_release  (bank_release),
+      .bank_free     (bank_free),
+      .bank_ready    (bank_ready),
+      .bank_rows     (bank_rows),
+      .bank_settings (bank_settings),
+      .in_valid      (vec_valid),
+      .in_vec        (vec),
+      .out_valid     (mem_valid),
+      .out_vec       (mem_vec),
+      .out_row       (mem_row)
+  );
+
+  bb_rotation u_rot (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (mem_valid),
+      .in_vec    (mem_vec),
+      .in_row    (mem_row),
+      .lane_valid(lane_valid),
+      .lane_req  (lane_req)
+  );
+
+  typedef class packet_c;
+
+  // stimulus records
+  typedef struct {
+    logic [127:0]  data;
+    bb_chan_user_t user;
+    logic          last;
+  } chan_beat_t;
+
+  typedef struct {
+    logic [127:0]           data;
+    bb_rx_user_t            user;
+    logic                   last;
+    bit                     out;           // leaves on a lane
+    bit                     not_ready;
+    bit                     index_err;
+    bit                     apriori_err;
+    bit                     apriori_used;
+    logic [BB_LLR_BITS-1:0] prior;
+    bb_chan_row_t           row;
+    logic [2:0]             n_streams;
+    logic [15:0]            g;
+    bb_settings_t           settings;
+    logic                   lane;
+    bit                     race;          // readiness follows the last QR row
+    bit                     race_either;
+    packet_c                pkt;
+  } rx_beat_t;
+
+  typedef struct {
+    logic [BB_LLR_BITS-1:0] data;
+    bb_prior_user_t         user;
+  } prior_beat_t;
+
+
+  function automatic logic [127:0] random_beat(int amp_bits);
+    logic [127:0] beat;
+    for (int i = 0; i < 8; i++) begin
+      int value;
+      value = $urandom_range((1 << amp_bits) - 1) - (1 << (amp_bits - 1));
+      beat[16*i+:16] = 16'(value);
+    end
+    return beat;
+  endfunction
+
+  class packet_c;
+    int unsigned id;
+    int unsigned n_s;
+    int unsigned n_sc;
+    int unsigned n_sym;
+    logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods;
+    logic [15:0] g;
+    logic [127:0] h[][];
+    bb_settings_t settings;
+
+    function new(int unsigned id, int unsigned n_s, int unsigned n_sc, int unsigned n_sym,
+                 logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods, logic [15:0] g, int amp_bits);
+      this.id = id;
+      this.n_s = n_s;
+      this.n_sc = n_sc;
+      this.n_sym = n_sym;
+      this.mods = mods;
+      this.g = g;
+      h = new[n_sc + 4];
+      for (int sc = 0; sc < n_sc + 4; sc++) begin
+        h[sc] = new[4];
+        for (int j = 0; j < 4; j++) h[sc][j] = random_beat(amp_bits);
+      end
+    endfunction
+
+    function bb_chan_row_t row(int unsigned sc);
+      bb_qr_req_t req;
+      req = '0;
+      for (int j = 0; j < n_s; j++) req.h[j] = h[sc][j];
+      req.n_streams = 3'(n_s);
+      req.mods = mods;
+      req.g = g;
+      req.addr = BB_SC_W'(sc);
+      return stub_row(req);
+    endfunction
+  endclass
+
+  chan_beat_t  chan_q          [$];
+  rx_beat_t    rx_q            [$];
+  prior_beat_t prior_q         [$];
+  rx_beat_t    expect_at       [longint];
+  int          errors = 0;
+  int          checked = 0;
+  int          rx_gap_pct = 0;
+  int          rx_stalls = 0;
+  int          chan_stalls = 0;
+  bit          rx_taken = 0;
+
+  // drivers, on the falling edge
+  always @(negedge clk) begin
+    chan_tvalid <= chan_q.size() > 0;
+    prior_tvalid <= prior_q.size() > 0;
+    rx_tvalid <= (rx_q.size() > 0) && ((rx_tvalid && !rx_taken) || ($urandom_range(
+        99
+    ) >= rx_gap_pct));
+    if (chan_q.size() > 0) begin
+      chan_tdata <= chan_q[0].data;
+      chan_tuser <= chan_q[0].user;
+      chan_tlast <= chan_q[0].last;
+    end
+    if (rx_q.size() > 0) begin
+      rx_tdata <= rx_q[0].data;
+      rx_tuser <= rx_q[0].user;
+      rx_tlast <= rx_q[0].last;
+    end
+    if (prior_q.size() > 0) begin
+      prior_tdata <= prior_q[0].data;
+      prior_tuser <= prior_q[0].user;
+    end
+  end
+
+  // event tally
+  int count_ev[string];
+
+  task automatic clear_events();
+    count_ev.delete();
+  endtask
+
+  function automatic int ev(string name);
+    return count_ev.exists(name) ? count_ev[name] : 0;
+  endfunction
+
+  // Readiness of a vector that races its channel: not ready before the last QR
+  // row of its packet is written, ready from two cycles after it, and taken
+  // from the flag in between.
+  longint last_row_cycle[int];
+
+  packet_c race_pkt;
+  bit race_claimed = 0;
+  logic race_bank;
+  int race_ready = 0;
+  int race_unready = 0;
+
+  function automatic void resolve_race(ref rx_beat_t beat);
+    bit ready;
+    if (!last_row_cycle.exists(beat.pkt.id)) begin
+      ready = 0;
+    end else if (cycle >= last_row_cycle[beat.pkt.id] + 2) begin
+      ready = 1;
+    end else begin
+      beat.race_either = 1;
+      return;
+    end
+    beat.not_ready = !ready;
+    if (ready) race_ready++;
+    else race_unready++;
+  endfunction
+
+  // With the real QR the rows are taken from its writes, by the packet that
+  // claimed the bank.
+  bb_chan_row_t seen_row[int][int];
+  int bank_pkt[2];
+
+  function automatic bb_chan_row_t row_for(packet_c p, int sc);
+    if (!REAL_QR) return p.row(sc);
+    if (!seen_row.exists(p.id) || !seen_row[p.id].exists(sc)) begin
+      fail($sformatf("no QR row seen for packet %0d subcarrier %0d", p.id, sc));
+      return '0;
+    end
+    return seen_row[p.id][sc];
+  endfunction
+
+  // monitor and checker, on the rising edge
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      if (race_pkt != null && chan_tvalid && chan_tready && claim &&
+          chan_tuser.pkt_id == BB_PKT_W'(race_pkt.id)) begin
+        race_claimed = 1;
+        race_bank = claim_bank;
+      end
+      if (race_claimed && qr_out_valid && qr_out_rsp.bank == race_bank &&
+          qr_out_rsp.addr == BB_SC_W'(race_pkt.n_sc - 1)) begin
+        last_row_cycle[race_pkt.id] = cycle;
+        race_claimed = 0;
+      end
+      if (chan_tvalid && chan_tready && claim) begin
+        bank_pkt[claim_bank] = chan_tuser.pkt_id;
+        seen_row.delete(chan_tuser.pkt_id);
+      end
+      if (qr_out_valid) seen_row[bank_pkt[qr_out_rsp.bank]][qr_out_rsp.addr] = qr_out_rsp.row;
+      if (chan_tvalid && chan_tready) void'(chan_q.pop_front());
+      if (prior_tvalid && prior_tready) void'(prior_q.pop_front());
+      rx_taken = rx_tvalid && rx_tready;
+      if (rx_tvalid && !rx_tready) rx_stalls++;
+      if (chan_tvalid && !chan_tready) chan_stalls++;
+      if (rx_tvalid && rx_tready) begin
+        rx_beat_t beat;
+        beat = rx_q.pop_front();
+        beat.lane = parity;
+        if (beat.race) resolve_race(beat);
+        expect_at[cycle+VEC_LAT] = beat;
+      end
+      if (events.not_ready) count_ev["not_ready"]++;
+      if (events.framing_drop_vec) count_ev["framing_vec"]++;
+      if (events.framing_drop_chan) count_ev["framing_chan"]++;
+      if (events.channel_drop) count_ev["channel_drop"]++;
+      if (events.deadline_miss) count_ev["deadline"]++;
+      if (events.index_error) count_ev["index"]++;
+      if (events.channel_length) count_ev["length"]++;
+      if (events.apriori_error) count_ev["apriori"]++;
+      if (events.queue_overflow) count_ev["overflow"]++;
+      if (events.desc_invalid) count_ev["invalid"]++;
+      if (events.packet_skipped) count_ev["skipped"]++;
+      if (events.overrun) begin
+        $error("overrun raised by the front end");
+        errors++;
+      end
+      check_lanes();
+    end
+  end
+
+  function automatic void fail(string what);
+    $error("cycle %0d: %s", cycle, what);
+    errors++;
+  endfunction
+
+  function automatic void check_lanes();
+    rx_beat_t exp;
+    if (!expect_at.exists(cycle) || !expect_at[cycle].out) begin
+      if (lane_valid != 2'b00) fail("lane valid without an accepted vector");
+      if (expect_at.exists(cycle)) expect_at.delete(cycle);
+      return;
+    end
+    exp = expect_at[cycle];
+    expect_at.delete(cycle);
+    checked++;
+    if (exp.race_either) begin
+      exp.not_ready = lane_req.meta.flags.not_ready;
+      if (exp.not_ready) race_unready++;
+      else race_ready++;
+    end
+    exp.row = (exp.not_ready || exp.index_err) ? '0 : row_for(exp.pkt, exp.user.subcarrier);
+    if (lane_valid != (exp.lane ? 2'b10 : 2'b01)) begin
+      fail($sformatf("lane valid %b, expected lane %0d", lane_valid, exp.lane));
+      return;
+    end
+    if (lane_req.meta.subcarrier != exp.user.subcarrier || lane_req.meta.symbol != exp.user.symbol
+        || lane_req.meta.pkt_id != exp.user.pkt_id || lane_req.meta.last != exp.last)
+      fail($sformatf(
+           "meta sc %0d sym %0d pkt %0d last %0b, expected %0d %0d %0d %0b",
+           lane_req.meta.subcarrier,
+           lane_req.meta.symbol,
+           lane_req.meta.pkt_id,
+           lane_req.meta.last,
+           exp.user.subcarrier,
+           exp.user.symbol,
+           exp.user.pkt_id,
+           exp.last
+           ));
+    if (lane_req.meta.flags.not_ready != exp.not_ready ||
+        lane_req.meta.flags.index_err != exp.index_err ||
+        lane_req.meta.flags.apriori_err != exp.apriori_err ||
+        lane_req.meta.flags.apriori_used != exp.apriori_used ||
+        lane_req.meta.flags.marker || lane_req.meta.flags.reserved != 0)
+      fail($sformatf(
+           "flags %b, expected nr %0b ie %0b ae %0b au %0b (sc %0d sym %0d)",
+           lane_req.meta.flags,
+           exp.not_ready,
+           exp.index_err,
+           exp.apriori_err,
+           exp.apriori_used,
+           exp.user.subcarrier,
+           exp.user.symbol
+           ));
+    if (lane_req.ytil != expect_ytil(exp.row, exp.data, exp.g, exp.n_streams))
+      fail($sformatf(
+           "ytil %h, expected %h",
+           lane_req.ytil,
+           expect_ytil(
+               exp.row, exp.data, exp.g, exp.n_streams
+           )
+           ));
+    if (lane_req.r_diag != exp.row.r_diag || lane_req.r_off != exp.row.r_off ||
+        lane_req.mods != exp.row.mods || lane_req.perm != exp.row.perm ||
+        lane_req.zero_diag != exp.row.zero_diag)
+      fail("row fields differ");
+    if (lane_req.n_streams != exp.n_streams) fail("n_streams differs");
+    if (lane_req.prior != exp.prior) fail("prior differs");
+    if (lane_req.level_prior != expect_level_prior(exp.row, exp.prior)) fail("level prior differs");
+    if (!exp.not_ready && !exp.index_err && lane_req.settings != exp.settings)
+      fail("settings differ");
+  endfunction
+
+  // stimulus tasks
+  task automatic push(packet_c p, logic [63:0] deadline = '1, logic [2:0] n_s_field = 0);
+    @(negedge clk);
+    desc_push <= 1'b1;
+    desc.pkt_id <= BB_PKT_W'(p.id);
+    desc.n_sc <= BB_NSC_W'(p.n_sc);
+    desc.n_sym <= BB_NSYM_W'(p.n_sym);
+    desc.n_streams <= (n_s_field != 0) ? n_s_field : 3'(p.n_s);
+    desc.mods <= p.mods;
+    desc.g <= p.g;
+    desc.deadline <= deadline;
+    @(negedge clk);
+    desc_push <= 1'b0;
+  endtask
+
+  // beats: number of beats to send, -1 for N_s x N_sc; TLAST on the last one sent
+  task automatic send_chan(packet_c p, int beats = -1, int id = -1);
+    int total;
+    total = (beats < 0) ? p.n_s * p.n_sc : beats;
+    p.settings = settings;
+    for (int b = 0; b < total; b++) begin
+      chan_beat_t beat;
+      beat.data = p.h[b/p.n_s][b%p.n_s];
+      beat.user.subcarrier = BB_SC_W'(b / p.n_s);
+      beat.user.column = 2'(b % p.n_s);
+      beat.user.pkt_id = BB_PKT_W'((id < 0) ? p.id : id);
+      beat.last = (b == total - 1);
+      chan_q.push_back(beat);
+    end
+  endtask
+
+  // one vector; rows: subcarriers with a written row, -1 when the bank is not ready
+  task automatic send_vec(packet_c p, int sym, int sc, bit last, int rows, bit flag = 0,
+                          bit used = 0, bit err = 0, logic [BB_LLR_BITS-1:0] prior = '0);
+    rx_beat_t beat;
+    beat.data = random_beat(16);
+    beat.user.subcarrier = BB_SC_W'(sc);
+    beat.user.symbol = BB_SYM_W'(sym);
+    beat.user.pkt_id = BB_PKT_W'(p.id);
+    beat.user.apriori = flag;
+    beat.last = last;
+    beat.out = 1;
+    beat.index_err = (sc >= p.n_sc);
+    beat.not_ready = (rows < 0) || (!beat.index_err && sc >= rows);
+    beat.apriori_err = err;
+    beat.apriori_used = used;
+    beat.prior = used ? prior : '0;
+    beat.n_streams = 3'(p.n_s);
+    beat.g = p.g;
+    beat.settings = p.settings;
+    beat.race = (rows == -2);
+    beat.pkt = p;
+    rx_q.push_back(beat);
+  endtask
+
+  task automatic send_drop_vec(int id, int sym, int sc, bit last = 0);
+    rx_beat_t beat;
+    beat.data = random_beat(16);
+    beat.user.subcarrier = BB_SC_W'(sc);
+    beat.user.symbol = BB_SYM_W'(sym);
+    beat.user.pkt_id = BB_PKT_W'(id);
+    beat.last = last;
+    beat.out = 0;
+    rx_q.push_back(beat);
+  endtask
+
+  task automatic send_data(packet_c p, int rows, int sym_first = 0);
+    for (int sym = sym_first; sym < sym_first + p.n_sym; sym++) begin
+      for (int sc = 0; sc < p.n_sc; sc++) begin
+        send_vec(p, sym, sc, sc == p.n_sc - 1, rows);
+      end
+    end
+  endtask
+
+  task automatic send_prior(int sym, int sc, logic [BB_LLR_BITS-1:0] data);
+    prior_beat_t beat;
+    beat.data = data;
+    beat.user.symbol = BB_SYM_W'(sym);
+    beat.user.subcarrier = BB_SC_W'(sc);
+    prior_q.push_back(beat);
+  endtask
+
+  function automatic logic [BB_LLR_BITS-1:0] random_prior();
+    logic [BB_LLR_BITS-1:0] value;
+    for (int s = 0; s < BB_SLOTS; s++) value[8*s+:8] = 8'($urandom);
+    return value;
+  endfunction
+
+  task automatic drain(int extra = 40);
+    int guard;
+    guard = 0;
+    while ((chan_q.size() || rx_q.size() || prior_q.size()) && guard < 100000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 100000) fail("streams did not drain");
+    repeat (extra) @(posedge clk);
+  endtask
+
+  task automatic wait_idle_queue(int limit = 20000);
+    int guard;
+    guard = 0;
+    while (queue_count != 0 && guard < limit) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (queue_count != 0) fail($sformatf("queue holds %0d descriptors", queue_count));
+  endtask
+
+  task automatic expect_events(string name, int count);
+    if (ev(name) != count) fail($sformatf("%s events %0d, expected %0d", name, ev(name), count));
+  endtask
+
+  task automatic expect_no_other(string names[$]);
+    foreach (count_ev[key]) begin
+      bit listed;
+      listed = 0;
+      foreach (names[i]) if (names[i] == key) listed = 1;
+      if (!listed && count_ev[key] != 0)
+        fail($sformatf("unexpected %s events: %0d", key, count_ev[key]));
+    end
+  endtask
+
+  // scenarios
+  task automatic test_basic();
+    packet_c p;
+    packet_c q;
+    packet_c r;
+    $display("basic: 4x2 QPSK packet, then 4x1 and 4x4 at full rate");
+    clear_events();
+    p = new(1, 2, 8, 2, {3'd0, 3'd0, 3'd0, 3'd0}, 16'h0180, 12);
+    push(p);
+    chan_stalls = 0;
+    send_chan(p);
+    drain(2 * p.n_sc + 200);
+    if (chan_stalls != 0) fail($sformatf("two-stream channel stalled %0d cycles", chan_stalls));
+    rx_stalls = 0;
+    send_data(p, p.n_sc);
+    drain();
+    if (rx_stalls != 0) fail($sformatf("data input stalled %0d cycles", rx_stalls));
+    wait_idle_queue();
+
+    // one stream: one beat every second cycle
+    q = new(8, 1, 32, 1, {3'd0, 3'd0, 3'd0, 3'd2}, 16'h0100, 16);
+    push(q);
+    chan_stalls = 0;
+    send_chan(q);
+    drain(2 * q.n_sc + 200);
+    if (chan_stalls != q.n_sc - 1)
+      fail($sformatf("one-stream channel stalled %0d cycles, expected %0d", chan_stalls, q.n_sc - 1
+           ));
+    send_data(q, q.n_sc);
+    drain();
+    wait_idle_queue();
+
+    q = new(2, 1, 64, 3, {3'd0, 3'd0, 3'd0, 3'd4}, 16'h0100, 16);
+    push(q);
+    p = new(3, 4, 40, 2, {3'd4, 3'd3, 3'd2, 3'd1}, 16'h0233, 10);
+    push(p);
+    // the third channel waits for the bank of the first
+    r = new(5, 3, 30, 1, {3'd0, 3'd3, 3'd1, 3'd2}, 16'h00c0, 14);
+    push(r);
+    race_pkt = r;
+    send_chan(q);
+    send_chan(p);
+    send_chan(r);
+    while (chan_q.size() > r.n_s * r.n_sc) @(posedge clk);
+    repeat (2 * p.n_sc + 200) @(posedge clk);
+    if (chan_q.size() != r.n_s * r.n_sc || bank_free != 2'b00)
+      fail("third channel did not wait for a bank");
+    rx_stalls = 0;
+    send_data(q, q.n_sc);
+    send_data(p, p.n_sc);
+    send_data(r, -2);
+    drain();
+    if (rx_stalls != 0) fail($sformatf("data input stalled %0d cycles", rx_stalls));
+    wait_idle_queue();
+    expect_events("not_ready", race_unready);
+    expect_no_other({"not_ready"});
+    race_ready   = 0;
+    race_unready = 0;
+  endtask
+
+  task automatic test_framing();
+    packet_c p;
+    $display("framing: drops with no packet open and unknown ids");
+    clear_events();
+    p = new(4, 2, 4, 1, '0, 16'h0100, 12);
+    // no packet open: beats that do not start one
+    send_chan(p, 3);
+    chan_q.pop_front();
+    send_drop_vec(4, 0, 1);
+    send_drop_vec(4, 1, 0);
+    drain(5);
+    push(p);
+    // unknown id: whole channel packet and opening vector dropped
+    send_chan(p, -1, 9);
+    drain(5);
+    send_drop_vec(9, 0, 0);
+    send_drop_vec(9, 0, 1, 1);
+    drain(5);
+    send_chan(p);
+    drain(2 * p.n_sc + 200);
+    send_data(p, p.n_sc);
+    drain();
+    wait_idle_queue();
+    expect_events("framing_chan", 2 + p.n_s * p.n_sc);
+    expect_events("framing_vec", 4);
+    expect_no_other({"framing_chan", "framing_vec"});
+  endtask
+
+  task automatic test_skip();
+    packet_c p6;
+    packet_c p7;
+    $display("skip: channel 7 skips descriptor 6, data 6 not ready");
+    clear_events();
+    p6 = new(6, 2, 6, 1, '0, 16'h0100, 12);
+    p7 = new(7, 3, 6, 2, {3'd0, 3'd2, 3'd1, 3'd0}, 16'h0100, 12);
+    push(p6);
+    push(p7);
+    send_chan(p7);
+    drain(2 * p7.n_sc + 200);
+    send_data(p6, -1);
+    send_data(p7, p7.n_sc);
+    drain();
+    wait_idle_queue();
+    expect_events("skipped", 1);
+    expect_events("not_ready", p6.n_sc * p6.n_sym);
+    expect_no_other({"skipped", "not_ready"});
+  endtask
+
+  task automatic test_apriori();
+    packet_c p;
+    logic [BB_LLR_BITS-1:0] a;
+    logic [BB_LLR_BITS-1:0] b;
+    logic [BB_LLR_BITS-1:0] c;
+    logic [BB_LLR_BITS-1:0] d;
+    $display("apriori: equal, older, newer and wrapped symbols");
+    clear_events();
+    p = new(11, 4, 6, 2, {3'd1, 3'd4, 3'd2, 3'd3}, 16'h0100, 11);
+    push(p);
+    send_chan(p);
+    drain(2 * p.n_sc + 200);
+    a = random_prior();
+    b = random_prior();
+    c = random_prior();
+    d = random_prior();
+    // equal
+    send_prior(0, 0, a);
+    send_vec(p, 0, 0, 0, p.n_sc, 1, 1, 0, a);
+    // older beats (one from symbol 4095, one same symbol) dropped, then a join
+    send_prior(4095, 5, random_prior());
+    send_prior(0, 0, random_prior());
+    send_prior(0, 1, b);
+    send_vec(p, 0, 1, 0, p.n_sc, 1, 1, 0, b);
+    // unflagged vectors never wait
+    send_vec(p, 0, 2, 0, p.n_sc);
+    // newer beat: vector alone with error, beat held for its own vector
+    send_prior(0, 4, c);
+    send_vec(p, 0, 3, 0, p.n_sc, 1, 0, 1);
+    send_vec(p, 0, 4, 0, p.n_sc, 1, 1, 0, c);
+    send_vec(p, 0, 5, 1, p.n_sc);
+    // next symbol: a beat from the next symbol is newer
+    send_prior(1, 3, d);
+    send_vec(p, 1, 0, 0, p.n_sc, 1, 0, 1);
+    send_vec(p, 1, 1, 0, p.n_sc);
+    send_vec(p, 1, 2, 0, p.n_sc);
+    send_vec(p, 1, 3, 0, p.n_sc, 1, 1, 0, d);
+    send_vec(p, 1, 4, 0, p.n_sc);
+    send_vec(p, 1, 5, 1, p.n_sc);
+    drain();
+    wait_idle_queue();
+    expect_events("apriori", 4);
+    expect_no_other({"apriori"});
+  endtask
+
+  task automatic test_length();
+    packet_c p;
+    packet_c q;
+    $display("length: early TLAST with index errors, late TLAST");
+    clear_events();
+    p = new(12, 2, 6, 1, '0, 16'h0100, 12);
+    push(p);
+    send_chan(p, 7);
+    drain(2 * p.n_sc + 200);
+    for (int sc = 0; sc < 6; sc++) send_vec(p, 0, sc, 0, 3);
+    send_vec(p, 0, 7, 1, 3);
+    drain();
+    wait_idle_queue();
+    q = new(13, 1, 3, 1, '0, 16'h0100, 12);
+    push(q);
+    send_chan(q, 5);
+    drain(2 * q.n_sc + 200);
+    send_data(q, q.n_sc);
+    drain();
+    wait_idle_queue();
+    expect_events("length", 2);
+    expect_events("not_ready", 3);
+    expect_events("index", 1);
+    expect_no_other({"length", "not_ready", "index"});
+  endtask
+
+  task automatic test_channel_drop();
+    packet_c p;
+    packet_c q;
+    $display("channel drop: data finishes first, deadline missed");
+    clear_events();
+    p = new(20, 2, 4, 1, '0, 16'h0100, 12);
+    push(p, time_base + 30);
+    send_data(p, -1);
+    drain(60);
+    send_chan(p);
+    drain();
+    wait_idle_queue();
+    // the bank is still free for the next packet
+    q = new(21, 2, 4, 1, '0, 16'h0100, 12);
+    push(q);
+    send_chan(q);
+    drain(2 * q.n_sc + 200);
+    send_data(q, q.n_sc);
+    drain();
+    wait_idle_queue();
+    expect_events("channel_drop", 1);
+    expect_events("deadline", 1);
+    expect_events("not_ready", 4);
+    expect_no_other({"channel_drop", "deadline", "not_ready"});
+  endtask
+
+  task automatic test_early_data();
+    packet_c p;
+    $display("early data: vectors before the bank is ready, at full rate with gaps");
+    clear_events();
+    // data finishes while the bank still fills; the bank waits for its rows
+    p = new(31, 2, 100, 1, '0, 16'h0100, 12);
+    push(p);
+    send_chan(p);
+    repeat (3) @(posedge clk);
+    send_data(p, -1);
+    drain();
+    wait_idle_queue();
+    expect_events("not_ready", p.n_sc);
+    clear_events();
+    p = new(30, 2, 200, 2, '0, 16'h0100, 12);
+    push(p);
+    race_pkt = p;
+    send_chan(p);
+    repeat (150) @(posedge clk);
+    rx_gap_pct = 30;
+    send_data(p, -2);
+    drain();
+    rx_gap_pct = 0;
+    wait_idle_queue();
+    if (race_ready == 0 || race_unready == 0)
+      fail($sformatf("race gave %0d ready and %0d not ready", race_ready, race_unready));
+    expect_events("not_ready", race_unready);
+    expect_no_other({"not_ready"});
+  endtask
+
+  task automatic test_push_errors();
+    packet_c p;
+    $display("push errors: invalid field and full queue");
+    clear_events();
+    p = new(40, 2, 4, 1, '0, 16'h0100, 12);
+    push(p, '1, 3'd5);
+    for (int i = 0; i < 5; i++) push(p);
+    repeat (3) @(posedge clk);
+    if (queue_count != 4) fail($sformatf("queue count %0d, expected 4", queue_count));
+    expect_events("invalid", 1);
+    expect_events("overflow", 1);
+    expect_no_other({"invalid", "overflow"});
+  endtask
+
+  task automatic test_reset();
+    packet_c p;
+    int remaining;
+    $display("reset: the block is reset mid-packet, the sources are not");
+    p = new(60, 2, 20, 1, '0, 16'h0100, 12);
+    push(p);
+    send_chan(p);
+    repeat (12) @(posedge clk);
+    send_data(p, -1);
+    repeat (6) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    expect_at.delete();
+    clear_events();
+    remaining = chan_q.size() + rx_q.size();
+    rx_q.delete();
+    for (int sc = 5; sc < p.n_sc; sc++) send_drop_vec(p.id, 0, sc, sc == p.n_sc - 1);
+    remaining = chan_q.size();
+    rst_n = 1'b1;
+    drain();
+    if (queue_count != 0) fail("queue not empty after reset");
+    expect_events("framing_chan", remaining);
+    expect_events("framing_vec", p.n_sc - 5);
+    expect_no_other({"framing_chan", "framing_vec"});
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    enable = 1'b1;
+    settings = BB_SETTINGS_RESET;
+    desc_push = 1'b0;
+    desc = '0;
+    chan_tvalid = 1'b0;
+    rx_tvalid = 1'b0;
+    prior_tvalid = 1'b0;
+    $display("QR: %s", REAL_QR ? "sorted QR" : "stand-in");
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    test_basic();
+    test_reset();
+    settings = '{
+        apriori_scale: 3'd1,
+        clip: 7'd100,
+        llr_shift: 4'd3,
+        llr_extrinsic: 1'b1,
+        norm_linf: 1'b1
+    };
+    test_framing();
+    test_skip();
+    settings = BB_SETTINGS_RESET;
+    test_apriori();
+    test_length();
+    test_channel_drop();
+    test_early_data();
+    test_push_errors();
+
+    if (checked < 100) fail($sformatf("only %0d vectors checked", checked));
+    if (errors != 0) $fatal(1, "FAIL: %0d errors, %0d vectors checked", errors, checked);
+    $display("PASS: %0d vectors checked", checked);
+    $finish;
+  end
+
+endmodule

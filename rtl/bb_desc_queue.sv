@@ -1,0 +1,406 @@
+// Descriptor queue
+//
+// Holds up to CFG.desc_depth packet descriptors in push order, each with the
+// progress of the channel side and of the data side. Each side looks up the
+// first descriptor it has not reached whose packet id matches its start beat,
+// and the descriptors in between are skipped. An entry leaves when both sides
+// are done with it, which can happen out of order, so the array is compacted
+// every cycle and the data side names its entry by a tag that moves with it.
+module bb_desc_queue #(
+    parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
+    parameter type desc_t = bb_pkg::bb_desc_t,
+    localparam int unsigned DEPTH = CFG.desc_depth,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned TAG_W = $clog2(2 * DEPTH),
+    localparam int unsigned PKT_W = bb_pkg::BB_PKT_W
+) (
+    input logic clk,
+    // the assertions use rst_n in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // register block
+    input  logic                          desc_push,
+    input  desc_t                         desc,
+    output logic  [          COUNT_W-1:0] queue_count,
+    input  logic  [bb_pkg::BB_TIME_W-1:0] time_base,
+
+    // channel side
+    input  logic  [PKT_W-1:0] chan_probe_id,
+    output logic              chan_ahead,
+    output logic              chan_hit,
+    output desc_t             chan_hit_desc,
+    output logic              chan_hit_data_done,
+    input  logic              chan_take,
+    input  logic              chan_take_drop,
+    input  logic              chan_take_bank,
+
+    // data side
+    input  logic  [PKT_W-1:0] data_probe_id,
+    output logic              data_ahead,
+    output logic              data_hit,
+    output desc_t             data_hit_desc,
+    output logic              data_hit_has_bank,
+    output logic              data_hit_bank,
+    output logic  [TAG_W-1:0] data_hit_tag,
+    input  logic              data_take,
+    output logic              data_open_has_bank,
+    output logic              data_open_bank,
+    output logic  [TAG_W-1:0] data_open_tag,
+    input  logic              data_finish,
+    input  logic              data_release,
+    input  logic  [TAG_W-1:0] data_release_tag,
+
+    // channel memory
+    input  logic [1:0] bank_ready,
+    input  logic [1:0] bank_release,
+    output logic [1:0] bank_data_done,
+
+    // events
+    output logic             ev_deadline_miss,
+    output logic [PKT_W-1:0] ev_deadline_pkt,
+    output logic             ev_packet_skipped,
+    output logic [PKT_W-1:0] ev_skipped_pkt,
+    output logic             ev_queue_overflow,
+    output logic             ev_desc_invalid,
+    output logic [PKT_W-1:0] ev_push_pkt
+);
+
+  import bb_pkg::*;
+
+  localparam int unsigned HALF_W = BB_TIME_W / 2;
+  localparam int unsigned IDX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  typedef struct packed {
+    desc_t            desc;
+    logic [TAG_W-1:0] tag;
+    logic             chan_taken;
+    logic             chan_done;
+    logic             data_taken;
+    logic             data_open;
+    logic             data_done;
+    logic             data_released;
+    logic             has_bank;
+    logic             bank;
+    logic             skip_chan_pend;
+    logic             skip_data_pend;
+    logic             miss_pend;
+    logic             missed;
+    // deadline compare, one cycle behind
+    logic             cmp_valid;
+    logic             cmp_hi_gt;
+    logic             cmp_hi_eq;
+    logic             cmp_lo_ge;
+    logic             cmp_unready;
+  } entry_t;
+
+  entry_t [DEPTH-1:0] entry_q;
+  logic [DEPTH-1:0] valid_q;
+  logic [COUNT_W-1:0] count_q;
+  logic [TAG_W-1:0] tag_q;
+
+  entry_t [DEPTH-1:0] entry_upd;
+  entry_t [DEPTH-1:0] entry_next;
+  logic [DEPTH-1:0] valid_next;
+  logic [COUNT_W-1:0] count_next;
+  logic [DEPTH-1:0] leave;
+
+  // push checks
+  logic desc_bad;
+  logic queue_full;
+  logic push_ok;
+
+  always_comb begin
+    desc_bad = (desc.n_sc == '0) || (desc.n_sc > BB_NSC_W'(CFG.subcarriers)) ||
+        (desc.n_sym == '0) || (desc.n_streams == '0) || (desc.n_streams > 3'(BB_STREAMS));
+    for (int j = 0; j < BB_STREAMS; j++) begin
+      if ((3'(j) < desc.n_streams) && (desc.mods[j] > BB_MOD_W'(BB_QAM1024))) begin
+        desc_bad = 1'b1;
+      end
+    end
+  end
+
+  assign queue_full = (count_q == COUNT_W'(DEPTH));
+  assign push_ok = desc_push && !queue_full && !desc_bad;
+
+  assign ev_queue_overflow = desc_push && queue_full;
+  assign ev_desc_invalid = desc_push && desc_bad;
+  assign ev_push_pkt = desc.pkt_id;
+
+  // channel side lookup
+  logic [DEPTH-1:0] chan_cand;
+  logic [DEPTH-1:0] chan_match;
+  logic [DEPTH-1:0] chan_skip;
+  logic [IDX_W-1:0] chan_idx;
+
+  always_comb begin
+    chan_hit  = 1'b0;
+    chan_idx  = '0;
+    chan_skip = '0;
+    for (int s = 0; s < DEPTH; s++) begin
+      chan_cand[s]  = valid_q[s] && !entry_q[s].chan_taken;
+      chan_match[s] = chan_cand[s] && (entry_q[s].desc.pkt_id == chan_probe_id);
+    end
+    for (int s = DEPTH - 1; s >= 0; s--) begin
+      if (chan_match[s]) begin
+        chan_hit = 1'b1;
+        chan_idx = IDX_W'(s);
+      end
+    end
+    for (int s = 0; s < DEPTH; s++) begin
+      chan_skip[s] = chan_cand[s] && (IDX_W'(s) < chan_idx);
+    end
+  end
+
+  assign chan_ahead = |chan_cand;
+  assign chan_hit_desc = entry_q[chan_idx].desc;
+  assign chan_hit_data_done = entry_q[chan_idx].data_done;
+
+  // data side lookup
+  logic [DEPTH-1:0] data_cand;
+  logic [DEPTH-1:0] data_match;
+  logic [DEPTH-1:0] data_skip;
+  logic [IDX_W-1:0] data_idx;
+  logic [IDX_W-1:0] open_idx;
+  logic             open_any;
+
+  always_comb begin
+    data_hit  = 1'b0;
+    data_idx  = '0;
+    data_skip = '0;
+    open_any  = 1'b0;
+    open_idx  = '0;
+    for (int s = 0; s < DEPTH; s++) begin
+      data_cand[s]  = valid_q[s] && !entry_q[s].data_taken;
+      data_match[s] = data_cand[s] && (entry_q[s].desc.pkt_id == data_probe_id);
+    end
+    for (int s = DEPTH - 1; s >= 0; s--) begin
+      if (data_match[s]) begin
+        data_hit = 1'b1;
+        data_idx = IDX_W'(s);
+      end
+      if (valid_q[s] && entry_q[s].data_open) begin
+        open_any = 1'b1;
+        open_idx = IDX_W'(s);
+      end
+    end
+    for (int s = 0; s < DEPTH; s++) begin
+      data_skip[s] = data_cand[s] && (IDX_W'(s) < data_idx);
+    end
+  end
+
+  assign data_ahead = |data_cand;
+  assign data_hit_desc = entry_q[data_idx].desc;
+  assign data_hit_has_bank = entry_q[data_idx].has_bank;
+  assign data_hit_bank = entry_q[data_idx].bank;
+  assign data_hit_tag = entry_q[data_idx].tag;
+  assign data_open_has_bank = open_any && entry_q[open_idx].has_bank;
+  assign data_open_bank = entry_q[open_idx].bank;
+  assign data_open_tag = entry_q[open_idx].tag;
+
+  // banks whose data side is done
+  always_comb begin
+    bank_data_done = '0;
+    for (int s = 0; s < DEPTH; s++) begin
+      if (valid_q[s] && entry_q[s].has_bank && entry_q[s].data_released &&
+          !entry_q[s].chan_done) begin
+        bank_data_done[entry_q[s].bank] = 1'b1;
+      end
+    end
+  end
+
+  // event emitters, one instance per cycle and code
+  logic [DEPTH-1:0] miss_sel;
+  logic [DEPTH-1:0] skip_sel;
+
+  always_comb begin
+    miss_sel = '0;
+    skip_sel = '0;
+    ev_deadline_pkt = '0;
+    ev_skipped_pkt = '0;
+    for (int s = DEPTH - 1; s >= 0; s--) begin
+      if (valid_q[s] && entry_q[s].miss_pend) begin
+        miss_sel = '0;
+        miss_sel[s] = 1'b1;
+        ev_deadline_pkt = entry_q[s].desc.pkt_id;
+      end
+      if (valid_q[s] && (entry_q[s].skip_chan_pend || entry_q[s].skip_data_pend)) begin
+        skip_sel = '0;
+        skip_sel[s] = 1'b1;
+        ev_skipped_pkt = entry_q[s].desc.pkt_id;
+      end
+    end
+  end
+
+  assign ev_deadline_miss  = |miss_sel;
+  assign ev_packet_skipped = |skip_sel;
+
+  // per-entry update
+  always_comb begin
+    for (int s = 0; s < DEPTH; s++) begin
+      entry_upd[s] = entry_q[s];
+
+      // channel side
+      if (chan_take && chan_skip[s]) begin
+        entry_upd[s].chan_taken = 1'b1;
+        entry_upd[s].chan_done = 1'b1;
+        entry_upd[s].skip_chan_pend = 1'b1;
+      end
+      if (chan_take && chan_hit && (chan_idx == IDX_W'(s))) begin
+        entry_upd[s].chan_taken = 1'b1;
+        if (chan_take_drop) begin
+          entry_upd[s].chan_done = 1'b1;
+        end else begin
+          entry_upd[s].has_bank = 1'b1;
+          entry_upd[s].bank = chan_take_bank;
+        end
+      end
+      if (valid_q[s] && entry_q[s].has_bank && !entry_q[s].chan_done &&
+          bank_release[entry_q[s].bank]) begin
+        entry_upd[s].chan_done = 1'b1;
+      end
+
+      // data side
+      if (data_take && data_skip[s]) begin
+        entry_upd[s].data_taken = 1'b1;
+        entry_upd[s].data_done = 1'b1;
+        entry_upd[s].data_released = 1'b1;
+        entry_upd[s].skip_data_pend = 1'b1;
+      end
+      if (data_take && data_hit && (data_idx == IDX_W'(s))) begin
+        entry_upd[s].data_taken = 1'b1;
+        entry_upd[s].data_open  = !data_finish;
+        entry_upd[s].data_done  = data_finish;
+      end
+      if (!data_take && data_finish && entry_q[s].data_open) begin
+        entry_upd[s].data_open = 1'b0;
+        entry_upd[s].data_done = 1'b1;
+      end
+      if (data_release && entry_q[s].data_done && (entry_q[s].tag == data_release_tag)) begin
+        entry_upd[s].data_released = 1'b1;
+      end
+
+      // deadline: compare now, raise next cycle
+      entry_upd[s].cmp_valid = valid_q[s];
+      entry_upd[s].cmp_hi_gt =
+          time_base[BB_TIME_W-1:HALF_W] > entry_q[s].desc.deadline[BB_TIME_W-1:HALF_W];
+      entry_upd[s].cmp_hi_eq =
+          time_base[BB_TIME_W-1:HALF_W] == entry_q[s].desc.deadline[BB_TIME_W-1:HALF_W];
+      entry_upd[s].cmp_lo_ge = time_base[HALF_W-1:0] >= entry_q[s].desc.deadline[HALF_W-1:0];
+      entry_upd[s].cmp_unready = !(entry_q[s].has_bank && bank_ready[entry_q[s].bank]);
+      if (entry_q[s].cmp_valid && entry_q[s].cmp_unready && !entry_q[s].missed &&
+          (entry_q[s].cmp_hi_gt || (entry_q[s].cmp_hi_eq && entry_q[s].cmp_lo_ge))) begin
+        entry_upd[s].missed = 1'b1;
+        entry_upd[s].miss_pend = 1'b1;
+      end
+
+      // events issued this cycle
+      if (miss_sel[s]) begin
+        entry_upd[s].miss_pend = 1'b0;
+      end
+      if (skip_sel[s]) begin
+        if (entry_q[s].skip_chan_pend) begin
+          entry_upd[s].skip_chan_pend = 1'b0;
+        end else begin
+          entry_upd[s].skip_data_pend = 1'b0;
+        end
+      end
+
+      leave[s] = entry_upd[s].chan_done && entry_upd[s].data_done &&
+          !entry_upd[s].skip_chan_pend && !entry_upd[s].skip_data_pend && !entry_upd[s].miss_pend;
+    end
+  end
+
+  // compaction and push
+  entry_t pushed;
+
+  always_comb begin
+    pushed = '0;
+    pushed.desc = desc;
+    pushed.tag = tag_q;
+  end
+
+  always_comb begin
+    entry_next = '0;
+    valid_next = '0;
+    count_next = '0;
+    for (int s = 0; s < DEPTH; s++) begin
+      if (valid_q[s] && !leave[s]) begin
+        entry_next[count_next[IDX_W-1:0]] = entry_upd[s];
+        valid_next[count_next[IDX_W-1:0]] = 1'b1;
+        count_next = count_next + 1'b1;
+      end
+    end
+    if (push_ok) begin
+      entry_next[count_next[IDX_W-1:0]] = pushed;
+      valid_next[count_next[IDX_W-1:0]] = 1'b1;
+      count_next = count_next + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_q <= '0;
+      valid_q <= '0;
+      count_q <= '0;
+      tag_q   <= '0;
+    end else begin
+      entry_q <= entry_next;
+      valid_q <= valid_next;
+      count_q <= count_next;
+      if (push_ok) begin
+        tag_q <= TAG_W'(tag_q + 1'b1);
+      end
+    end
+  end
+
+  assign queue_count = count_q;
+
+`ifndef SYNTHESIS
+  function automatic int unsigned open_count(input logic [DEPTH-1:0] valid,
+                                             input entry_t [DEPTH-1:0] entry);
+    open_count = 0;
+    for (int s = 0; s < DEPTH; s++) begin
+      if (valid[s] && entry[s].data_open) begin
+        open_count++;
+      end
+    end
+  endfunction
+
+  function automatic logic bank_shared(input logic [DEPTH-1:0] valid,
+                                       input entry_t [DEPTH-1:0] entry);
+    int unsigned holders[2];
+    holders = '{0, 0};
+    for (int s = 0; s < DEPTH; s++) begin
+      if (valid[s] && entry[s].has_bank && !entry[s].chan_done) begin
+        holders[entry[s].bank]++;
+      end
+    end
+    bank_shared = (holders[0] > 1) || (holders[1] > 1);
+  endfunction
+
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(DEPTH));
+
+  a_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q == COUNT_W'($countones(valid_q)));
+
+  a_valid_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) ((valid_q + 1'b1) & valid_q) == '0);
+
+  a_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n) open_count(valid_q, entry_q) <= 1);
+
+  a_bank_single_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !bank_shared(valid_q, entry_q));
+
+  a_take_needs_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) (chan_take |-> chan_hit) and
+      (data_take |-> data_hit));
+
+  a_finish_needs_open :
+  assert property (@(posedge clk) disable iff (!rst_n) data_finish && !data_take |-> open_any);
+`endif
+
+endmodule

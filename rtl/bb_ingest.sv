@@ -1,0 +1,280 @@
+// Ingest: channel input, data input and descriptor queue
+//
+// Ties the channel side and the data side to the descriptor queue and merges
+// their events into one event word for the register block.
+module bb_ingest #(
+    parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
+    parameter type req_t = bb_pkg::bb_qr_req_t,
+    parameter type vec_t = bb_pkg::bb_vec_t,
+    parameter type desc_t = bb_pkg::bb_desc_t,
+    localparam int unsigned NSC_W = bb_pkg::BB_NSC_W,
+    localparam int unsigned PKT_W = bb_pkg::BB_PKT_W,
+    localparam int unsigned COUNT_W = $clog2(CFG.desc_depth + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // register block and time base
+    input  logic                                                    enable,
+    input  bb_pkg::bb_settings_t                                    settings,
+    input  logic                                                    desc_push,
+    input  desc_t                                                   desc,
+    output logic                 [          COUNT_W-1:0]            queue_count,
+    input  logic                 [bb_pkg::BB_TIME_W-1:0]            time_base,
+    input  logic                                                    cycle_parity,
+    output bb_pkg::bb_events_t                                      events,
+    output logic                 [bb_pkg::BB_EVENTS-1:0][PKT_W-1:0] event_pkt,
+
+    // channel stream
+    input  logic                          s_axis_chan_tvalid,
+    output logic                          s_axis_chan_tready,
+    input  logic                  [127:0] s_axis_chan_tdata,
+    input  bb_pkg::bb_chan_user_t         s_axis_chan_tuser,
+    input  logic                          s_axis_chan_tlast,
+
+    // received vectors
+    input  logic                        s_axis_rx_tvalid,
+    output logic                        s_axis_rx_tready,
+    input  logic                [127:0] s_axis_rx_tdata,
+    input  bb_pkg::bb_rx_user_t         s_axis_rx_tuser,
+    input  logic                        s_axis_rx_tlast,
+
+    // a-priori LLRs, TLAST is not used
+    input  logic                                             s_axis_prior_tvalid,
+    output logic                                             s_axis_prior_tready,
+    input  logic                   [bb_pkg::BB_LLR_BITS-1:0] s_axis_prior_tdata,
+    input  bb_pkg::bb_prior_user_t                           s_axis_prior_tuser,
+
+    // sorted QR
+    output logic qr_in_valid,
+    input  logic qr_in_ready,
+    output req_t qr_in_req,
+
+    // channel memory
+    output logic                                        claim,
+    output logic                                        claim_bank,
+    output bb_pkg::bb_settings_t                        claim_settings,
+    output logic                                        chan_end,
+    output logic                                        chan_end_bank,
+    output logic                 [NSC_W-1:0]            chan_end_rows,
+    input  logic                 [      1:0]            bank_free,
+    input  logic                 [      1:0]            bank_ready,
+    input  logic                 [      1:0][NSC_W-1:0] bank_rows,
+    input  bb_pkg::bb_settings_t [      1:0]            bank_settings,
+    input  logic                 [      1:0]            bank_release,
+    output logic                 [      1:0]            bank_data_done,
+
+    // vector pipeline
+    output logic vec_valid,
+    output vec_t vec
+);
+
+  import bb_pkg::*;
+
+  localparam int unsigned TAG_W = $clog2(2 * CFG.desc_depth);
+
+  // queue links
+  logic  [PKT_W-1:0] chan_probe_id;
+  logic              chan_ahead;
+  logic              chan_hit;
+  desc_t             chan_hit_desc;
+  logic              chan_hit_data_done;
+  logic              chan_take;
+  logic              chan_take_drop;
+  logic              chan_take_bank;
+
+  logic  [PKT_W-1:0] data_probe_id;
+  logic              data_ahead;
+  logic              data_hit;
+  desc_t             data_hit_desc;
+  logic              data_hit_has_bank;
+  logic              data_hit_bank;
+  logic  [TAG_W-1:0] data_hit_tag;
+  logic              data_take;
+  logic              data_open_has_bank;
+  logic              data_open_bank;
+  logic  [TAG_W-1:0] data_open_tag;
+  logic              data_finish;
+  logic              data_release;
+  logic  [TAG_W-1:0] data_release_tag;
+
+  // events by source
+  logic              chan_framing_drop;
+  logic  [PKT_W-1:0] chan_framing_pkt;
+  logic              chan_channel_drop;
+  logic              chan_channel_length;
+  logic  [PKT_W-1:0] chan_channel_pkt;
+  logic              data_framing_drop;
+  logic  [PKT_W-1:0] data_framing_pkt;
+  logic              data_apriori_error;
+  logic  [PKT_W-1:0] data_apriori_pkt;
+  logic              data_not_ready;
+  logic              data_index_error;
+  logic  [PKT_W-1:0] data_vector_pkt;
+  logic              queue_deadline_miss;
+  logic  [PKT_W-1:0] queue_deadline_pkt;
+  logic              queue_packet_skipped;
+  logic  [PKT_W-1:0] queue_skipped_pkt;
+  logic              queue_overflow;
+  logic              queue_desc_invalid;
+  logic  [PKT_W-1:0] queue_push_pkt;
+
+  bb_desc_queue #(
+      .CFG   (CFG),
+      .desc_t(desc_t)
+  ) u_queue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .desc_push         (desc_push),
+      .desc              (desc),
+      .queue_count       (queue_count),
+      .time_base         (time_base),
+      .chan_probe_id     (chan_probe_id),
+      .chan_ahead        (chan_ahead),
+      .chan_hit          (chan_hit),
+      .chan_hit_desc     (chan_hit_desc),
+      .chan_hit_data_done(chan_hit_data_done),
+      .chan_take         (chan_take),
+      .chan_take_drop    (chan_take_drop),
+      .chan_take_bank    (chan_take_bank),
+      .data_probe_id     (data_probe_id),
+      .data_ahead        (data_ahead),
+      .data_hit          (data_hit),
+      .data_hit_desc     (data_hit_desc),
+      .data_hit_has_bank (data_hit_has_bank),
+      .data_hit_bank     (data_hit_bank),
+      .data_hit_tag      (data_hit_tag),
+      .data_take         (data_take),
+      .data_open_has_bank(data_open_has_bank),
+      .data_open_bank    (data_open_bank),
+      .data_open_tag     (data_open_tag),
+      .data_finish       (data_finish),
+      .data_release      (data_release),
+      .data_release_tag  (data_release_tag),
+      .bank_ready        (bank_ready),
+      .bank_release      (bank_release),
+      .bank_data_done    (bank_data_done),
+      .ev_deadline_miss  (queue_deadline_miss),
+      .ev_deadline_pkt   (queue_deadline_pkt),
+      .ev_packet_skipped (queue_packet_skipped),
+      .ev_skipped_pkt    (queue_skipped_pkt),
+      .ev_queue_overflow (queue_overflow),
+      .ev_desc_invalid   (queue_desc_invalid),
+      .ev_push_pkt       (queue_push_pkt)
+  );
+
+  bb_ingest_chan #(
+      .CFG   (CFG),
+      .req_t (req_t),
+      .desc_t(desc_t)
+  ) u_chan (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .enable             (enable),
+      .settings           (settings),
+      .s_axis_chan_tvalid (s_axis_chan_tvalid),
+      .s_axis_chan_tready (s_axis_chan_tready),
+      .s_axis_chan_tdata  (s_axis_chan_tdata),
+      .s_axis_chan_tuser  (s_axis_chan_tuser),
+      .s_axis_chan_tlast  (s_axis_chan_tlast),
+      .probe_id           (chan_probe_id),
+      .queue_ahead        (chan_ahead),
+      .queue_hit          (chan_hit),
+      .queue_hit_desc     (chan_hit_desc),
+      .queue_hit_data_done(chan_hit_data_done),
+      .take               (chan_take),
+      .take_drop          (chan_take_drop),
+      .take_bank          (chan_take_bank),
+      .bank_free          (bank_free),
+      .claim              (claim),
+      .claim_bank         (claim_bank),
+      .claim_settings     (claim_settings),
+      .chan_end           (chan_end),
+      .chan_end_bank      (chan_end_bank),
+      .chan_end_rows      (chan_end_rows),
+      .qr_in_valid        (qr_in_valid),
+      .qr_in_ready        (qr_in_ready),
+      .qr_in_req          (qr_in_req),
+      .ev_framing_drop    (chan_framing_drop),
+      .ev_framing_pkt     (chan_framing_pkt),
+      .ev_channel_drop    (chan_channel_drop),
+      .ev_channel_length  (chan_channel_length),
+      .ev_channel_pkt     (chan_channel_pkt)
+  );
+
+  bb_ingest_data #(
+      .CFG   (CFG),
+      .vec_t (vec_t),
+      .desc_t(desc_t)
+  ) u_data (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .enable             (enable),
+      .cycle_parity       (cycle_parity),
+      .s_axis_rx_tvalid   (s_axis_rx_tvalid),
+      .s_axis_rx_tready   (s_axis_rx_tready),
+      .s_axis_rx_tdata    (s_axis_rx_tdata),
+      .s_axis_rx_tuser    (s_axis_rx_tuser),
+      .s_axis_rx_tlast    (s_axis_rx_tlast),
+      .s_axis_prior_tvalid(s_axis_prior_tvalid),
+      .s_axis_prior_tready(s_axis_prior_tready),
+      .s_axis_prior_tdata (s_axis_prior_tdata),
+      .s_axis_prior_tuser (s_axis_prior_tuser),
+      .probe_id           (data_probe_id),
+      .queue_ahead        (data_ahead),
+      .queue_hit          (data_hit),
+      .queue_hit_desc     (data_hit_desc),
+      .queue_hit_has_bank (data_hit_has_bank),
+      .queue_hit_bank     (data_hit_bank),
+      .queue_hit_tag      (data_hit_tag),
+      .take               (data_take),
+      .queue_open_has_bank(data_open_has_bank),
+      .queue_open_bank    (data_open_bank),
+      .queue_open_tag     (data_open_tag),
+      .finish             (data_finish),
+      .release_valid      (data_release),
+      .release_tag        (data_release_tag),
+      .bank_ready         (bank_ready),
+      .bank_rows          (bank_rows),
+      .bank_settings      (bank_settings),
+      .vec_valid          (vec_valid),
+      .vec                (vec),
+      .ev_framing_drop    (data_framing_drop),
+      .ev_framing_pkt     (data_framing_pkt),
+      .ev_apriori_error   (data_apriori_error),
+      .ev_apriori_pkt     (data_apriori_pkt),
+      .ev_not_ready       (data_not_ready),
+      .ev_index_error     (data_index_error),
+      .ev_vector_pkt      (data_vector_pkt)
+  );
+
+  // event merge, the output unit owns OVERRUN
+  always_comb begin
+    events = '0;
+    events.not_ready = data_not_ready;
+    events.framing_drop_vec = data_framing_drop;
+    events.framing_drop_chan = chan_framing_drop;
+    events.channel_drop = chan_channel_drop;
+    events.deadline_miss = queue_deadline_miss;
+    events.index_error = data_index_error;
+    events.channel_length = chan_channel_length;
+    events.apriori_error = data_apriori_error;
+    events.queue_overflow = queue_overflow;
+    events.desc_invalid = queue_desc_invalid;
+    events.packet_skipped = queue_packet_skipped;
+
+    event_pkt = '0;
+    event_pkt[BB_EV_NOT_READY] = data_vector_pkt;
+    // a vector drop and a channel drop in one cycle share code 1
+    event_pkt[BB_EV_FRAMING_DROP] = data_framing_drop ? data_framing_pkt : chan_framing_pkt;
+    event_pkt[BB_EV_CHANNEL_DROP] = chan_channel_pkt;
+    event_pkt[BB_EV_DEADLINE_MISS] = queue_deadline_pkt;
+    event_pkt[BB_EV_INDEX_ERROR] = data_vector_pkt;
+    event_pkt[BB_EV_CHANNEL_LENGTH] = chan_channel_pkt;
+    event_pkt[BB_EV_APRIORI_ERROR] = data_apriori_pkt;
+    event_pkt[BB_EV_QUEUE_OVERFLOW] = queue_push_pkt;
+    event_pkt[BB_EV_DESC_INVALID] = queue_push_pkt;
+    event_pkt[BB_EV_PACKET_SKIPPED] = queue_skipped_pkt;
+  end
+
+endmodule

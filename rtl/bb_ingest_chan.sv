@@ -1,0 +1,341 @@
+// Channel input
+//
+// Frames the channel stream by packet id against the descriptor queue, claims
+// a free bank at the start beat and gathers the N_s column beats of each
+// subcarrier into one request for the sorted QR. The QR request is a single
+// register, and the beat that completes a subcarrier waits until it is empty,
+// which paces the input to the QR rate. Length errors end the packet early or
+// discard the beats past its end.
+module bb_ingest_chan #(
+    parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
+    parameter type req_t = bb_pkg::bb_qr_req_t,
+    parameter type desc_t = bb_pkg::bb_desc_t,
+    localparam int unsigned NSC_W = bb_pkg::BB_NSC_W,
+    localparam int unsigned PKT_W = bb_pkg::BB_PKT_W
+) (
+    input logic clk,
+    // the assertions use rst_n in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic                 enable,
+    input bb_pkg::bb_settings_t settings,
+
+    // channel stream
+    input  logic                          s_axis_chan_tvalid,
+    output logic                          s_axis_chan_tready,
+    input  logic                  [127:0] s_axis_chan_tdata,
+    input  bb_pkg::bb_chan_user_t         s_axis_chan_tuser,
+    input  logic                          s_axis_chan_tlast,
+
+    // descriptor queue
+    output logic  [PKT_W-1:0] probe_id,
+    input  logic              queue_ahead,
+    input  logic              queue_hit,
+    // the deadline and N_sym are not used by the channel side
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  desc_t             queue_hit_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              queue_hit_data_done,
+    output logic              take,
+    output logic              take_drop,
+    output logic              take_bank,
+
+    // channel memory
+    input  logic                 [      1:0] bank_free,
+    output logic                             claim,
+    output logic                             claim_bank,
+    output bb_pkg::bb_settings_t             claim_settings,
+    output logic                             chan_end,
+    output logic                             chan_end_bank,
+    output logic                 [NSC_W-1:0] chan_end_rows,
+
+    // sorted QR
+    output logic qr_in_valid,
+    input  logic qr_in_ready,
+    output req_t qr_in_req,
+
+    // events
+    output logic             ev_framing_drop,
+    output logic [PKT_W-1:0] ev_framing_pkt,
+    output logic             ev_channel_drop,
+    output logic             ev_channel_length,
+    output logic [PKT_W-1:0] ev_channel_pkt
+);
+
+  import bb_pkg::*;
+
+  localparam int unsigned BEAT_W = CFG.antennas * 2 * BB_SAMPLE_W;
+
+  typedef enum logic [1:0] {
+    CHAN_IDLE    = 2'd0,
+    CHAN_OPEN    = 2'd1,
+    CHAN_DISCARD = 2'd2,
+    CHAN_REJECT  = 2'd3
+  } chan_state_e;
+
+  chan_state_e                                state_q;
+  chan_state_e                                state_next;
+
+  // packet context
+  logic        [           2:0]               streams_q;
+  logic        [     NSC_W-1:0]               subcarriers_q;
+  logic        [BB_STREAMS-1:0][BB_MOD_W-1:0] mods_q;
+  logic        [    BB_G_W-1:0]               g_q;
+  logic                                       bank_q;
+  logic        [     PKT_W-1:0]               pkt_q;
+  logic        [           1:0]               column_q;
+  logic        [     NSC_W-1:0]               index_q;
+  logic        [BB_STREAMS-2:0][  BEAT_W-1:0] columns_q;
+
+  // current beat in packet terms
+  logic                                       beat;
+  logic                                       start_beat;
+  logic                                       first_free;
+  logic                                       open_now;
+  logic                                       in_packet;
+  logic        [           2:0]               cur_streams;
+  logic        [     NSC_W-1:0]               cur_subcarriers;
+  logic        [BB_STREAMS-1:0][BB_MOD_W-1:0] cur_mods;
+  logic        [    BB_G_W-1:0]               cur_g;
+  logic                                       cur_bank;
+  logic        [     PKT_W-1:0]               cur_pkt;
+  logic        [           1:0]               cur_column;
+  logic        [     NSC_W-1:0]               cur_index;
+  logic                                       last_column;
+  logic                                       last_beat;
+
+  logic                                       req_valid_q;
+  req_t                                       req_q;
+  logic                                       issue;
+
+  assign beat = s_axis_chan_tvalid && s_axis_chan_tready;
+  assign start_beat = (s_axis_chan_tuser.subcarrier == '0) && (s_axis_chan_tuser.column == '0);
+  assign first_free = !bank_free[0];
+  assign probe_id = s_axis_chan_tuser.pkt_id;
+
+  // a start beat takes the packet context from the queue
+  always_comb begin
+    if (state_q == CHAN_IDLE) begin
+      cur_streams     = queue_hit_desc.n_streams;
+      cur_subcarriers = queue_hit_desc.n_sc;
+      cur_mods        = queue_hit_desc.mods;
+      cur_g           = queue_hit_desc.g;
+      cur_bank        = first_free;
+      cur_pkt         = queue_hit_desc.pkt_id;
+      cur_column      = '0;
+      cur_index       = '0;
+    end else begin
+      cur_streams     = streams_q;
+      cur_subcarriers = subcarriers_q;
+      cur_mods        = mods_q;
+      cur_g           = g_q;
+      cur_bank        = bank_q;
+      cur_pkt         = pkt_q;
+      cur_column      = column_q;
+      cur_index       = index_q;
+    end
+  end
+
+  assign last_column = ({1'b0, cur_column} == cur_streams - 3'd1);
+  assign last_beat   = last_column && (cur_index == cur_subcarriers - 1'b1);
+
+  // ready and framing
+  logic can_open;
+
+  assign can_open = enable && queue_ahead;
+
+  always_comb begin
+    s_axis_chan_tready = 1'b1;
+    open_now = 1'b0;
+    take = 1'b0;
+    take_drop = 1'b0;
+    ev_framing_drop = 1'b0;
+    ev_channel_drop = 1'b0;
+    unique case (state_q)
+      CHAN_IDLE: begin
+        if (start_beat && !can_open) begin
+          s_axis_chan_tready = 1'b0;
+        end else if (start_beat && queue_hit && queue_hit_data_done) begin
+          take = beat;
+          take_drop = 1'b1;
+          ev_channel_drop = beat;
+        end else if (start_beat && queue_hit) begin
+          s_axis_chan_tready = (|bank_free) && !(last_column && req_valid_q);
+          open_now = beat;
+          take = beat;
+        end else begin
+          ev_framing_drop = beat;
+        end
+      end
+      CHAN_OPEN: s_axis_chan_tready = !(last_column && req_valid_q);
+      CHAN_REJECT: ev_framing_drop = beat;
+      default: ;
+    endcase
+    if (!rst_n) begin
+      s_axis_chan_tready = 1'b0;
+    end
+  end
+
+  assign in_packet = open_now || ((state_q == CHAN_OPEN) && beat);
+  assign take_bank = first_free;
+  assign claim = open_now;
+  assign claim_bank = first_free;
+  assign claim_settings = settings;
+
+  // packet progress
+  always_comb begin
+    state_next = state_q;
+    issue = 1'b0;
+    chan_end = 1'b0;
+    chan_end_rows = '0;
+    ev_channel_length = 1'b0;
+    if (in_packet) begin
+      issue = last_column;
+      state_next = CHAN_OPEN;
+      if (s_axis_chan_tlast) begin
+        chan_end = 1'b1;
+        chan_end_rows = last_column ? cur_index + 1'b1 : cur_index;
+        ev_channel_length = !last_beat;
+        state_next = CHAN_IDLE;
+      end else if (last_beat) begin
+        chan_end = 1'b1;
+        chan_end_rows = cur_subcarriers;
+        ev_channel_length = 1'b1;
+        state_next = CHAN_DISCARD;
+      end
+    end else if (beat) begin
+      unique case (state_q)
+        CHAN_IDLE: begin
+          if (start_beat && queue_hit && !s_axis_chan_tlast) begin
+            state_next = CHAN_DISCARD;
+          end else if (start_beat && !s_axis_chan_tlast) begin
+            state_next = CHAN_REJECT;
+          end
+        end
+        CHAN_DISCARD, CHAN_REJECT: begin
+          if (s_axis_chan_tlast) begin
+            state_next = CHAN_IDLE;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign chan_end_bank  = cur_bank;
+  assign ev_framing_pkt = s_axis_chan_tuser.pkt_id;
+  assign ev_channel_pkt = ev_channel_drop ? s_axis_chan_tuser.pkt_id : cur_pkt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= CHAN_IDLE;
+      streams_q     <= '0;
+      subcarriers_q <= '0;
+      mods_q        <= '0;
+      g_q           <= '0;
+      bank_q        <= 1'b0;
+      pkt_q         <= '0;
+      column_q      <= '0;
+      index_q       <= '0;
+    end else begin
+      state_q <= state_next;
+      if (open_now) begin
+        streams_q     <= cur_streams;
+        subcarriers_q <= cur_subcarriers;
+        mods_q        <= cur_mods;
+        g_q           <= cur_g;
+        bank_q        <= cur_bank;
+        pkt_q         <= cur_pkt;
+      end
+      if (in_packet) begin
+        column_q <= last_column ? '0 : cur_column + 1'b1;
+        index_q  <= last_column ? cur_index + 1'b1 : cur_index;
+      end
+    end
+  end
+
+  // column buffer, data only
+  always_ff @(posedge clk) begin
+    if (in_packet && !last_column) begin
+      columns_q[cur_column] <= s_axis_chan_tdata;
+    end
+  end
+
+  // QR request
+  req_t req_next;
+
+  always_comb begin
+    req_next = '0;
+    for (int j = 0; j < BB_STREAMS; j++) begin
+      if (2'(j) == cur_column) begin
+        req_next.h[j] = s_axis_chan_tdata;
+      end else if (2'(j) < cur_column) begin
+        req_next.h[j] = columns_q[j];
+      end
+    end
+    req_next.n_streams = cur_streams;
+    req_next.mods = cur_mods;
+    req_next.g = cur_g;
+    req_next.bank = cur_bank;
+    req_next.addr = cur_index[BB_SC_W-1:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else if (issue) begin
+      req_valid_q <= 1'b1;
+    end else if (qr_in_ready) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      req_q <= req_next;
+    end
+  end
+
+  assign qr_in_valid = req_valid_q;
+  assign qr_in_req   = req_q;
+
+`ifndef SYNTHESIS
+  // the source keeps a beat until it is taken
+  a_chan_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_chan_tvalid && !s_axis_chan_tready |=> s_axis_chan_tvalid &&
+      $stable(
+      s_axis_chan_tdata
+  ) && $stable(
+      s_axis_chan_tuser
+  ) && $stable(
+      s_axis_chan_tlast
+  ));
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_chan_tready);
+
+  a_issue_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !req_valid_q);
+
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qr_in_valid && !qr_in_ready |=> qr_in_valid && $stable(
+      qr_in_req
+  ));
+
+  a_claim_free :
+  assert property (@(posedge clk) disable iff (!rst_n) claim |-> bank_free[claim_bank]);
+
+  a_open_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == CHAN_OPEN |-> streams_q >= 3'd1 && streams_q <= 3'(BB_STREAMS) &&
+      index_q < subcarriers_q);
+
+  a_take_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> queue_hit);
+`endif
+
+endmodule

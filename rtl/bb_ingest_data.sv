@@ -1,0 +1,333 @@
+// Data input
+//
+// Frames the received vectors by packet id against the descriptor queue, joins
+// a flagged vector with its a-priori beat in (symbol, subcarrier) order and
+// checks each accepted vector against N_sc and the state of its bank. Every
+// accepted vector leaves two cycles later as a bb_vec_t, in the lane given by
+// the cycle parity. The bank state is sampled in the accept cycle, so the
+// check sees exactly what the bank was when the vector came in.
+module bb_ingest_data #(
+    parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
+    parameter type vec_t = bb_pkg::bb_vec_t,
+    parameter type desc_t = bb_pkg::bb_desc_t,
+    localparam int unsigned NSC_W = bb_pkg::BB_NSC_W,
+    localparam int unsigned PKT_W = bb_pkg::BB_PKT_W,
+    localparam int unsigned TAG_W = $clog2(2 * CFG.desc_depth)
+) (
+    input logic clk,
+    // the assertions use rst_n in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic enable,
+    input logic cycle_parity,
+
+    // received vectors
+    input  logic                        s_axis_rx_tvalid,
+    output logic                        s_axis_rx_tready,
+    input  logic                [127:0] s_axis_rx_tdata,
+    input  bb_pkg::bb_rx_user_t         s_axis_rx_tuser,
+    input  logic                        s_axis_rx_tlast,
+
+    // a-priori LLRs
+    input  logic                                             s_axis_prior_tvalid,
+    output logic                                             s_axis_prior_tready,
+    input  logic                   [bb_pkg::BB_LLR_BITS-1:0] s_axis_prior_tdata,
+    input  bb_pkg::bb_prior_user_t                           s_axis_prior_tuser,
+
+    // descriptor queue
+    output logic  [PKT_W-1:0] probe_id,
+    input  logic              queue_ahead,
+    input  logic              queue_hit,
+    // the deadline belongs to the queue
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  desc_t             queue_hit_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              queue_hit_has_bank,
+    input  logic              queue_hit_bank,
+    input  logic  [TAG_W-1:0] queue_hit_tag,
+    output logic              take,
+    input  logic              queue_open_has_bank,
+    input  logic              queue_open_bank,
+    input  logic  [TAG_W-1:0] queue_open_tag,
+    output logic              finish,
+    output logic              release_valid,
+    output logic  [TAG_W-1:0] release_tag,
+
+    // channel memory status
+    input logic                 [1:0]            bank_ready,
+    input logic                 [1:0][NSC_W-1:0] bank_rows,
+    input bb_pkg::bb_settings_t [1:0]            bank_settings,
+
+    // vector pipeline
+    output logic vec_valid,
+    output vec_t vec,
+
+    // events
+    output logic             ev_framing_drop,
+    output logic [PKT_W-1:0] ev_framing_pkt,
+    output logic             ev_apriori_error,
+    output logic [PKT_W-1:0] ev_apriori_pkt,
+    output logic             ev_not_ready,
+    output logic             ev_index_error,
+    output logic [PKT_W-1:0] ev_vector_pkt
+);
+
+  import bb_pkg::*;
+
+  localparam int unsigned Y_W = BB_ANTENNAS * 2 * BB_SAMPLE_W;
+
+  // open packet
+  logic                 open_q;
+  logic [    NSC_W-1:0] subcarriers_q;
+  logic [BB_NSYM_W-1:0] last_symbol_q;
+  logic [BB_NSYM_W-1:0] symbols_q;
+  logic [          2:0] streams_q;
+  logic [   BB_G_W-1:0] g_q;
+  logic [    PKT_W-1:0] pkt_q;
+
+  // framing
+  logic                 start_vec;
+  logic                 opening;
+  logic                 in_packet;
+  logic                 drop;
+  logic                 accept;
+  logic                 beat;
+
+  assign probe_id = s_axis_rx_tuser.pkt_id;
+  assign start_vec = (s_axis_rx_tuser.symbol == '0) && (s_axis_rx_tuser.subcarrier == '0);
+  assign opening = !open_q && start_vec && enable && queue_ahead && queue_hit;
+  assign in_packet = open_q || opening;
+  assign drop = !open_q && (!start_vec || (enable && queue_ahead && !queue_hit));
+
+  // a-priori order, symbol difference as signed 12 bits
+  logic                flagged;
+  logic [BB_SYM_W-1:0] symbol_diff;
+  logic                prior_equal;
+  logic                prior_older;
+  logic                vector_go;
+
+  assign flagged = s_axis_rx_tuser.apriori;
+  assign symbol_diff = s_axis_prior_tuser.symbol - s_axis_rx_tuser.symbol;
+  assign prior_equal = (symbol_diff == '0) &&
+      (s_axis_prior_tuser.subcarrier == s_axis_rx_tuser.subcarrier);
+  assign prior_older = symbol_diff[BB_SYM_W-1] ||
+      ((symbol_diff == '0) && (s_axis_prior_tuser.subcarrier < s_axis_rx_tuser.subcarrier));
+
+  assign vector_go = in_packet && (!flagged || (s_axis_prior_tvalid && !prior_older));
+
+  assign s_axis_rx_tready = rst_n && (drop || vector_go);
+  assign s_axis_prior_tready = rst_n && s_axis_rx_tvalid && in_packet && flagged &&
+      (prior_equal || prior_older);
+
+  assign beat = s_axis_rx_tvalid && s_axis_rx_tready;
+  assign accept = beat && in_packet;
+  assign take = accept && opening;
+
+  logic joined;
+  logic prior_missed;
+  logic prior_dropped;
+
+  assign joined = accept && flagged && s_axis_prior_tvalid && prior_equal;
+  assign prior_missed = accept && flagged && !prior_equal;
+  assign prior_dropped = s_axis_prior_tvalid && s_axis_prior_tready && prior_older;
+
+  // packet context for this vector
+  logic [ NSC_W-1:0] cur_subcarriers;
+  logic [       2:0] cur_streams;
+  logic [BB_G_W-1:0] cur_g;
+  logic [ PKT_W-1:0] cur_pkt;
+  logic              cur_has_bank;
+  logic              cur_bank;
+  logic [ TAG_W-1:0] cur_tag;
+  logic              cur_last_symbol;
+
+  always_comb begin
+    if (open_q) begin
+      cur_subcarriers = subcarriers_q;
+      cur_streams     = streams_q;
+      cur_g           = g_q;
+      cur_pkt         = pkt_q;
+      cur_has_bank    = queue_open_has_bank;
+      cur_bank        = queue_open_bank;
+      cur_tag         = queue_open_tag;
+      cur_last_symbol = (symbols_q == last_symbol_q);
+    end else begin
+      cur_subcarriers = queue_hit_desc.n_sc;
+      cur_streams     = queue_hit_desc.n_streams;
+      cur_g           = queue_hit_desc.g;
+      cur_pkt         = queue_hit_desc.pkt_id;
+      cur_has_bank    = queue_hit_has_bank;
+      cur_bank        = queue_hit_bank;
+      cur_tag         = queue_hit_tag;
+      cur_last_symbol = (queue_hit_desc.n_sym == BB_NSYM_W'(1));
+    end
+  end
+
+  assign finish = accept && s_axis_rx_tlast && cur_last_symbol;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q        <= 1'b0;
+      subcarriers_q <= '0;
+      last_symbol_q <= '0;
+      symbols_q     <= '0;
+      streams_q     <= '0;
+      g_q           <= '0;
+      pkt_q         <= '0;
+    end else begin
+      if (take) begin
+        open_q        <= 1'b1;
+        subcarriers_q <= queue_hit_desc.n_sc;
+        last_symbol_q <= queue_hit_desc.n_sym - 1'b1;
+        symbols_q     <= '0;
+        streams_q     <= queue_hit_desc.n_streams;
+        g_q           <= queue_hit_desc.g;
+        pkt_q         <= queue_hit_desc.pkt_id;
+      end
+      if (accept && s_axis_rx_tlast) begin
+        symbols_q <= take ? BB_NSYM_W'(1) : symbols_q + 1'b1;
+      end
+      if (finish) begin
+        open_q <= 1'b0;
+      end
+    end
+  end
+
+  // stage 1: capture with the bank state of the accept cycle
+  logic             valid_1q;
+  vec_t             vec_1q;
+  logic             bank_ok_1q;
+  logic [NSC_W-1:0] rows_1q;
+  logic             finish_1q;
+  logic [TAG_W-1:0] tag_1q;
+  vec_t             vec_in;
+
+  always_comb begin
+    vec_in = '0;
+    vec_in.y = s_axis_rx_tdata[Y_W-1:0];
+    vec_in.prior = joined ? s_axis_prior_tdata : '0;
+    vec_in.meta.subcarrier = s_axis_rx_tuser.subcarrier;
+    vec_in.meta.symbol = s_axis_rx_tuser.symbol;
+    vec_in.meta.pkt_id = s_axis_rx_tuser.pkt_id;
+    vec_in.meta.last = s_axis_rx_tlast;
+    vec_in.meta.flags.apriori_err = prior_missed;
+    vec_in.meta.flags.apriori_used = joined;
+    vec_in.meta.flags.index_err = ({1'b0, s_axis_rx_tuser.subcarrier} >= cur_subcarriers);
+    vec_in.settings = bank_settings[cur_bank];
+    vec_in.n_streams = cur_streams;
+    vec_in.g = cur_g;
+    vec_in.bank = cur_bank;
+    vec_in.lane = cycle_parity;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_1q  <= 1'b0;
+      finish_1q <= 1'b0;
+    end else begin
+      valid_1q  <= accept;
+      finish_1q <= finish;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    vec_1q     <= vec_in;
+    bank_ok_1q <= cur_has_bank && bank_ready[cur_bank];
+    rows_1q    <= bank_rows[cur_bank];
+    tag_1q     <= cur_tag;
+  end
+
+  // stage 2: readiness
+  logic in_rows;
+  vec_t vec_2;
+
+  assign in_rows = {1'b0, vec_1q.meta.subcarrier} < rows_1q;
+
+  always_comb begin
+    vec_2 = vec_1q;
+    vec_2.meta.flags.not_ready = !bank_ok_1q || (!vec_1q.meta.flags.index_err && !in_rows);
+    vec_2.read_en = bank_ok_1q && !vec_1q.meta.flags.index_err && in_rows;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_valid     <= 1'b0;
+      release_valid <= 1'b0;
+    end else begin
+      vec_valid     <= valid_1q;
+      release_valid <= finish_1q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    vec         <= vec_2;
+    release_tag <= tag_1q;
+  end
+
+  // events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_framing_drop  <= 1'b0;
+      ev_framing_pkt   <= '0;
+      ev_apriori_error <= 1'b0;
+      ev_apriori_pkt   <= '0;
+    end else begin
+      ev_framing_drop  <= beat && drop;
+      ev_framing_pkt   <= s_axis_rx_tuser.pkt_id;
+      ev_apriori_error <= prior_missed || prior_dropped;
+      ev_apriori_pkt   <= cur_pkt;
+    end
+  end
+
+  assign ev_not_ready   = vec_valid && vec.meta.flags.not_ready;
+  assign ev_index_error = vec_valid && vec.meta.flags.index_err;
+  assign ev_vector_pkt  = vec.meta.pkt_id;
+
+`ifndef SYNTHESIS
+  // the sources keep a beat until it is taken
+  a_rx_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_rx_tvalid && !s_axis_rx_tready |=> s_axis_rx_tvalid &&
+      $stable(
+      s_axis_rx_tdata
+  ) && $stable(
+      s_axis_rx_tuser
+  ) && $stable(
+      s_axis_rx_tlast
+  ));
+
+  a_prior_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_prior_tvalid && !s_axis_prior_tready |=> s_axis_prior_tvalid &&
+      $stable(
+      s_axis_prior_tdata
+  ) && $stable(
+      s_axis_prior_tuser
+  ));
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_rx_tready && !s_axis_prior_tready);
+
+  a_fixed_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##2 vec_valid);
+
+  a_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_valid |-> $past(accept, 2));
+
+  a_lane_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##2 vec.lane == $past(
+      cycle_parity, 2
+  ));
+
+  a_join_both :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_prior_tvalid && s_axis_prior_tready && !prior_older |-> accept && joined);
+
+  a_read_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vec_valid && vec.read_en |-> !vec.meta.flags.not_ready && !vec.meta.flags.index_err);
+`endif
+
+endmodule
