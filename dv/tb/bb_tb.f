@@ -1,0 +1,5 @@
++incdir+dv/tb
++incdir+dv/model
+dv/tb/bb_tb_pkg.sv
+dv/tb/bb_tb_source.sv
+dv/tb/bb_tb.sv

@@ -1,0 +1,570 @@
+// Butterbur-MIMO tests, included in the testbench module
+
+function automatic int unsigned arg(input string name, input int unsigned fallback);
+  int unsigned value;
+  if ($value$plusargs({name, "=%d"}, value)) return value;
+  return fallback;
+endfunction
+
+function automatic logic [31:0] settings_word(input bit norm_linf, input bit extrinsic,
+                                              input int unsigned shift, input int unsigned clip,
+                                              input int unsigned scale);
+  return {13'h0, 3'(scale), 1'b0, 7'(clip), 4'(shift), 2'b00, extrinsic, norm_linf};
+endfunction
+
+function automatic bb_pace line_pace();
+  bb_pace pace;
+  pace = new(8, 32, 0, 6);
+  return pace;
+endfunction
+
+function automatic bb_pace chan_pace();
+  bb_pace pace;
+  pace = new(4, 16, 0, 4);
+  return pace;
+endfunction
+
+function automatic bb_pace prior_pace();
+  bb_pace pace;
+  pace = new(1, 8, 0, 5);
+  return pace;
+endfunction
+
+function automatic void random_mods(input int unsigned n_s, output int unsigned mods[BB_STREAMS]);
+  for (int j = 0; j < BB_STREAMS; j++) mods[j] = (j < int'(n_s)) ? rng.below(5) : 0;
+endfunction
+
+function automatic int unsigned max_mod(input int unsigned mods[BB_STREAMS],
+                                        input int unsigned n_s);
+  int unsigned top;
+  top = 0;
+  for (int j = 0; j < int'(n_s); j++) if (mods[j] > top) top = mods[j];
+  return top;
+endfunction
+
+task automatic require(input bit condition, input string what);
+  if (!condition) fail(what);
+endtask
+
+// 1. one 4x2 QPSK packet
+task automatic test_qpsk_4x2();
+  bb_packet p;
+  longint   start;
+  bb_pace   rx;
+  sink_ready_percent = arg("READY", 90);
+  rx                 = new(8, 32, 4, 12);
+  p                  = new_packet(arg("NSC", 64), arg("NSYM", 2), 2, '{0, 0, 0, 0}, 20.0);
+  run_packet(p, chan_pace(), rx, start);
+  drain();
+  expect_no_not_ready("qpsk_4x2");
+  require(sb.ready_of(p.id()) == p.n_sc * p.n_sym, "qpsk_4x2: not every vector came out");
+endtask
+
+// 2. channel of the second packet preprocessed while the first is detected
+task automatic test_back_to_back();
+  bb_packet first;
+  bb_packet second;
+  int unsigned mods[BB_STREAMS];
+  int k;
+  longint t1;
+  longint t2;
+  int unsigned n_sc;
+  n_sc = arg("NSC", 48);
+  random_mods(4, mods);
+  first  = new_packet(n_sc, 2, 2, '{0, 0, 0, 0});
+  second = new_packet(n_sc, 2, 4, mods);
+  $display("second packet modulations %0d %0d %0d %0d", mods[0], mods[1], mods[2], mods[3]);
+  push_packet(first);
+  push_packet(second);
+  k = chan_tlast_cycles.size();
+  queue_chan(first, chan_pace());
+  wait_chan_last(k, t1);
+  queue_symbols(first, 0, first.n_sym, line_pace(), qr_ready_cycle(first, t1));
+  queue_chan(second, chan_pace());
+  u_chan_src.pending[0].at_cycle = qr_ready_cycle(first, t1);
+  wait_chan_last(k + 1, t2);
+  queue_symbols(second, 0, second.n_sym, line_pace(), qr_ready_cycle(second, t2));
+  drain();
+  $display("channel of packet %0d ended at %0d, data of packet %0d started at %0d", second.id(),
+           t2, first.id(), first_vector_cycle[0]);
+  require(t2 > first_vector_cycle[0],
+          "back_to_back: the second channel did not overlap the first data");
+  expect_no_not_ready("back_to_back");
+  require(sb.ready_of(second.id()) == n_sc * second.n_sym,
+          "back_to_back: second packet incomplete");
+endtask
+
+// 3. one vector per clock over a long symbol, latency of each vector
+task automatic test_full_rate_4096();
+  bb_packet p;
+  int unsigned mods[BB_STREAMS];
+  longint start;
+  int unsigned n_sc;
+  n_sc = arg("NSC", 4096);
+  random_mods(4, mods);
+  p = new_packet(n_sc, 1, 4, mods);
+  run_packet(p, full_rate(), full_rate(), start);
+  drain();
+  $display("latency over %0d vectors: min %0d max %0d", sb.data_out, sb.latency_min,
+           sb.latency_max);
+  require(rx_tlast_cycles.size() == 1 && rx_tlast_cycles[0] - first_vector_cycle[0] == n_sc - 1,
+          "full_rate_4096: the data input did not take one vector per clock");
+  require(sb.latency_min == sb.latency_max && sb.latency_max <= 160,
+          "full_rate_4096: latency not constant or over 160 cycles");
+  expect_no_not_ready("full_rate_4096");
+endtask
+
+// 4. data exactly 2 N + 200 cycles after the last channel beat
+task automatic test_qr_time();
+  int unsigned n_sc;
+  int unsigned streams[2] = '{4, 1};
+  n_sc = arg("NSC", 4096);
+  foreach (streams[s]) begin
+    bb_packet p;
+    int k;
+    int first_count;
+    longint first_beat_cycle;
+    longint last_beat;
+    longint start;
+    longint beats_before;
+    p = new_packet(n_sc, 1, streams[s], '{0, 1, 2, 3});
+    push_packet(p);
+    k            = chan_tlast_cycles.size();
+    beats_before = chan_beats;
+    queue_chan(p, full_rate());
+    do @(negedge clk); while (chan_beats == beats_before);
+    first_beat_cycle = cyc;
+    wait_chan_last(k, last_beat);
+    start       = qr_ready_cycle(p, last_beat);
+    first_count = first_vector_cycle.size();
+    queue_symbols(p, 0, 1, full_rate(), start);
+    drain();
+    $display("4x%0d, %0d subcarriers: channel took %0d cycles for %0d beats, data at %0d (+%0d)",
+             streams[s], n_sc, last_beat - first_beat_cycle + 1, n_sc * streams[s],
+             first_vector_cycle[first_count], first_vector_cycle[first_count] - last_beat);
+    require(first_vector_cycle[first_count] == start, $sformatf(
+            "qr_time: first vector accepted at %0d, not %0d", first_vector_cycle[first_count], start
+            ));
+    require(sb.not_ready_of(p.id()) == 0 && sb.ready_of(p.id()) == n_sc, $sformatf(
+            "qr_time 4x%0d: %0d not ready, %0d ready of %0d",
+            streams[s],
+            sb.not_ready_of(
+                p.id()
+            ),
+            sb.ready_of(
+                p.id()
+            ),
+            n_sc
+            ));
+    if (streams[s] == 1)
+      require(last_beat - first_beat_cycle + 1 >= 2 * n_sc - 1,
+              "qr_time: 4x1 channel taken faster than one beat every second cycle");
+  end
+endtask
+
+// 5. reset in mid-packet with the sources running, then the framing example
+task automatic test_reset_mid_packet();
+  bb_packet a;
+  bb_packet b;
+  bb_packet p5;
+  bb_packet p6;
+  bb_packet p7;
+  longint start;
+  longint t;
+  int k;
+  bb_pace slow;
+  int unsigned n_sc;
+  n_sc = arg("NSC", 32);
+
+  // reset while packet a's data runs
+  a = new_packet(n_sc, 4, 2, '{1, 0, 0, 0});
+  b = new_packet(n_sc, 2, 2, '{0, 1, 0, 0});
+  run_packet(a, chan_pace(), full_rate(), start);
+  wait_until_cycle(start + n_sc + n_sc / 2);
+  do_reset(3);
+
+  // first cycle after reset: a register access and a channel start beat
+  k = chan_tlast_cycles.size();
+  queue_chan(b, full_rate());
+  do @(negedge clk); while (next_cycle != 0);
+  push_packet(b);
+  apb_check(REG_SETTINGS, SETTINGS_RESET, "SETTINGS after reset");
+  apb_check(REG_QUEUE_STATUS, 32'd1, "QUEUE_STATUS after one push");
+  wait_chan_last(k, t);
+  queue_symbols(b, 0, b.n_sym, full_rate(), qr_ready_cycle(b, t));
+  drain();
+  require(sb.ready_of(b.id()) == n_sc * b.n_sym && sb.not_ready_of(b.id()) == 0,
+          "reset_mid_packet: the packet after reset is not complete and ready");
+
+  // framing example: reset under data 5 and channel 6
+  next_id = 5;
+  p5      = new_packet(n_sc, 3, 2, '{0, 0, 0, 0});
+  p6      = new_packet(n_sc, 2, 2, '{1, 1, 0, 0});
+  p7      = new_packet(n_sc, 2, 2, '{0, 1, 0, 0});
+  slow    = new(1, 2, 1, 3);
+  push_packet(p5);
+  push_packet(p6);
+  k = chan_tlast_cycles.size();
+  queue_chan(p5, chan_pace());
+  wait_chan_last(k, t);
+  start = qr_ready_cycle(p5, t);
+  queue_symbols(p5, 0, p5.n_sym, slow, start);
+  queue_chan(p6, slow);
+  u_chan_src.pending[0].at_cycle = start + 20;
+  wait_until_cycle(start + 70);
+  require(u_rx_src.accepted > 0 && !u_chan_src.idle(),
+          "reset_mid_packet: data 5 and channel 6 not under way at the reset");
+  do_reset(2);
+  push_packet(p6);
+  push_packet(p7);
+  k = chan_tlast_cycles.size();
+  queue_chan(p7, chan_pace());
+  queue_symbols(p6, 0, p6.n_sym, line_pace());
+  // the rest of channel 6 ends with its TLAST before channel 7
+  wait_chan_last(k + 1, t);
+  queue_symbols(p7, 0, p7.n_sym, line_pace(), qr_ready_cycle(p7, t));
+  drain();
+  $display("framing example: data 6 not ready %0d of %0d, data 7 ready %0d of %0d",
+           sb.not_ready_of(6), n_sc * p6.n_sym, sb.ready_of(7), n_sc * p7.n_sym);
+  require(sb.not_ready_of(6) == n_sc * p6.n_sym, "framing example: data 6 not all not ready");
+  require(sb.ready_of(7) == n_sc * p7.n_sym, "framing example: data 7 not all ready");
+  expect_count(BB_EV_PACKET_SKIPPED, 1);
+endtask
+
+// 6. short run, meant for a random initial state
+task automatic test_random_init();
+  bb_packet p;
+  longint   start;
+  for (int n = 0; n < BB_EVENTS; n++) expect_count(n, 0);
+  apb_check(REG_ID, ID_VALUE, "ID");
+  apb_check(REG_SETTINGS, SETTINGS_RESET, "SETTINGS reset value");
+  apb_check(REG_QUEUE_STATUS, 32'd0, "QUEUE_STATUS reset value");
+  apb_check(REG_STATUS, 32'd0, "STATUS reset value");
+  apb_check(REG_CTRL, 32'd1, "CTRL reset value");
+  require(irq === 1'b0, "irq high after reset");
+  for (int k = 0; k < 2; k++) begin
+    p = new_packet(arg("NSC", 16), 2, 2, '{k, 0, 0, 0});
+    run_packet(p, chan_pace(), line_pace(), start);
+  end
+  drain();
+  expect_no_not_ready("random_init");
+endtask
+
+// 7. decoder stalls against the output buffer
+task automatic test_stall_tolerance();
+  bb_packet p;
+  longint start;
+  longint markers_before;
+  longint delivered;
+  int unsigned n_sc;
+  int unsigned n_big;
+  int unsigned stall[2] = '{64, 65};
+  n_sc  = arg("NSC", 256);
+  n_big = arg("NSC_BIG", 4096);
+
+  foreach (stall[s]) begin
+    markers_before = sb.markers;
+    p = new_packet(n_sc, 1, 2, '{1, 1, 0, 0});
+    run_packet(p, full_rate(), full_rate(), start);
+    add_stall(start + LATENCY + 40, stall[s]);
+    drain();
+    delivered = sb.ready_of(p.id()) + sb.not_ready_of(p.id());
+    $display("stall of %0d cycles: %0d markers, %0d of %0d vectors delivered", stall[s],
+             sb.markers - markers_before, delivered, n_sc);
+    if (stall[s] == 64)
+      require(sb.markers == markers_before && delivered == n_sc,
+              "stall_tolerance: a 64-cycle stall lost vectors");
+    else
+      require(
+          sb.markers == markers_before + 1 && sb.marker_counts[$] == n_sc - delivered &&
+              delivered < n_sc,
+          "stall_tolerance: a 65-cycle stall did not give one marker");
+  end
+
+  // across three short symbols
+  markers_before = sb.markers;
+  p = new_packet(24, 3, 2, '{0, 0, 0, 0});
+  run_packet(p, full_rate(), full_rate(), start);
+  add_stall(start + LATENCY + 10, 100);
+  drain();
+  delivered = sb.ready_of(p.id()) + sb.not_ready_of(p.id());
+  $display("stall over three symbols: %0d markers, %0d dropped, %0d delivered",
+           sb.markers - markers_before, 72 - delivered, delivered);
+  require(sb.markers > markers_before && delivered < 72,
+          "stall_tolerance: no marker for the stall over three symbols");
+
+  // overrun in the middle of a long symbol
+  markers_before = sb.markers;
+  p = new_packet(n_big, 1, 1, '{0, 0, 0, 0});
+  run_packet(p, full_rate(), full_rate(), start);
+  add_stall(start + LATENCY + n_big / 2, 150);
+  drain();
+  delivered = sb.ready_of(p.id()) + sb.not_ready_of(p.id());
+  $display("overrun in a %0d-subcarrier symbol: marker count %0d, %0d delivered", n_big,
+           (sb.markers > markers_before) ? sb.marker_counts[$] : 0, delivered);
+  require(sb.markers == markers_before + 1 && sb.marker_counts[$] == n_big - delivered,
+          "stall_tolerance: mid-symbol overrun not one marker with the rest of the symbol");
+  expect_count(BB_EV_OVERRUN, sb.dropped);
+endtask
+
+// 8. second pass with a-priori LLRs
+task automatic test_apriori();
+  bb_packet p;
+  int k;
+  longint t;
+  int unsigned passes;
+  int unsigned n_sc;
+  n_sc   = arg("NSC", 32);
+  passes = arg("NSYM", 2);
+
+  for (int variant = 0; variant < 2; variant++) begin
+    p = new_packet(n_sc, 2 * passes, 2, '{1, 0, 0, 0});
+    if (variant == 1) write_settings(settings_word(0, 1, 2, 100, 1));
+    push_packet(p);
+    k = chan_tlast_cycles.size();
+    queue_chan(p, chan_pace());
+    wait_chan_last(k, t);
+    queue_symbols(p, 0, passes, line_pace(), qr_ready_cycle(p, t));
+    queue_symbols(p, passes, passes, line_pace(), -1, 1'b1, 0);
+    for (int unsigned s = 0; s < passes; s++)
+    queue_prior(p, passes + s, s, prior_pace(), (variant == 1 && s == 0) ? 5 : -1,
+                (variant == 1 && s == 0) ? 10 : -1);
+    drain();
+  end
+  $display("a-priori used %0d, a-priori error %0d, prior beats taken %0d", sb.apriori_used_out,
+           sb.apriori_err_out, prior_beats);
+  require(sb.apriori_used_out == 2 * n_sc * passes - 1 && sb.apriori_err_out == 1,
+          "apriori: flags do not show one missing beat in two passes");
+  require(prior_beats == 2 * n_sc * passes, "apriori: not every a-priori beat was taken");
+  expect_count(BB_EV_APRIORI_ERROR, 2);
+  expect_no_not_ready("apriori");
+endtask
+
+// 9. error outcomes, counters, STATUS and irq
+task automatic test_errors();
+  bb_packet p;
+  bb_packet normal[2];
+  bb_packet group[5];
+  bb_desc_t bad;
+  bit accepted;
+  longint start;
+  longint t;
+  longint t0;
+  int k;
+  logic [31:0] value;
+  logic err;
+  int unsigned invalid;
+  longint c;
+
+  // registers
+  apb_check(REG_ID, ID_VALUE, "ID");
+  apb_check(REG_SETTINGS, SETTINGS_RESET, "SETTINGS reset value");
+  apb_check(REG_CTRL, 32'd1, "CTRL reset value");
+  apb_access(1'b0, 12'h0FC, 32'h0, value, err);
+  require(err === 1'b1 && value === 32'h0, "unmapped read: no PSLVERR or nonzero data");
+  apb_access(1'b1, 12'h00C, 32'hFFFF_FFFF, value, err);
+  require(err === 1'b1, "unmapped write: no PSLVERR");
+  apb_access(1'b1, REG_ID, 32'h0, value, err);
+  require(err === 1'b0, "write to ID gave PSLVERR");
+  apb_check(REG_ID, ID_VALUE, "ID after a write");
+
+  // invalid descriptors
+  p       = new_packet(16, 1, 2, '{0, 0, 0, 0});
+  invalid = 0;
+  for (int v = 0; v < 6; v++) begin
+    bad = p.desc;
+    case (v)
+      0: bad.n_sc = 0;
+      1: bad.n_sc = 13'd4097;
+      2: bad.n_sym = 0;
+      3: bad.n_streams = 0;
+      4: bad.n_streams = 3'd5;
+      default: bad.mods[1] = 3'd5;
+    endcase
+    push_desc(bad, accepted);
+    invalid++;
+    require(!accepted, $sformatf("model took invalid descriptor %0d", v));
+  end
+  apb_check(REG_QUEUE_STATUS, 32'd0, "QUEUE_STATUS after invalid pushes");
+
+  // index error: four vectors beyond N_sc
+  p = new_packet(20, 2, 2, '{0, 0, 0, 0});
+  push_packet(p);
+  k = chan_tlast_cycles.size();
+  queue_chan(p, chan_pace());
+  wait_chan_last(k, t);
+  queue_symbols(p, 0, 1, line_pace(), qr_ready_cycle(p, t), 1'b0, -1, 24);
+  queue_symbols(p, 1, 1, line_pace());
+
+  // early channel TLAST inside subcarrier 10
+  p = new_packet(16, 1, 2, '{1, 0, 0, 0});
+  push_packet(p);
+  k = chan_tlast_cycles.size();
+  queue_chan(p, chan_pace(), 2 * 10);
+  wait_chan_last(k, t);
+  queue_symbols(p, 0, 1, line_pace(), qr_ready_cycle(p, t));
+
+  // late channel TLAST
+  p = new_packet(16, 1, 2, '{0, 1, 0, 0});
+  push_packet(p);
+  k = chan_tlast_cycles.size();
+  queue_chan(p, chan_pace(), -1, 5);
+  wait_chan_last(k, t);
+  queue_symbols(p, 0, 1, line_pace(), qr_ready_cycle(p, t));
+  drain();
+  require(sb.index_err_out == 4, $sformatf("%0d index errors, expected 4", sb.index_err_out));
+  require(sb.not_ready_out == 6, $sformatf(
+          "%0d not ready after an early TLAST, expected 6", sb.not_ready_out));
+
+  // deadline miss: data before channel
+  p               = new_packet(16, 1, 2, '{0, 0, 0, 0});
+  p.desc.deadline = 64'(cyc + 100);
+  push_packet(p);
+  queue_symbols(p, 0, 1, line_pace());
+  drain();
+  require(sb.not_ready_of(p.id()) == 16, "deadline packet: data not all not ready");
+  k  = chan_tlast_cycles.size();
+  t0 = cyc;
+  queue_chan(p, chan_pace());
+  wait_chan_last(k, t);
+  $display("dropped channel of %0d beats took %0d cycles", 2 * 16, t - t0);
+  require(t - t0 < 2 * 2 * 16 + 100, "the dropped channel was not taken at rate");
+  foreach (normal[n]) begin
+    normal[n] = new_packet(16, 2, 2, '{n, 1, 0, 0});
+    run_packet(normal[n], chan_pace(), line_pace(), start);
+  end
+  drain();
+  foreach (normal[n])
+    require(sb.ready_of(normal[n].id()) == 32, "packets after the deadline miss not all ready");
+
+  // queue overflow, then the channel and data sides skip three descriptors
+  apb_check(REG_QUEUE_STATUS, 32'd0, "QUEUE_STATUS before the overflow");
+  foreach (group[n]) begin
+    group[n] = new_packet(8, 1, 1, '{0, 0, 0, 0});
+    push_desc(group[n].desc, accepted);
+    require(accepted == (n < 4), $sformatf("model verdict %0d on push %0d of 5", accepted, n));
+  end
+  apb_check(REG_QUEUE_STATUS, 32'd4, "QUEUE_STATUS with a full queue");
+  k = chan_tlast_cycles.size();
+  queue_chan(group[3], chan_pace());
+  wait_chan_last(k, t);
+  queue_symbols(group[3], 0, 1, line_pace(), qr_ready_cycle(group[3], t));
+  drain();
+  require(sb.ready_of(group[3].id()) == 8, "packet after the skips not ready");
+  apb_check(REG_QUEUE_STATUS, 32'd0, "QUEUE_STATUS after the skips");
+
+  // counts we know without the model
+  expect_count(BB_EV_INDEX_ERROR, 4);
+  expect_count(BB_EV_CHANNEL_LENGTH, 2);
+  expect_count(BB_EV_DESC_INVALID, invalid);
+  expect_count(BB_EV_QUEUE_OVERFLOW, 1);
+  expect_count(BB_EV_CHANNEL_DROP, 1);
+  expect_count(BB_EV_DEADLINE_MISS, 1);
+  expect_count(BB_EV_PACKET_SKIPPED, 6);
+  expect_count(BB_EV_NOT_READY, sb.not_ready_out);
+  expect_count(BB_EV_OVERRUN, 0);
+  check_events(32'h577);
+
+  // irq, W1C and counter clear
+  apb_write(REG_IRQ_ENABLE, 32'h7FF);
+  wait_cycles(2);
+  require(irq === 1'b1, "irq low with events pending and enabled");
+  apb_write(REG_STATUS, 32'h7FF);
+  wait_cycles(2);
+  require(irq === 1'b0, "irq high after STATUS was cleared");
+  apb_check(REG_STATUS, 32'h0, "STATUS after W1C");
+  apb_write(REG_CTRL, 32'h3);
+  apb_check(REG_CTRL, 32'h1, "CTRL after a counter clear");
+  for (int n = 0; n < BB_EVENTS; n++) expect_count(n, 0);
+  check_events(32'h577);
+
+  // time base read, then a load
+  wait_cycles(1);
+  c = cyc;
+  apb_read(REG_TIME_LO, value);
+  require(longint'(value) >= c + 1 && longint'(value) <= c + 2, $sformatf(
+          "TIME_LO %0d, read in cycles %0d to %0d", value, c + 1, c + 2));
+  apb_check(REG_TIME_HI, 32'h0, "TIME_HI");
+  apb_write(REG_TIME_LOAD_LO, 32'h8000_0000);
+  apb_write(REG_TIME_LOAD_HI, 32'h0000_0001);
+  wait_cycles(1);
+  c = cyc;
+  apb_write(REG_TIME_CMD, 32'h1);
+  wait_cycles(1);
+  t = cyc;
+  apb_read(REG_TIME_LO, value);
+  // loaded in cycle c + 3, read in cycle t + 1 or t + 2
+  require(
+      longint'(value) - 64'h8000_0000 >= t + 1 - (c + 3) &&
+          longint'(value) - 64'h8000_0000 <= t + 2 - (c + 3),
+      $sformatf("TIME_LO after a load %h", value));
+  apb_check(REG_TIME_HI, 32'h1, "TIME_HI after a load");
+endtask
+
+// 10. every stream count, modulation, norm and LLR mode
+task automatic test_all_modulations();
+  int unsigned n_sc;
+  int unsigned count;
+  int unsigned symbols_done[$];
+  n_sc  = arg("NSC", 8);
+  count = 0;
+  for (int unsigned n_s = 1; n_s <= 4; n_s++) begin
+    int unsigned cases;
+    cases = (n_s == 1) ? 5 : 4;
+    for (int unsigned c = 0; c < cases; c++) begin
+      bb_packet p;
+      int unsigned mods[BB_STREAMS];
+      bit norm_linf;
+      bit extrinsic;
+      logic [31:0] settings;
+      int k;
+      longint t;
+      norm_linf = c[0];
+      extrinsic = c[1];
+      for (int j = 0; j < BB_STREAMS; j++)
+      mods[j] = (j < int'(n_s)) ? ((n_s == 1) ? c : (c + unsigned'(j) + n_s) % 5) : 0;
+      if (n_s == 1) begin
+        norm_linf = (rng.below(2) != 0);
+        extrinsic = (rng.below(2) != 0);
+      end
+      settings = (count == 0) ? settings_word(norm_linf, extrinsic, 2, 127, 2) :
+          settings_word(norm_linf, extrinsic, rng.below(5), rng.range(1, 127), rng.below(4));
+      // at most three descriptors queued
+      if (count >= 2) do @(negedge clk); while (rx_tlast_cycles.size() < symbols_done[count-2]);
+      p = new_packet(n_sc, 2, n_s, mods,
+                     6.0 + 5.0 * real'(max_mod(mods, n_s)) + real'(rng.range(-3, 3)));
+      $display("packet %0d: %0d streams, modulations %0d %0d %0d %0d, settings %h", p.id(), n_s,
+               mods[0], mods[1], mods[2], mods[3], settings);
+      write_settings(settings);
+      push_packet(p);
+      k = chan_tlast_cycles.size();
+      queue_chan(p, chan_pace());
+      wait_chan_last(k, t);
+      queue_symbols(p, 0, 1, line_pace(), qr_ready_cycle(p, t));
+      queue_symbols(p, 1, 1, line_pace(), -1, 1'b1, 0);
+      queue_prior(p, 1, 0, prior_pace());
+      symbols_done.push_back(2 * (count + 1));
+      count++;
+    end
+  end
+  drain();
+  $display("%0d packets", count);
+  expect_no_not_ready("all_modulations");
+  require(sb.apriori_used_out == count * n_sc, "all_modulations: a-priori beats not all joined");
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "qpsk_4x2":         test_qpsk_4x2();
+    "back_to_back":     test_back_to_back();
+    "full_rate_4096":   test_full_rate_4096();
+    "qr_time":          test_qr_time();
+    "reset_mid_packet": test_reset_mid_packet();
+    "random_init":      test_random_init();
+    "stall_tolerance":  test_stall_tolerance();
+    "apriori":          test_apriori();
+    "errors":           test_errors();
+    "all_modulations":  test_all_modulations();
+    default:            $fatal(1, "FAIL: unknown test %s", name);
+  endcase
+endtask
