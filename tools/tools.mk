@@ -1,0 +1,32 @@
+# Commands of the team's simulator, synthesis, layout and equivalence tools.
+# The Makefile and scripts outside tools/ use only the variables below.
+
+TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+# simulation: $(call sim_cmd,file lists,C++ sources,top,seed,plusargs)
+sim_cmd = poppy sim $(foreach list,$(1),-f $(list)) $(2) --top $(3) --seed $(4) $(5)
+
+# random start state of the named module, drawn from the seed
+sim_random_init = --two-state=random:$(1) --two-state-module $(2)
+
+# synthesis lint of the whole design: $(call elab_cmd,top,trusted model files,file list)
+elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches $(foreach model,$(2),--ours $(model)) -f $(3)
+
+# synthesis: $(call synth_cmd,top,file list,sdc,output folder,extra)
+synth_cmd = bash $(TOOLS_DIR)/synth.sh $(1) $(2) $(3) $(4) $(5)
+
+# place and route under the stock OpenROAD flow scripts
+PNR_EXE := $(shell command -v laypnr)
+pnr_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(abspath $(2))
+
+# equivalence of a netlist with the RTL: $(call eq_cmd,job file)
+eq_cmd = eqcheck --config $(1)
+
+TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
+
+# the team's tools must be installed; a missing one fails the step
+.PHONY: tools-check
+tools-check:
+	@for tool in poppy gatesyn; do \
+	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool: $$tool"; exit 1; }; \
+	done
