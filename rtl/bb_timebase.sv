@@ -28,8 +28,21 @@ module bb_timebase
   end
 
 `ifndef SYNTHESIS
+  // Checks start two cycles after reset, so that $past and |=> never
+  // compare against the state held in reset.
+  logic [1:0] assert_armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assert_armed <= '0;
+    end else begin
+      assert_armed <= {assert_armed[0], 1'b1};
+    end
+  end
   a_increment :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(time_base) + 1'b1);
+  assert property (@(posedge clk) disable iff (!assert_armed[1]) 1'b1 |=> count == $past(
+      time_base
+  ) + 1'b1);
 `endif
 
 endmodule
