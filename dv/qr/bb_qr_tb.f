@@ -1,0 +1,2 @@
+-f dv/qr/bb_qr_rtl.f
+dv/qr/bb_qr_tb.sv

@@ -1,0 +1,524 @@
+#!/usr/bin/env python3
+"""Sorted CORDIC QR reference and vector generator for the bb_qr unit bench."""
+
+import argparse
+import hashlib
+import math
+import pathlib
+import sys
+
+import numpy as np
+
+ANTENNAS = 4
+STREAMS = 4
+WORD_W = 24
+GUARD = 4
+CORDIC_ITER = 16
+KINV = 39797
+NORM = [46341, 20724, 10112, 5026, 2510]
+
+# Float checks, mirrored by the SV bench. Errors grow as the pivots shrink,
+# so row k is compared within ABS + COND * scale / rho_k, where rho_k is the
+# smallest nonzero float pivot r_ll, l <= k, and scale is the largest column
+# norm (R) or 2^14 (Q^H). Rows with rho_k below PIVOT_MIN are left to the
+# exact, unitarity and reconstruction checks.
+R_ABS = 4.0
+R_COND = 4.0
+QH_ABS = 4.0
+QH_COND = 8.0
+PIVOT_MIN = 16.0
+UNITARY_TOL = 5.0e-4
+RECON_ABS = 6.0
+RECON_REL = 1.0e-4
+
+
+# fixed-point helpers
+
+def rnd(x, n):
+    return (x + (1 << (n - 1))) >> n
+
+
+def sat(x, w):
+    lo = -(1 << (w - 1))
+    hi = (1 << (w - 1)) - 1
+    return min(max(x, lo), hi)
+
+
+def check_word(v):
+    if not -(1 << (WORD_W - 1)) <= v < (1 << (WORD_W - 1)):
+        raise OverflowError(f"value {v} leaves the {WORD_W}-bit range")
+    return v
+
+
+def corr(z):
+    return (z * KINV) >> 16
+
+
+def vector(x, y):
+    pre = 0
+    if x < 0 and y >= 0:
+        x, y, pre = y, -x, 1
+    elif x < 0 and y < 0:
+        x, y, pre = -y, x, -1
+    check_word(x)
+    check_word(y)
+    steps = []
+    for i in range(CORDIC_ITER):
+        d = y >= 0
+        steps.append(d)
+        if d:
+            x, y = x + (y >> i), y - (x >> i)
+        else:
+            x, y = x - (y >> i), y + (x >> i)
+        check_word(x)
+        check_word(y)
+    return corr(x), pre, steps
+
+
+def rotate(u, v, pre, steps):
+    if pre == 1:
+        u, v = v, -u
+    elif pre == -1:
+        u, v = -v, u
+    check_word(u)
+    check_word(v)
+    for i, d in enumerate(steps):
+        if d:
+            u, v = u + (v >> i), v - (u >> i)
+        else:
+            u, v = u - (v >> i), v + (u >> i)
+        check_word(u)
+        check_word(v)
+    return check_word(corr(u)), check_word(corr(v))
+
+
+# Givens schedule per column: list of steps, each a list of (p, q) pairs
+SCHEDULE = [
+    [[(0, 1), (2, 3)], [(0, 2)]],
+    [[(1, 2)], [(1, 3)]],
+    [[(2, 3)]],
+    [],
+]
+
+
+def scale(h, n_streams, mods, g):
+    """h[j][i] = (re, im) ints. Returns a[i][j] = (re, im), gc[j]."""
+    gc = [(g * NORM[min(m, 4)] + (1 << 15)) >> 16 for m in mods]
+    a = [[(0, 0)] * STREAMS for _ in range(ANTENNAS)]
+    for j in range(STREAMS):
+        for i in range(ANTENNAS):
+            re, im = h[j][i]
+            a[i][j] = (sat(rnd(re * gc[j], 15), 16), sat(rnd(im * gc[j], 15), 16))
+    return a, gc
+
+
+def column_order(a, n_streams):
+    norms = [sum(a[i][j][0] ** 2 + a[i][j][1] ** 2 for i in range(ANTENNAS))
+             for j in range(STREAMS)]
+    n = min(n_streams, STREAMS)
+    present = sorted(range(n), key=lambda j: (norms[j], j))
+    perm = present + list(range(n, STREAMS))
+    return perm, norms
+
+
+def qr_exact(h, n_streams, mods, g):
+    """Bit-exact model of the specification. Returns a dict of row fields."""
+    a, gc = scale(h, n_streams, mods, g)
+    perm, norms = column_order(a, n_streams)
+    n = min(n_streams, STREAMS)
+
+    # W[i][c] as [re, im] lists
+    w = [[[0, 0] for _ in range(8)] for _ in range(ANTENNAS)]
+    for i in range(ANTENNAS):
+        for k in range(n):
+            w[i][k] = [part << GUARD for part in a[i][perm[k]]]
+        w[i][4 + i] = [1 << (16 + GUARD), 0]
+
+    for k in range(STREAMS):
+        # phase
+        for i in range(k, ANTENNAS):
+            x, pre, steps = vector(w[i][k][0], w[i][k][1])
+            w[i][k] = [x, 0]
+            for j in range(k + 1, 8):
+                w[i][j] = list(rotate(w[i][j][0], w[i][j][1], pre, steps))
+        # Givens steps
+        for step in SCHEDULE[k]:
+            for p, q in step:
+                x, pre, steps = vector(w[p][k][0], w[q][k][0])
+                w[p][k] = [x, 0]
+                w[q][k] = [0, 0]
+                for j in range(k + 1, 8):
+                    for part in range(2):
+                        u, v = rotate(w[p][j][part], w[q][j][part], pre, steps)
+                        w[p][j][part] = u
+                        w[q][j][part] = v
+
+    r_diag = [0] * STREAMS
+    r_off = [[0, 0] for _ in range(6)]
+    qh = [[[0, 0] for _ in range(ANTENNAS)] for _ in range(STREAMS)]
+    mods_sorted = [0] * STREAMS
+    zero_diag = [0] * STREAMS
+    pairs = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
+    for k in range(n):
+        r_diag[k] = sat(rnd(w[k][k][0], GUARD), 16)
+        assert r_diag[k] >= 0
+        for i in range(ANTENNAS):
+            qh[k][i] = [sat(rnd(w[k][4 + i][part], 2 + GUARD), 16) for part in range(2)]
+        mods_sorted[k] = mods[perm[k]]
+        zero_diag[k] = int(r_diag[k] == 0)
+    for idx, (j, k) in enumerate(pairs):
+        if j < n and k < n:
+            r_off[idx] = [sat(rnd(w[j][k][part], GUARD), 16) for part in range(2)]
+    return {
+        "n": n, "a": a, "gc": gc, "norms": norms, "perm": perm, "w": w,
+        "r_diag": r_diag, "r_off": r_off, "qh": qh,
+        "mods": mods_sorted, "zero_diag": zero_diag,
+    }
+
+
+# float reference
+
+ZERO_ANGLE = -sum(math.atan(2.0 ** -i) for i in range(CORDIC_ITER))
+
+
+def _angle(x, y):
+    # an all-zero vectoring input takes the fixed rotation of d = 1 steps
+    if x == 0.0 and y == 0.0:
+        return ZERO_ANGLE
+    return -math.atan2(y, x)
+
+
+def qr_float(a_sorted, n_streams):
+    """Givens QR of the sorted matrix with exact rotations, same schedule.
+
+    a_sorted is a 4x4 complex array in units of 2^-8 (columns k >= n zero).
+    Returns R (4x4 complex, 2^-8 units) and Q^H (4x4 complex).
+    """
+    w = np.zeros((ANTENNAS, 8), dtype=complex)
+    w[:, :4] = a_sorted
+    w[:, 4:] = np.eye(4) * 2.0 ** 16
+
+    def rot(vec, theta):
+        c, s = math.cos(theta), math.sin(theta)
+        return vec * complex(c, s)
+
+    for k in range(STREAMS):
+        for i in range(k, ANTENNAS):
+            theta = _angle(w[i, k].real, w[i, k].imag)
+            w[i, k:] = rot(w[i, k:], theta)
+            w[i, k] = complex(w[i, k].real, 0.0)
+        for step in SCHEDULE[k]:
+            for p, q in step:
+                theta = _angle(w[p, k].real, w[q, k].real)
+                c, s = math.cos(theta), math.sin(theta)
+                up = w[p, k:].copy()
+                uq = w[q, k:].copy()
+                w[p, k:] = up * c - uq * s
+                w[q, k:] = up * s + uq * c
+                w[p, k] = complex(w[p, k].real, 0.0)
+                w[q, k] = 0.0
+    r = np.triu(w[:, :4])
+    qh = w[:, 4:] / 2.0 ** 16
+    return r, qh
+
+
+def numpy_qr_check(a_sorted, n_streams, r_float, qh_float):
+    """Cross-check the Givens float model against numpy's QR (full rank)."""
+    n = min(n_streams, STREAMS)
+    amat = a_sorted[:, :n]
+    if np.linalg.matrix_rank(amat, tol=1e-6 * max(1.0, np.abs(amat).max())) < n:
+        return
+    q, r = np.linalg.qr(amat, mode="reduced")
+    ph = np.diag(r) / np.abs(np.diag(r))
+    r = (r.T * ph.conj()).T
+    q = q * ph
+    if np.min(np.abs(np.diag(r))) < PIVOT_MIN:
+        return
+    scale_r = max(1.0, np.abs(amat).max())
+    assert np.allclose(r, r_float[:n, :n], atol=1e-9 * scale_r), "R mismatch"
+    assert np.allclose(q.conj().T, qh_float[:n, :], atol=1e-9), "Q mismatch"
+
+
+# channel generation
+
+def seed_of(name):
+    return int.from_bytes(hashlib.sha256(name.encode()).digest()[:8], "little")
+
+
+def to_int16(x):
+    return int(np.clip(np.round(x), -32768, 32767))
+
+
+def scaled_g(rng, amp, mods, n_streams, lo=8.0, hi=13.5):
+    """g that puts the strongest present column at 2^lo .. 2^hi LSB rms."""
+    target = 2.0 ** rng.uniform(lo, hi)
+    norm = max(NORM[min(m, 4)] for m in mods[:max(n_streams, 1)])
+    g = round(target * 2.0 ** 31 / (amp * norm))
+    return int(min(max(g, 1), 0xFFFF))
+
+
+def rayleigh_h(rng, amp):
+    h = []
+    for _ in range(STREAMS):
+        col = []
+        for _ in range(ANTENNAS):
+            col.append((to_int16(rng.normal(0, amp)), to_int16(rng.normal(0, amp))))
+        h.append(col)
+    return h
+
+
+def garbage_absent(rng, h, mods, n_streams):
+    for j in range(n_streams, STREAMS):
+        h[j] = [(int(rng.integers(-32768, 32768)), int(rng.integers(-32768, 32768)))
+                for _ in range(ANTENNAS)]
+        mods[j] = int(rng.integers(0, 8))
+
+
+def gen_rayleigh(name, n_streams, count, mixed=True):
+    rng = np.random.default_rng(seed_of(name))
+    out = []
+    for _ in range(count):
+        amp = 2.0 ** rng.uniform(10, 13.5)
+        h = rayleigh_h(rng, amp)
+        if mixed:
+            mods = [int(rng.integers(0, 5)) for _ in range(STREAMS)]
+        else:
+            mods = [int(rng.integers(0, 5))] * STREAMS
+        g = scaled_g(rng, amp, mods, n_streams)
+        garbage_absent(rng, h, mods, n_streams)
+        out.append((h, n_streams, mods, g))
+    return out
+
+
+def gen_zero_column(name, count):
+    rng = np.random.default_rng(seed_of(name))
+    out = []
+    for idx in range(count):
+        n = 1 + idx % 4
+        amp = 2.0 ** rng.uniform(10, 13)
+        h = rayleigh_h(rng, amp)
+        mods = [int(rng.integers(0, 5)) for _ in range(STREAMS)]
+        zero = int(rng.integers(0, n))
+        h[zero] = [(0, 0)] * ANTENNAS
+        if n > 2 and idx % 3 == 0:
+            h[(zero + 1) % n] = [(0, 0)] * ANTENNAS
+        garbage_absent(rng, h, mods, n)
+        out.append((h, n, mods, scaled_g(rng, amp, mods, n)))
+    # g = 0 clears every column
+    h = rayleigh_h(rng, 4096.0)
+    out.append((h, 4, [1, 2, 3, 4], 0))
+    # a column that rounds to zero after scaling
+    h = rayleigh_h(rng, 4096.0)
+    h[2] = [(1, -1), (0, 1), (-1, 0), (1, 1)]
+    out.append((h, 4, [0, 0, 4, 0], 256))
+    return out
+
+
+def gen_rank_deficient(name, count):
+    rng = np.random.default_rng(seed_of(name))
+    out = []
+    for idx in range(count):
+        n = 2 + idx % 3
+        amp = 2.0 ** rng.uniform(10, 13)
+        h = rayleigh_h(rng, amp)
+        m = int(rng.integers(0, 5))
+        mods = [m] * STREAMS
+        src = int(rng.integers(0, n))
+        dst = (src + 1 + int(rng.integers(0, n - 1))) % n
+        kind = idx % 4
+        col = h[src]
+        if kind == 0:
+            h[dst] = list(col)
+        elif kind == 1:
+            h[dst] = [(-re if re > -32768 else 32767, -im if im > -32768 else 32767)
+                      for re, im in col]
+        elif kind == 2:
+            h[dst] = [(-im if im > -32768 else 32767, re) for re, im in col]
+        else:
+            h[dst] = [(re // 2, im // 2) for re, im in col]
+            h[src] = [(2 * (re // 2), 2 * (im // 2)) for re, im in col]
+        garbage_absent(rng, h, mods, n)
+        out.append((h, n, mods, scaled_g(rng, amp, mods, n)))
+    return out
+
+
+def gen_full_scale(name, count):
+    rng = np.random.default_rng(seed_of(name))
+    out = []
+    # every entry at the negative limit, largest g
+    h = [[(-32768, -32768)] * ANTENNAS for _ in range(STREAMS)]
+    out.append((h, 4, [0] * STREAMS, 0xFFFF))
+    h = [[(32767, 32767)] * ANTENNAS for _ in range(STREAMS)]
+    out.append((h, 4, [0, 1, 2, 3], 0xFFFF))
+    for idx in range(count):
+        n = 1 + idx % 4
+        h = [[(int(rng.choice([-32768, 32767])), int(rng.choice([-32768, 32767])))
+              for _ in range(ANTENNAS)] for _ in range(STREAMS)]
+        mods = [int(rng.integers(0, 5)) for _ in range(STREAMS)]
+        g = 0xFFFF if idx % 2 else int(rng.integers(0x8000, 0x10000))
+        garbage_absent(rng, h, mods, n)
+        out.append((h, n, mods, g))
+    return out
+
+
+def gen_ties(name, count):
+    rng = np.random.default_rng(seed_of(name))
+    out = []
+    for idx in range(count):
+        n = 2 + idx % 3
+        amp = 2.0 ** rng.uniform(10, 13)
+        h = rayleigh_h(rng, amp)
+        mods = [int(rng.integers(0, 5))] * STREAMS
+        src = int(rng.integers(0, n))
+        for dst in range(n):
+            if dst != src and rng.random() < 0.6:
+                col = h[src]
+                if idx % 2:
+                    h[dst] = [(re, -im if im > -32768 else 32767) for re, im in col]
+                else:
+                    h[dst] = [col[(i + 1) % ANTENNAS] for i in range(ANTENNAS)]
+        garbage_absent(rng, h, mods, n)
+        out.append((h, n, mods, scaled_g(rng, amp, mods, n)))
+    return out
+
+
+# traffic modes: 0 every cycle, 1 random gaps
+CASES = [
+    ("qr_4x1_rayleigh", 0, lambda n: gen_rayleigh(n, 1, 60)),
+    ("qr_4x2_rayleigh", 0, lambda n: gen_rayleigh(n, 2, 60)),
+    ("qr_4x3_rayleigh", 1, lambda n: gen_rayleigh(n, 3, 60)),
+    ("qr_4x4_rayleigh", 0, lambda n: gen_rayleigh(n, 4, 120)),
+    ("qr_4x4_single_mod", 1, lambda n: gen_rayleigh(n, 4, 40, mixed=False)),
+    ("qr_4x4_gaps", 1, lambda n: gen_rayleigh(n, 4, 60)),
+    ("qr_zero_column", 0, lambda n: gen_zero_column(n, 40)),
+    ("qr_rank_deficient", 1, lambda n: gen_rank_deficient(n, 40)),
+    ("qr_full_scale", 0, lambda n: gen_full_scale(n, 30)),
+    ("qr_ties", 0, lambda n: gen_ties(n, 40)),
+]
+
+
+def cplx(pair):
+    return complex(pair[0], pair[1])
+
+
+def record(case_id, mode, index, h, n_streams, mods, g):
+    ref = qr_exact(h, n_streams, mods, g)
+    n = ref["n"]
+    a_sorted = np.zeros((ANTENNAS, STREAMS), dtype=complex)
+    for i in range(ANTENNAS):
+        for k in range(n):
+            a_sorted[i, k] = cplx(ref["a"][i][ref["perm"][k]])
+    r_f, qh_f = qr_float(a_sorted, n_streams)
+    numpy_qr_check(a_sorted, n_streams, r_f, qh_f)
+    bank = index & 1
+    addr = (index * 37 + case_id * 101) & 0xFFF
+
+    fields = [case_id, mode, n_streams, g, bank, addr]
+    fields += mods
+    for j in range(STREAMS):
+        for i in range(ANTENNAS):
+            fields += list(h[j][i])
+    fields += ref["r_diag"]
+    for e in ref["r_off"]:
+        fields += e
+    for k in range(STREAMS):
+        for i in range(ANTENNAS):
+            fields += ref["qh"][k][i]
+    fields += ref["perm"] + ref["mods"] + ref["zero_diag"]
+    flt = []
+    for i in range(ANTENNAS):
+        for k in range(STREAMS):
+            flt += [a_sorted[i, k].real, a_sorted[i, k].imag]
+    for k in range(STREAMS):
+        for j in range(STREAMS):
+            flt += [r_f[k, j].real, r_f[k, j].imag]
+    for k in range(STREAMS):
+        for i in range(ANTENNAS):
+            flt += [qh_f[k, i].real * 2.0 ** 14, qh_f[k, i].imag * 2.0 ** 14]
+    line = " ".join(str(int(v)) for v in fields) + " " + " ".join(f"{v:.9g}" for v in flt)
+    return line, ref, a_sorted, r_f, qh_f
+
+
+def clip16(z):
+    return complex(min(max(z.real, -32768.0), 32767.0), min(max(z.imag, -32768.0), 32767.0))
+
+
+def float_checks(ref, a_sorted, r_f, qh_f):
+    """The bench's float checks applied to the exact model, as tolerance fractions."""
+    n = ref["n"]
+    pairs = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
+    r_rtl = np.zeros((STREAMS, STREAMS), dtype=complex)
+    for k in range(n):
+        r_rtl[k, k] = ref["r_diag"][k]
+    for idx, (j, k) in enumerate(pairs):
+        r_rtl[j, k] = cplx(ref["r_off"][idx])
+    qh = np.array([[cplx(ref["qh"][k][i]) for i in range(ANTENNAS)] for k in range(STREAMS)])
+    amax = max(1.0, float(np.linalg.norm(a_sorted, axis=0).max()))
+    worst = {"r": 0.0, "qh": 0.0, "unitary": 0.0, "recon": 0.0, "skipped": 0}
+    rho = math.inf
+    for k in range(n):
+        if r_f[k, k].real > 0.0:
+            rho = min(rho, r_f[k, k].real)
+        if rho < PIVOT_MIN:
+            worst["skipped"] += 1
+            continue
+        tol_r = R_ABS + R_COND * amax / rho
+        tol_q = QH_ABS + QH_COND * 2.0 ** 14 / rho
+        for j in range(k, n):
+            err = abs(r_rtl[k, j] - clip16(r_f[k, j]))
+            worst["r"] = max(worst["r"], err / tol_r)
+        for i in range(ANTENNAS):
+            err = abs(qh[k, i] - qh_f[k, i] * 2.0 ** 14)
+            worst["qh"] = max(worst["qh"], err / tol_q)
+    q = qh[:n] / 2.0 ** 14
+    if n:
+        gram = q @ q.conj().T - np.eye(n)
+        worst["unitary"] = float(np.abs(gram).max()) / UNITARY_TOL
+    prod = q @ a_sorted[:, :n]
+    tol = RECON_ABS + RECON_REL * amax
+    for k in range(n):
+        for j in range(n):
+            err = abs(clip16(prod[k, j]) - r_rtl[k, j])
+            worst["recon"] = max(worst["recon"], err / tol)
+    return worst
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default="build/qr", help="output folder")
+    parser.add_argument("--stats", action="store_true",
+                        help="apply the bench's float checks to the model and print the margins")
+    args = parser.parse_args()
+
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    lines = []
+    names = []
+    index = 0
+    failed = False
+    for case_id, (name, mode, gen) in enumerate(CASES):
+        names.append(name)
+        worst = {"r": 0.0, "qh": 0.0, "unitary": 0.0, "recon": 0.0, "skipped": 0}
+        for h, n_streams, mods, g in gen(name):
+            line, ref, a_sorted, r_f, qh_f = record(case_id, mode, index, h, n_streams, mods, g)
+            lines.append(line)
+            index += 1
+            if args.stats:
+                for key, value in float_checks(ref, a_sorted, r_f, qh_f).items():
+                    if key == "skipped":
+                        worst[key] += value
+                    else:
+                        worst[key] = max(worst[key], value)
+        if args.stats:
+            print(f"  {name:20s} R {worst['r']:.2f}  QH {worst['qh']:.2f}  "
+                  f"unitary {worst['unitary']:.2f}  recon {worst['recon']:.2f}  "
+                  f"(of tolerance), rows not float-compared {worst['skipped']}")
+            failed |= max(worst["r"], worst["qh"], worst["unitary"], worst["recon"]) > 1.0
+    (out / "qr_vectors.txt").write_text(f"{len(lines)}\n" + "\n".join(lines) + "\n")
+    (out / "qr_cases.txt").write_text(f"{len(names)}\n" + "\n".join(names) + "\n")
+    print(f"qr_ref: wrote {len(lines)} matrices in {len(names)} cases to {out}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,189 @@
+// Sorted QR word types, schedule and CORDIC helpers
+package bb_qr_pkg;
+
+  import bb_pkg::*;
+
+  localparam int unsigned QR_W = BB_CORDIC_W;
+  localparam int unsigned QR_ROWS = BB_ANTENNAS;
+  localparam int unsigned QR_COLS = BB_STREAMS;
+  localparam int unsigned QR_A_W = BB_R_W;  // scaled channel, 8 fraction bits
+  localparam int unsigned QR_PROD_W = BB_SAMPLE_W + BB_G_W + 1;
+  localparam int unsigned QR_SQ_W = 2 * QR_A_W - 1;  // a^2 <= 2^30
+  localparam int unsigned QR_SQ_LO_W = 16;
+  localparam int unsigned QR_SQ_HI_W = QR_SQ_W - QR_SQ_LO_W;
+  localparam int unsigned QR_QUAD_LO_W = QR_SQ_LO_W + 2;
+  localparam int unsigned QR_QUAD_HI_W = QR_SQ_HI_W + 2;
+  localparam int unsigned QR_NORM_LO_W = QR_SQ_LO_W;
+  localparam int unsigned QR_NORM_HI_W = QR_SQ_HI_W + 3;
+  localparam int unsigned QR_RANK_W = 2;
+  localparam int unsigned QR_GUARD = BB_CORDIC_GUARD;  // fraction bits below the outputs
+  localparam int unsigned QR_ONE = 1 << (16 + QR_GUARD);  // Q^H side, 20 fraction bits
+
+  // gain correction operand widths: z * 39797 = low + (high << 10)
+  localparam int unsigned QR_GAIN_SPLIT = 10;
+  localparam int unsigned QR_GAIN_LO_W = QR_W + 8;
+  localparam int unsigned QR_GAIN_HI_W = QR_W + 6;
+  localparam int unsigned QR_GAIN_SUM_W = QR_W + 7;
+
+  // pipeline depths
+  localparam int unsigned QR_SCALE_LAT = 7;
+  localparam int unsigned QR_SORT_LAT = 2;
+  localparam int unsigned QR_STAGES = 9;  // pre-rotation and 16 iterations
+  localparam int unsigned QR_GAIN_LAT = 2;
+  localparam int unsigned QR_OP_LAT = QR_STAGES + QR_GAIN_LAT;
+  localparam int unsigned QR_OPS = 9;
+  localparam int unsigned QR_ROW_LAT = 2;
+  localparam int unsigned QR_LATENCY = QR_SCALE_LAT + QR_SORT_LAT + QR_OPS * QR_OP_LAT + QR_ROW_LAT;
+
+  typedef logic signed [QR_W-1:0] qr_word_t;
+
+  typedef struct packed {
+    qr_word_t im;
+    qr_word_t re;
+  } qr_cplx_t;
+
+  // one half of the working matrix: H columns first, then Q^H columns
+  typedef qr_cplx_t [QR_COLS-1:0] qr_row_t;
+  typedef qr_row_t [QR_ROWS-1:0] qr_half_t;
+
+  // pair under rotation
+  typedef struct packed {
+    qr_word_t v;
+    qr_word_t u;
+  } qr_pair_t;
+
+  // micro-rotation directions for one rotation stage
+  typedef struct packed {
+    logic       pos;  // pre-rotation by +90 degrees
+    logic       neg;  // pre-rotation by -90 degrees
+    logic [1:0] d;    // d[0] first iteration of the stage, d[1] second
+  } qr_dir_t;
+
+  // scaled channel a[i][j], 8 fraction bits
+  typedef logic signed [QR_A_W-1:0] qr_a_word_t;
+
+  typedef struct packed {
+    qr_a_word_t im;
+    qr_a_word_t re;
+  } qr_a_cplx_t;
+
+  typedef qr_a_cplx_t [QR_COLS-1:0] qr_a_row_t;
+  typedef qr_a_row_t [QR_ROWS-1:0] qr_a_mat_t;
+
+  // column norm, kept as two fields so no compare spans more than 18 bits
+  typedef struct packed {
+    logic [QR_NORM_HI_W-1:0] hi;
+    logic [QR_NORM_LO_W-1:0] lo;
+  } qr_norm_t;
+
+  // request fields that travel with the matrix, user order
+  typedef struct packed {
+    logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods;
+    logic [2:0]                          n_streams;
+    logic                                bank;
+    logic [BB_SC_W-1:0]                  addr;
+  } qr_meta_t;
+
+  typedef struct packed {
+    logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods;       // sorted order
+    logic [BB_STREAMS-1:0][1:0]          perm;
+    logic [2:0]                          n_streams;
+    logic                                bank;
+    logic [BB_SC_W-1:0]                  addr;
+  } qr_side_t;
+
+  // Givens schedule, one entry per CORDIC operation. A phase step works on
+  // every LEAD row. A Givens step pairs each LEAD row p with PARTNER[p].
+  localparam logic [QR_OPS-1:0] OP_PHASE = 9'b101_001_001;
+  localparam logic [QR_OPS-1:0][1:0] OP_COL = {
+    2'd3, 2'd2, 2'd2, 2'd1, 2'd1, 2'd1, 2'd0, 2'd0, 2'd0
+  };
+  localparam logic [QR_OPS-1:0][QR_ROWS-1:0] OP_LEAD = {
+    4'b1000, 4'b0100, 4'b1100, 4'b0010, 4'b0010, 4'b1110, 4'b0001, 4'b0101, 4'b1111
+  };
+  localparam logic [QR_OPS-1:0][QR_ROWS-1:0][1:0] OP_PARTNER = {
+    8'h00, 8'h30, 8'h00, 8'h0C, 8'h08, 8'h00, 8'h02, 8'h31, 8'h00
+  };
+
+  // Q^H side of the working matrix before the first rotation
+  function automatic qr_half_t qr_identity();
+    qr_half_t result;
+    result = '0;
+    for (int row = 0; row < QR_ROWS; row++) begin
+      result[row][row].re = qr_word_t'(QR_ONE);
+    end
+    return result;
+  endfunction
+
+  // first iteration and iteration count of rotation stage s
+  function automatic int unsigned qr_rot_first(input int unsigned stage);
+    return (stage < 2) ? stage : 2 * stage - 2;
+  endfunction
+
+  function automatic int unsigned qr_rot_count(input int unsigned stage);
+    return (stage < 2) ? 1 : 2;
+  endfunction
+
+  // (u, v) to (v, -u) for pos, (-v, u) for neg
+  function automatic qr_pair_t qr_pre(input qr_pair_t pair, input logic pos, input logic neg);
+    qr_pair_t result;
+    result = pair;
+    if (pos) begin
+      result.u = pair.v;
+      result.v = -pair.u;
+    end else if (neg) begin
+      result.u = -pair.v;
+      result.v = pair.u;
+    end
+    return result;
+  endfunction
+
+  function automatic qr_pair_t qr_iter(input qr_pair_t pair, input int unsigned shift,
+                                       input logic d);
+    qr_pair_t result;
+    if (d) begin
+      result.u = pair.u + (pair.v >>> shift);
+      result.v = pair.v - (pair.u >>> shift);
+    end else begin
+      result.u = pair.u - (pair.v >>> shift);
+      result.v = pair.v + (pair.u >>> shift);
+    end
+    return result;
+  endfunction
+
+  // range checks for assertions: the working words must never wrap
+  function automatic logic qr_iter_fits(input qr_pair_t pair, input int unsigned shift,
+                                        input logic d);
+    logic signed [QR_W:0] u;
+    logic signed [QR_W:0] v;
+    if (d) begin
+      u = (QR_W + 1)'(pair.u) + (QR_W + 1)'(pair.v >>> shift);
+      v = (QR_W + 1)'(pair.v) - (QR_W + 1)'(pair.u >>> shift);
+    end else begin
+      u = (QR_W + 1)'(pair.u) - (QR_W + 1)'(pair.v >>> shift);
+      v = (QR_W + 1)'(pair.v) + (QR_W + 1)'(pair.u >>> shift);
+    end
+    return u[QR_W] == u[QR_W-1] && v[QR_W] == v[QR_W-1];
+  endfunction
+
+  function automatic logic qr_pre_fits(input qr_pair_t pair, input logic pos, input logic neg);
+    qr_word_t least;
+    least = {1'b1, {(QR_W - 1) {1'b0}}};
+    return !(pos && pair.u == least) && !(neg && pair.v == least);
+  endfunction
+
+  // sat16(round(word, shift)) of a working-matrix word, shift >= 1
+  function automatic logic signed [15:0] qr_round_sat16(input qr_word_t word,
+                                                        input int unsigned shift);
+    logic signed [QR_W:0] rounded;
+    rounded = (QR_W + 1)'(word) + (QR_W + 1)'(1 << (shift - 1));
+    return qr_sat16(40'(rounded >>> shift));
+  endfunction
+
+  function automatic logic signed [15:0] qr_sat16(input logic signed [39:0] value);
+    if (value > 40'sd32767) return 16'sh7fff;
+    if (value < -40'sd32768) return 16'sh8000;
+    return value[15:0];
+  endfunction
+
+endpackage
