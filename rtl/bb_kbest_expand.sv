@@ -1,0 +1,299 @@
+// Expands one parent into its Schnorr-Euchner children with their metrics.
+// The slice compares b against r times every integer threshold, finds the
+// nearest point and the zigzag direction, and lists the children in order.
+// Three more stages form the residual, its square and the new metrics, so a
+// child leaves four cycles after its parent entered.
+module bb_kbest_expand
+  import bb_pkg::*;
+  import bb_kbest_pkg::*;
+#(
+    parameter bb_cfg_t CFG = BB_CFG_PRODUCT
+) (
+    input  logic                                            clk,
+    // slice stage
+    input  logic                                            in_valid,
+    input  logic           [            3:0]                in_parent,
+    input  logic signed    [   BB_RES_W-1:0]                in_b,
+    input  logic           [BB_METRIC_W-1:0]                in_c,
+    input  logic           [BB_METRIC_W-1:0]                in_a,
+    input  logic           [            2:0]                in_bits,       // bits per axis, 1..5
+    input  logic                                            in_zero_diag,
+    input  logic                                            in_pass,
+    input  logic           [  KB_POINTS-1:0][KB_MULT_W-1:0] in_thresh,     // r * i
+    // residual stage
+    input  logic           [     KB_ODD-1:0][KB_MULT_W-1:0] res_odd,       // r * (2o + 1)
+    input  logic           [  KB_POINTS-1:0][  KB_PI_W-1:0] res_pi,
+    input  logic           [            2:0]                res_scale,
+    // metric stage
+    input  logic                                            met_linf,
+    output bb_kbest_cand_t [ CFG.window-1:0]                out_cand
+);
+
+  localparam int unsigned Children = CFG.window;
+  localparam int unsigned Thresh = 2 * KB_POINTS - 1;
+  localparam int unsigned CountW = $clog2(Thresh + 1);
+  localparam int unsigned CmpW = KB_MULT_W + 1;
+  localparam int unsigned ResW = KB_MULT_W + 1;
+  localparam int unsigned IdxW = BB_PAM_IDX_W;
+  localparam int unsigned OddW = $clog2(KB_ODD);
+  localparam logic [ResW-1:0] QMax = ResW'(16'hffff);
+
+  // ---------------------------------------------------------------- slice
+  logic        [Thresh-1:0] above;
+  logic        [CountW-1:0] count;
+  logic signed [       6:0] nearest;
+  logic signed [       6:0] clamped;
+  logic signed [       6:0] top;
+  logic                     dir_up;
+  logic        [  IdxW-1:0] p0;
+  logic        [  IdxW-1:0] up_room;
+  logic        [  IdxW-1:0] first_room;
+  logic        [  IdxW-1:0] second_room;
+  logic        [  IdxW-1:0] both_room;
+  logic                     long_up;
+  logic        [       5:0] points;
+
+  // thermometer of b > r * i for i = -31..31
+  always_comb begin
+    logic signed [CmpW-1:0] b_ext;
+    b_ext = CmpW'(in_b);
+    for (int i = 0; i < KB_POINTS - 1; i++) begin
+      above[KB_POINTS-2-i] = (b_ext + $signed({1'b0, in_thresh[i+1]})) > 0;
+    end
+    for (int i = 0; i < KB_POINTS; i++) begin
+      above[KB_POINTS-1+i] = b_ext > $signed({1'b0, in_thresh[i]});
+    end
+  end
+
+  // thermometer to binary, ones fill from the bottom
+  always_comb begin
+    logic [Thresh:0] fill;
+    fill  = {1'b0, above};
+    count = '0;
+    for (int bit_index = 0; bit_index < CountW; bit_index++) begin
+      for (int base = 0; base < (1 << CountW); base += (2 << bit_index)) begin
+        if (fill[base+(1<<bit_index)-1] && !fill[base+(2<<bit_index)-1]) count[bit_index] = 1'b1;
+      end
+    end
+  end
+
+  // nearest point, lower on a tie, then the zigzag bounds
+  always_comb begin
+    points      = 6'd1 << in_bits;
+    top         = 7'(points) - 7'sd1;
+    nearest     = (7'(count) - 7'sd32) | 7'sd1;
+    dir_up      = count[0];
+    clamped     = (nearest > top) ? top : (nearest < -top) ? -top : nearest;
+    p0          = IdxW'((clamped + top) >>> 1);
+    up_room     = IdxW'(top) - p0;
+    first_room  = dir_up ? up_room : p0;
+    second_room = dir_up ? p0 : up_room;
+    both_room   = (first_room < second_room) ? first_room : second_room;
+    long_up     = (first_room > second_room) ? dir_up : !dir_up;
+  end
+
+  // children in nearest-first order
+  logic [Children-1:0][IdxW-1:0] child_p;
+  logic [Children-1:0]           child_valid;
+
+  always_comb begin
+    for (int j = 0; j < Children; j++) begin
+      logic [IdxW-1:0] mag;
+      logic            up;
+      if (IdxW'(j) <= {both_room[IdxW-2:0], 1'b0}) begin
+        mag = IdxW'((j + 1) >> 1);
+        up  = (j % 2 == 1) ? dir_up : !dir_up;
+      end else begin
+        mag = IdxW'(j) - both_room;
+        up  = long_up;
+      end
+      child_p[j]     = up ? p0 + mag : p0 - mag;
+      child_valid[j] = in_valid && (6'(j) < points) && (j == 0 || !(in_zero_diag || in_pass));
+    end
+    if (in_zero_diag) child_p[0] = IdxW'(points >> 1);
+    if (in_pass) child_p[0] = '0;
+  end
+
+  // sign of s and index of |s| among the odd magnitudes
+  logic [Children-1:0]           child_neg;
+  logic [Children-1:0][OddW-1:0] child_odd;
+
+  always_comb begin
+    logic [IdxW-1:0] half_points;
+    half_points = IdxW'(points >> 1);
+    for (int j = 0; j < Children; j++) begin
+      child_neg[j] = child_p[j] < half_points;
+      child_odd[j] = OddW'(child_neg[j] ? half_points - 1'b1 - child_p[j]
+                                        : child_p[j] - half_points);
+    end
+  end
+
+  logic        [            3:0]           s1_parent;
+  logic signed [   BB_RES_W-1:0]           s1_b;
+  logic        [BB_METRIC_W-1:0]           s1_c;
+  logic        [BB_METRIC_W-1:0]           s1_a;
+  logic                                    s1_quiet;
+  logic                                    s1_no_prior;
+  logic        [   Children-1:0][IdxW-1:0] s1_p;
+  logic        [   Children-1:0]           s1_valid;
+  logic        [   Children-1:0]           s1_neg;
+  logic        [   Children-1:0][OddW-1:0] s1_odd;
+
+  always_ff @(posedge clk) begin
+    s1_parent   <= in_parent;
+    s1_b        <= in_b;
+    s1_c        <= in_c;
+    s1_a        <= in_a;
+    s1_quiet    <= in_pass;
+    s1_no_prior <= in_pass || in_zero_diag;
+    s1_p        <= child_p;
+    s1_valid    <= child_valid;
+    s1_neg      <= child_neg;
+    s1_odd      <= child_odd;
+  end
+
+  // ---------------------------------------------------------------- residual
+  logic [Children-1:0][           15:0] q;
+  logic [Children-1:0][BB_METRIC_W-1:0] a_new;
+
+  always_comb begin
+    logic signed [ResW-1:0] b_ext;
+    b_ext = ResW'(s1_b);
+    for (int j = 0; j < Children; j++) begin
+      logic signed [       ResW-1:0] prod;
+      logic signed [       ResW-1:0] e_pos;
+      logic signed [       ResW-1:0] e_neg;
+      logic        [       ResW-1:0] e_abs;
+      logic        [BB_METRIC_W-1:0] prior;
+      prod  = $signed({1'b0, res_odd[s1_odd[j]]});
+      e_pos = s1_neg[j] ? b_ext + prod : b_ext - prod;
+      e_neg = s1_neg[j] ? -b_ext - prod : prod - b_ext;
+      e_abs = e_pos[ResW-1] ? e_neg : e_pos;
+      if (s1_quiet) q[j] = '0;
+      else if (e_abs > QMax) q[j] = '1;
+      else q[j] = e_abs[15:0];
+      prior = s1_no_prior ? '0 : BB_METRIC_W'(res_pi[s1_p[j]]) << res_scale;
+      a_new[j] = bb_kbest_usat20({2'b00, s1_a} + {2'b00, prior});
+    end
+  end
+
+  logic [            3:0]                  s2_parent;
+  logic [BB_METRIC_W-1:0]                  s2_c;
+  logic [   Children-1:0][       IdxW-1:0] s2_p;
+  logic [   Children-1:0]                  s2_valid;
+  logic [   Children-1:0][           15:0] s2_q;
+  logic [   Children-1:0][BB_METRIC_W-1:0] s2_a;
+
+  always_ff @(posedge clk) begin
+    s2_parent <= s1_parent;
+    s2_c      <= s1_c;
+    s2_p      <= s1_p;
+    s2_valid  <= s1_valid;
+    s2_q      <= q;
+    s2_a      <= a_new;
+  end
+
+  // ---------------------------------------------------------------- square
+  logic [Children-1:0][BB_METRIC_W-1:0] dc;
+  logic [Children-1:0][  BB_METRIC_W:0] ca;
+
+  always_comb begin
+    for (int j = 0; j < Children; j++) begin
+      logic [31:0] square;
+      square = 32'(s2_q[j]) * 32'(s2_q[j]);
+      dc[j]  = BB_METRIC_W'(square >> 12);
+      ca[j]  = {1'b0, s2_c} + {1'b0, s2_a[j]};
+    end
+  end
+
+  logic [            3:0]                  s3_parent;
+  logic [BB_METRIC_W-1:0]                  s3_c;
+  logic [   Children-1:0][       IdxW-1:0] s3_p;
+  logic [   Children-1:0]                  s3_valid;
+  logic [   Children-1:0][BB_METRIC_W-1:0] s3_a;
+  logic [   Children-1:0][BB_METRIC_W-1:0] s3_dc;
+  logic [   Children-1:0][  BB_METRIC_W:0] s3_ca;
+
+  always_ff @(posedge clk) begin
+    s3_parent <= s2_parent;
+    s3_c      <= s2_c;
+    s3_p      <= s2_p;
+    s3_valid  <= s2_valid;
+    s3_a      <= s2_a;
+    s3_dc     <= dc;
+    s3_ca     <= ca;
+  end
+
+  // ---------------------------------------------------------------- metric
+  // With l2, usat20(usat20(c + dc) + a') equals usat20(c + a' + dc) because
+  // a' is never negative, so the key is one add after the square.
+  bb_kbest_cand_t [Children-1:0] cand;
+
+  always_comb begin
+    for (int j = 0; j < Children; j++) begin
+      logic [BB_METRIC_W-1:0] key_l2;
+      logic [BB_METRIC_W-1:0] key_own;
+      logic [BB_METRIC_W-1:0] key_dc;
+      key_l2          = bb_kbest_usat20({1'b0, s3_ca[j]} + {2'b00, s3_dc[j]});
+      key_own         = bb_kbest_usat20({1'b0, s3_ca[j]});
+      key_dc          = bb_kbest_usat20({2'b00, s3_dc[j]} + {2'b00, s3_a[j]});
+      cand[j].invalid = !s3_valid[j];
+      cand[j].parent  = s3_parent;
+      cand[j].symbol  = s3_p[j];
+      cand[j].a       = s3_a[j];
+      if (met_linf) begin
+        cand[j].c   = (s3_dc[j] > s3_c) ? s3_dc[j] : s3_c;
+        cand[j].key = (key_dc > key_own) ? key_dc : key_own;
+      end else begin
+        cand[j].c   = bb_kbest_usat20({2'b00, s3_c} + {2'b00, s3_dc[j]});
+        cand[j].key = key_l2;
+      end
+
+      // missing children sort last and equal, so every list stays ordered
+      if (!s3_valid[j]) begin
+        cand[j].key = '1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_cand <= cand;
+  end
+
+`ifndef SYNTHESIS
+  localparam int unsigned Stages = 4;
+
+  logic [Stages-1:0]                  check_valid;
+  logic [Stages-1:0][BB_METRIC_W-1:0] check_c;
+  logic [Stages-1:0][BB_METRIC_W-1:0] check_a;
+
+  always_ff @(posedge clk) begin
+    check_valid <= {check_valid[Stages-2:0], in_valid};
+    check_c     <= {check_c[Stages-2:0], in_c};
+    check_a     <= {check_a[Stages-2:0], in_a};
+  end
+
+  logic [BB_METRIC_W-1:0] s4_c_parent;
+  logic [BB_METRIC_W-1:0] s4_a_parent;
+
+  assign s4_c_parent = check_c[Stages-1];
+  assign s4_a_parent = check_a[Stages-1];
+
+  // metrics never decrease from parent to child
+  for (genvar j = 0; j < Children; j++) begin : g_monotone
+    assert property (@(posedge clk)
+                     check_valid[Stages-1] && !out_cand[j].invalid |-> out_cand[j].c >= s4_c_parent)
+    else $error("child channel metric below its parent");
+    assert property (@(posedge clk)
+                     check_valid[Stages-1] && !out_cand[j].invalid |-> out_cand[j].a >= s4_a_parent)
+    else $error("child a-priori metric below its parent");
+    assert property (@(posedge clk) !check_valid[Stages-1] |-> out_cand[j].invalid)
+    else $error("child of an invalid parent");
+  end
+
+  // a valid parent always has its first child
+  assert property (@(posedge clk) check_valid[Stages-1] |-> !out_cand[0].invalid)
+  else $error("valid parent without children");
+`endif
+
+endmodule

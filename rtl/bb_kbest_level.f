@@ -1,0 +1,7 @@
+rtl/bb_pkg.sv
+rtl/bb_kbest_pkg.sv
+rtl/bb_kbest_expand.sv
+rtl/bb_kbest_rank.sv
+rtl/bb_kbest_merge.sv
+rtl/bb_kbest_update.sv
+rtl/bb_kbest_level.sv

@@ -1,0 +1,430 @@
+// One real row of the K-best search: expands 16 parents into up to 256
+// children and keeps the 16 best, sorted by key. A list arrives every second
+// cycle. The first cycle builds the row's multiples of r, then parents 0..7
+// and 8..15 follow each other through expansion, pair ranking and two merge
+// rounds; the last merge joins the halves while the residual update runs
+// beside its compare. The row and every row-specific value arrive with the
+// list, so all eight levels are the same module.
+module bb_kbest_level
+  import bb_pkg::*;
+  import bb_kbest_pkg::*;
+#(
+    parameter bb_cfg_t CFG = BB_CFG_PRODUCT
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      phase,
+    input  logic                      in_valid,
+    input  bb_surv_t      [CFG.k-1:0] in_list,
+    input  bb_kbest_ctx_t             in_ctx,
+    output logic                      out_valid,
+    output bb_surv_t      [CFG.k-1:0] out_list,
+    output bb_surv_rec_t  [CFG.k-1:0] out_rec,
+    output bb_kbest_ctx_t             out_ctx
+);
+
+  localparam int unsigned Latency = 14;
+  localparam int unsigned K = CFG.k;
+  localparam int unsigned Children = CFG.window;
+  localparam int unsigned Half = K / 2;
+  localparam int unsigned Pairs = Half / 2;
+  localparam int unsigned Holds = 7;  // list slots of two cycles each
+  localparam int unsigned UpdHold = 5;  // slot seen by the update, cycles 11 and 12
+  localparam int unsigned MetHold = 1;  // slot seen by the metric settings, cycles 3 and 4
+
+  if (CFG.k != 16 || CFG.window != 16 || CFG.level_latency != Latency) begin : g_cfg_check
+    $error("bb_kbest_level is built for k = window = 16 and 14 cycles per level");
+  end
+
+  // ---------------------------------------------------------------- valid
+  logic [Latency-1:0] valid_pipe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_pipe <= '0;
+    else valid_pipe <= {valid_pipe[Latency-2:0], in_valid};
+  end
+
+  assign out_valid = valid_pipe[Latency-1];
+
+  // ---------------------------------------------------------------- list slots
+  // Every slot moves at the end of each phase-low cycle, whether or not a list
+  // is present, so slot s always holds the list that arrived 2s+1 or 2s+2
+  // cycles ago.
+  bb_surv_t      [    K-1:0]        hold_list;
+  bb_kbest_res_t [UpdHold:1][K-1:0] hold_b;
+  bb_kbest_ctx_t [Holds-1:0]        hold_ctx;
+
+  always_ff @(posedge clk) begin
+    if (!phase) begin
+      hold_list <= in_list;
+      // no list between vectors, so idle slots expand nothing
+      for (int n = 0; n < K; n++) hold_list[n].valid <= in_valid && in_list[n].valid;
+      hold_ctx[0] <= in_ctx;
+      for (int n = 0; n < K; n++) hold_b[1][n] <= hold_list[n].b;
+      for (int s = 2; s <= UpdHold; s++) hold_b[s] <= hold_b[s-1];
+      for (int s = 1; s < Holds; s++) hold_ctx[s] <= hold_ctx[s-1];
+    end
+  end
+
+  // ---------------------------------------------------------------- build, cycle 0
+  logic [KB_POINTS-1:0][KB_MULT_W-1:0] thresh;
+  logic [KB_POINTS-1:0][KB_MULT_W-1:0] build_thresh;
+
+  always_comb begin
+    logic signed [KB_MULT_W-1:0] r;
+    r = KB_MULT_W'(in_ctx.r_diag[in_ctx.row[KB_ROW_W-1:1]]);
+    for (int i = 0; i < KB_POINTS; i++) build_thresh[i] = bb_kbest_times(r, i);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!phase) thresh <= build_thresh;
+  end
+
+  // ---------------------------------------------------------------- row settings
+  logic [1:0] stream0;
+  logic [2:0] bits0;
+  logic       zero0;
+  logic       pass0;
+
+  always_comb begin
+    stream0 = hold_ctx[0].row[KB_ROW_W-1:1];
+    bits0   = bb_bits_per_axis(hold_ctx[0].mods[stream0]);
+    zero0   = hold_ctx[0].zero_diag[stream0];
+    pass0   = {1'b0, stream0} >= hold_ctx[0].n_streams;
+  end
+
+  // a-priori cost of every point, built in cycle 1
+  logic [KB_POINTS-1:0][KB_PI_W-1:0] build_pi;
+
+  always_comb begin
+    logic [BB_LEVEL_PRIOR_W-1:0]              raw;
+    logic [                 4:0][KB_PI_W-1:0] cost_one;
+    logic [                 4:0][KB_PI_W-1:0] cost_zero;
+    raw = hold_ctx[0].level_prior[hold_ctx[0].row];
+    for (int i = 0; i < 5; i++) begin
+      logic signed [BB_LLR_W-1:0] llr;
+      llr          = raw[BB_LLR_W*i+:BB_LLR_W];
+      cost_one[i]  = (llr > 0) ? KB_PI_W'(llr) : '0;
+      cost_zero[i] = (llr < 0) ? KB_PI_W'(-11'(llr)) : '0;
+    end
+    for (int p = 0; p < KB_POINTS; p++) begin
+      logic [4:0] gray;
+      logic [4:0] label;
+      // first label bit is the most significant of the axis' bits
+      gray        = 5'(p) ^ (5'(p) >> 1);
+      label       = gray << (3'd5 - bits0);
+      build_pi[p] = '0;
+      for (int i = 0; i < 5; i++) begin
+        if (3'(i) < bits0) begin
+          build_pi[p] = build_pi[p] + (label[4-i] ? cost_one[i] : cost_zero[i]);
+        end
+      end
+    end
+  end
+
+  // residual stage settings, cycles 2 and 3
+  logic [   KB_ODD-1:0][KB_MULT_W-1:0] res_odd;
+  logic [KB_POINTS-1:0][  KB_PI_W-1:0] res_pi;
+  logic [          2:0]                res_scale;
+  logic                                met_linf;
+
+  always_ff @(posedge clk) begin
+    if (phase) begin
+      for (int o = 0; o < KB_ODD; o++) res_odd[o] <= thresh[2*o+1];
+      res_pi    <= build_pi;
+      res_scale <= hold_ctx[0].apriori_scale;
+      met_linf  <= hold_ctx[MetHold].norm_linf;
+    end
+  end
+
+  // ---------------------------------------------------------------- expansion
+  // Parents 0..7 enter in cycle 1 (phase high), parents 8..15 in cycle 2.
+  logic                                    upper_half;
+  bb_kbest_cand_t [Half-1:0][Children-1:0] cand;
+
+  assign upper_half = !phase;
+
+  for (genvar i = 0; i < Half; i++) begin : g_expand
+    bb_surv_t parent;
+    assign parent = hold_list[{upper_half, 3'(i)}];
+
+    bb_kbest_expand #(
+        .CFG(CFG)
+    ) u_expand (
+        .clk         (clk),
+        .in_valid    (parent.valid),
+        .in_parent   ({upper_half, 3'(i)}),
+        .in_b        (parent.b[hold_ctx[0].row]),
+        .in_c        (parent.c),
+        .in_a        (parent.a),
+        .in_bits     (bits0),
+        .in_zero_diag(zero0),
+        .in_pass     (pass0),
+        .in_thresh   (thresh),
+        .res_odd     (res_odd),
+        .res_pi      (res_pi),
+        .res_scale   (res_scale),
+        .met_linf    (met_linf),
+        .out_cand    (cand[i])
+    );
+  end
+
+  // ---------------------------------------------------------------- pair rank
+  logic           [Pairs-1:0][K-1:0][KB_METRIC_W-1:0] rank_metric;
+  bb_kbest_cand_t [Pairs-1:0][K-1:0]                  rank_cand;
+
+  for (genvar pair = 0; pair < Pairs; pair++) begin : g_rank
+    logic           [2*Children-1:0][KB_METRIC_W-1:0] metric;
+    bb_kbest_cand_t [2*Children-1:0]                  group;
+
+    always_comb begin
+      for (int j = 0; j < Children; j++) begin
+        group[j]          = cand[2*pair][j];
+        group[Children+j] = cand[2*pair+1][j];
+      end
+      for (int j = 0; j < 2 * Children; j++) metric[j] = {group[j].invalid, group[j].key};
+    end
+
+    bb_kbest_rank #(
+        .ITEMS   (2 * Children),
+        .KEEP    (K),
+        .METRIC_W(KB_METRIC_W),
+        .item_t  (bb_kbest_cand_t)
+    ) u_rank (
+        .clk       (clk),
+        .in_metric (metric),
+        .in_item   (group),
+        .out_metric(rank_metric[pair]),
+        .out_item  (rank_cand[pair])
+    );
+  end
+
+  // ---------------------------------------------------------------- merge rounds 1 and 2
+  logic           [  1:0][          K-1:0][KB_METRIC_W-1:0] first_metric;
+  bb_kbest_cand_t [  1:0][          K-1:0]                  first_cand;
+  logic           [K-1:0][KB_METRIC_W-1:0]                  half_metric;
+  bb_kbest_cand_t [K-1:0]                                   half_cand;
+
+  for (genvar m = 0; m < 2; m++) begin : g_first
+    bb_kbest_merge #(
+        .ITEMS   (K),
+        .METRIC_W(KB_METRIC_W),
+        .item_t  (bb_kbest_cand_t)
+    ) u_merge (
+        .clk        (clk),
+        .in_metric_x(rank_metric[2*m]),
+        .in_item_x  (rank_cand[2*m]),
+        .in_metric_y(rank_metric[2*m+1]),
+        .in_item_y  (rank_cand[2*m+1]),
+        .out_metric (first_metric[m]),
+        .out_item   (first_cand[m])
+    );
+  end
+
+  bb_kbest_merge #(
+      .ITEMS   (K),
+      .METRIC_W(KB_METRIC_W),
+      .item_t  (bb_kbest_cand_t)
+  ) u_merge_half (
+      .clk        (clk),
+      .in_metric_x(first_metric[0]),
+      .in_item_x  (first_cand[0]),
+      .in_metric_y(first_metric[1]),
+      .in_item_y  (first_cand[1]),
+      .out_metric (half_metric),
+      .out_item   (half_cand)
+  );
+
+  // ---------------------------------------------------------------- half join
+  // The list of parents 0..7 is ready in cycle 11 and waits one cycle for
+  // the list of parents 8..15.
+  logic           [K-1:0][KB_METRIC_W-1:0] early_metric;
+  bb_kbest_cand_t [K-1:0]                  early_cand;
+
+  always_ff @(posedge clk) begin
+    if (phase) begin
+      early_metric <= half_metric;
+      early_cand   <= half_cand;
+    end
+  end
+
+  // ---------------------------------------------------------------- update, cycle 12
+  logic [ KB_UPD_ROWS-1:0][KB_ODD-1:0][KB_MULT_W-1:0] coef_odd;
+  logic [ KB_UPD_ROWS-1:0][KB_ODD-1:0][KB_MULT_W-1:0] build_coef;
+  logic [BB_PAM_IDX_W-1:0]                            upd_half_points;
+  logic [BB_PAM_IDX_W-1:0]                            build_half_points;
+
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */  // only this row's fields are read
+    bb_kbest_ctx_t       ctx;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic          [1:0] stream;
+    logic                axis;
+    logic                pass;
+    ctx    = hold_ctx[UpdHold];
+    stream = ctx.row[KB_ROW_W-1:1];
+    axis   = ctx.row[0];
+    pass   = {1'b0, stream} >= ctx.n_streams;
+    build_half_points = BB_PAM_IDX_W'(1) << (bb_bits_per_axis(ctx.mods[stream]) - 3'd1);
+    for (int j = 0; j < 3; j++) begin
+      logic signed [BB_R_W-1:0]    re;
+      logic signed [BB_R_W-1:0]    im;
+      logic signed [KB_MULT_W-1:0] coef_even;
+      logic signed [KB_MULT_W-1:0] coef_odd_row;
+      {im, re} = off_entry(ctx.r_off, 2'(j), stream);
+      if (pass || j >= int'(stream)) begin
+        coef_even    = '0;
+        coef_odd_row = '0;
+      end else if (axis) begin
+        coef_even    = -KB_MULT_W'(im);
+        coef_odd_row = KB_MULT_W'(re);
+      end else begin
+        coef_even    = KB_MULT_W'(re);
+        coef_odd_row = KB_MULT_W'(im);
+      end
+      for (int o = 0; o < KB_ODD; o++) begin
+        build_coef[2*j][o]   = bb_kbest_times(coef_even, 2 * o + 1);
+        build_coef[2*j+1][o] = bb_kbest_times(coef_odd_row, 2 * o + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase) begin
+      coef_odd        <= build_coef;
+      upd_half_points <= build_half_points;
+    end
+  end
+
+  // r_off(j, k), stored in the order (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
+  function automatic logic [2*BB_R_W-1:0] off_entry(
+      input logic [BB_OFFDIAG-1:0][2*BB_R_W-1:0] r_off, input logic [1:0] j,
+      input logic [1:0] stream);
+    case ({
+      j, stream
+    })
+      4'b00_01: return r_off[0];
+      4'b00_10: return r_off[1];
+      4'b00_11: return r_off[2];
+      4'b01_10: return r_off[3];
+      4'b01_11: return r_off[4];
+      4'b10_11: return r_off[5];
+      default:  return '0;
+    endcase
+  endfunction
+
+  // gather parents and update, both lists
+  logic           [1:0][K-1:0][KB_METRIC_W-1:0] join_metric;
+  bb_kbest_pick_t [1:0][K-1:0]                  join_pick;
+
+  assign join_metric[0] = early_metric;
+  assign join_metric[1] = half_metric;
+
+  for (genvar side = 0; side < 2; side++) begin : g_join
+    bb_kbest_cand_t [K-1:0] list;
+    assign list = side ? half_cand : early_cand;
+
+    for (genvar n = 0; n < K; n++) begin : g_pick
+      bb_kbest_res_t updated;
+
+      bb_kbest_update u_update (
+          .in_b       (hold_b[UpdHold][{1'(side), list[n].parent[2:0]}]),
+          .in_symbol  (list[n].symbol),
+          .half_points(upd_half_points),
+          .coef_odd   (coef_odd),
+          .out_b      (updated)
+      );
+
+      always_comb begin
+        join_pick[side][n].surv.b     = updated;
+        join_pick[side][n].surv.a     = list[n].a;
+        join_pick[side][n].surv.c     = list[n].c;
+        join_pick[side][n].surv.valid = !list[n].invalid;
+        join_pick[side][n].rec.parent = list[n].parent;
+        join_pick[side][n].rec.symbol = list[n].symbol;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- merge round 3
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checks only
+  logic           [K-1:0][KB_METRIC_W-1:0] final_metric;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bb_kbest_pick_t [K-1:0]                  final_pick;
+
+  bb_kbest_merge #(
+      .ITEMS   (K),
+      .METRIC_W(KB_METRIC_W),
+      .item_t  (bb_kbest_pick_t)
+  ) u_merge_join (
+      .clk        (clk),
+      .in_metric_x(join_metric[0]),
+      .in_item_x  (join_pick[0]),
+      .in_metric_y(join_metric[1]),
+      .in_item_y  (join_pick[1]),
+      .out_metric (final_metric),
+      .out_item   (final_pick)
+  );
+
+  always_comb begin
+    for (int n = 0; n < K; n++) begin
+      out_list[n] = final_pick[n].surv;
+      out_rec[n]  = final_pick[n].rec;
+    end
+    out_ctx     = hold_ctx[Holds-1];
+    out_ctx.row = hold_ctx[Holds-1].row - 1'b1;
+  end
+
+`ifndef SYNTHESIS
+  // Checks start two cycles after reset, so that $past and |=> never
+  // compare against the state held in reset.
+  logic [1:0] assert_armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assert_armed <= '0;
+    end else begin
+      assert_armed <= {assert_armed[0], 1'b1};
+    end
+  end
+  // one list per two cycles, in the phase-low cycle
+  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_valid |-> !phase)
+  else $error("list offered in a phase-high cycle");
+
+  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_valid |=> !in_valid)
+  else $error("lists closer than two cycles");
+
+  assert property (@(posedge clk) disable iff (!assert_armed[1]) phase != $past(phase))
+  else $error("phase did not toggle");
+
+  // fixed latency
+  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_valid |-> ##Latency out_valid)
+  else $error("list did not leave after %0d cycles", Latency);
+
+  // sorted by key, valid entries first, keys consistent with the metrics
+  for (genvar n = 0; n < K; n++) begin : g_list_checks
+    logic [BB_METRIC_W-1:0] key;
+    assign key = bb_kbest_usat20({2'b00, out_list[n].c} + {2'b00, out_list[n].a});
+
+    assert property (@(posedge clk) disable iff (!assert_armed[1])
+      out_valid && out_list[n].valid |-> final_metric[n] == {1'b0, key})
+    else $error("survivor %0d key does not match its metrics", n);
+
+    if (n + 1 < K) begin : g_pair
+      assert property (@(posedge clk) disable iff (!assert_armed[1])
+        out_valid |-> final_metric[n] <= final_metric[n+1])
+      else $error("survivors %0d and %0d out of order", n, n + 1);
+
+      assert property (@(posedge clk) disable iff (!assert_armed[1])
+        out_valid && out_list[n+1].valid |-> out_list[n].valid)
+      else $error("invalid survivor ahead of a valid one at %0d", n);
+    end
+  end
+
+  // the root has at least one valid survivor and so has every list after it
+  assert property (@(posedge clk) disable iff (!assert_armed[1])
+    in_valid && in_list[0].valid |-> ##Latency out_list[0].valid)
+  else $error("list lost its survivors");
+`endif
+
+endmodule
