@@ -257,7 +257,9 @@ and counted (FRAMING_DROP). Within an open packet, beats are placed by count,
 and the subcarrier and column fields of beats after the first are not checked.
 
 The sorted QR accepts one matrix every second cycle, so with N_s = 1 the
-channel input accepts at most one beat every second cycle. The last QR row of a
+channel input is held off to one beat every second cycle. A one-beat buffer
+in front of the QR lets the first two beats of a burst pass in consecutive
+cycles. The last QR row of a
 packet is written within 2 N_sc + 200 cycles of its last channel beat, and
 then the bank is READY.
 
