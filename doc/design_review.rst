@@ -1,0 +1,169 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported the faults they could
+show. A second reading of the plan against the requirements added the cases
+S1 to S5. The table keeps each finding, its severity, what we did about it and
+the test or run that covers it. Test names are those of ``make test``
+(``top_*`` are top-level tests, ``unit_*`` unit benches); the status of each
+run is in the README's results table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - R1
+     - A level built from per-parent sorts and four bitonic merge rounds
+       takes 18 cycles once the second half of the parents is counted, and
+       28 if two compare levels do not fit one cycle, so the latency ends
+       between 165 and 245 cycles against the limit of 160.
+     - high
+     - Rank-based selection: all-pairs rank over each pair of parents, then
+       three rank-merge rounds of two cycles, comparators on the metric only
+       with the tie-break carried by list order. A level takes 14 cycles and
+       the block 133.
+     - ``top_full_rate_4096`` and ``top_all_modulations`` measure the latency
+       of every vector; ``unit_lane`` measures 14 cycles per level;
+       ``make synth-level`` synthesizes one level at 480 MHz.
+   * - R2
+     - In a 4x2 packet the two absent columns have zero norm and sort to the
+       bottom of the tree, so the pass-through stages land on the real
+       streams and every packet with fewer than four streams is wrong.
+     - high
+     - Only the N_s present columns are sorted. Absent streams occupy the
+       top stages, which pass survivors through.
+     - ``top_qpsk_4x2``, ``top_all_modulations`` (1 to 4 streams) against the
+       reference model; ``unit_qr`` and ``unit_qr_exact`` for 4x1 to 4x4.
+   * - R3
+     - A packet whose channel comes late has only not-ready vectors, none of
+       which reads the memory, so a release on the last read never fires and
+       the bank leaks. Releasing at the last vector instead frees a bank the
+       QR is still writing.
+     - high
+     - A bank is freed when its QR rows are written and its data is
+       finished. A channel whose packet data finished first is dropped to
+       TLAST without claiming a bank.
+     - ``top_errors`` (deadline-miss packet with its channel after its data,
+       then two normal packets bit-exact).
+   * - R4
+     - Reset in mid-packet while the FFT source and channel estimator keep
+       going: their remainders are taken as the next packet and framing
+       stays shifted.
+     - high
+     - Framing from TUSER. With no packet open, beats are dropped and counted
+       until a packet start, and the a-priori input resynchronizes after a
+       mismatch. See also S1.
+     - ``top_reset_mid_packet`` (sources not reset, an APB access and a new
+       packet in the first cycle after reset, the next packet bit-exact).
+   * - R5
+     - A decoder stall past the tolerance that crosses symbols leaves one
+       owed marker naming one symbol, its count misses later drops, and the
+       marker competes with data for the write port.
+     - high
+     - Drop spans end at the TLAST of the last affected symbol, one marker
+       per span with first and last packet and symbol and the exact count,
+       written into a slot kept free for it. See S4 and S5.
+     - ``top_stall_tolerance`` (64 and 65 cycles, three short symbols, a
+       mid-symbol overrun in a 4096-vector symbol); ``unit_output``.
+   * - R6
+     - With iterative detection the bank is freed after N_sym symbols, so a
+       second pass has no QR and is detected with the next packet's channel.
+     - medium
+     - N_sym counts every delivered symbol, repeated passes included.
+       A-priori presence is a flag per vector.
+     - ``top_apriori`` (two-pass packet, second pass with a-priori LLRs,
+       bit-exact).
+   * - R7
+     - Exact ties (b = 2r in 16-QAM) and the l-infinity norm give LLR
+       magnitude 0, so the output loses the best path's sign.
+     - medium
+     - A-posteriori magnitudes are raised to at least 1.
+     - ``unit_lane`` (tie cases in both norms with the sign check);
+       ``unit_kbest`` (exact-lattice ties).
+   * - R8
+     - With a-priori LLRs at 1024-QAM a point outside a survivor's 16
+       nearest can have the smaller total metric.
+     - medium
+     - None. Expansions are the 16 Schnorr-Euchner children and selection is
+       exact over them. Evaluating all 32 points would double the 1024-QAM
+       candidate logic for a case that only arises when priors contradict
+       the channel. The specification states the rule, and the models
+       follow it.
+     - ``unit_lane`` (1024-QAM with a strong contrary prior, against the
+       reference model).
+   * - R9
+     - The per-level a-priori tables had no storage. Ten accesses per vector
+       and lane cannot come from one RAM, and carrying the tables costs about
+       108 kbit per lane.
+     - medium
+     - Each level gets its 40 raw a-priori bits as sideband and builds its
+       table in its first stage.
+     - ``top_apriori``; ``unit_lane`` with a-priori LLRs.
+   * - R10
+     - The channel-memory row is 792 bits at 16-bit words, not 730, so the
+       macros were sized 8.5 percent short.
+     - low
+     - Sized from 792 bits. Each bank is one 792 x 4096 array, tiled from
+       2048x39 macros.
+     - ``make elab`` reads the wrapper mapping; the synthesis memory report
+       is not yet run for the full design.
+   * - R11
+     - A timestamp taken as the time base at buffer write minus L is one or
+       two cycles early.
+     - low
+     - The output subtracts the fixed delay from input to buffer write.
+     - Every top-level test checks every timestamp against the cycle its
+       vector was accepted.
+   * - S1
+     - After a mid-traffic reset, channel 7 is the next channel to start, so
+       it takes descriptor 6, and data 6 is detected with channel 7 without
+       any flag, and so on until the next reset.
+     - high
+     - Both inputs carry the packet id in TUSER. Each side takes the first
+       descriptor ahead of it with that id and skips those before it
+       (PACKET_SKIPPED). A start beat with an id that matches none is
+       dropped.
+     - ``top_reset_mid_packet`` (the framing example of the specification:
+       data 6 not ready, packet 7 bit-exact); ``unit_front``.
+   * - S2
+     - One missing a-priori beat makes the join drop every later beat, and
+       the received-vector input stays blocked.
+     - high
+     - The join is ordered by (symbol, subcarrier). A matching beat joins,
+       an older beat is dropped, and a newer beat is held while the vector
+       passes with zero a-priori LLRs and the error flag. A flagged vector
+       still waits while the a-priori input presents no beat at all, which
+       is listed as a known issue.
+     - ``top_apriori`` (missing beat, stale beat); ``unit_front``.
+   * - S3
+     - A zero column sits on the last two levels with r = 0, so every child
+       of a parent ties, the leaf list holds 16 copies of one path for the
+       healthy streams, and all their LLRs get the clip magnitude.
+     - medium
+     - At a zero-diagonal level each survivor has exactly one child (s = +1,
+       e = b, no a-priori term), so the healthy streams keep 16 distinct
+       paths.
+     - ``unit_lane`` and ``unit_kbest`` (zero-diagonal cases);
+       ``unit_qr`` (zero column).
+   * - S4
+     - A second overrun finds the only marker slot still holding the first
+       marker, so one of the two markers, with its count, is lost.
+     - high
+     - The 65 slots are one pool. A data beat is written only with two slots
+       free, so a slot is always left for the next marker, and the 64-beat
+       tolerance is unchanged.
+     - ``unit_output``; ``top_stall_tolerance``.
+   * - S5
+     - Extending a marker that is already presented on ``m_axis_llr`` changes
+       the beat while TVALID waits for TREADY.
+     - high
+     - A presented marker is never extended. A new marker goes into a free
+       slot instead.
+     - ``unit_output`` (marker held on the port while a later symbol
+       overruns); the AXI stability assertion of the output.
