@@ -152,7 +152,7 @@ module bb_lane_units_tb;
     if (failures != 0 || checked == 0) begin
       $fatal(1, "lane units: %0d failures in %0d vectors", failures, checked);
     end
-    $display("lane units: %0d vectors checked, all pass", checked);
+    $display("PASS lane units: %0d vectors checked", checked);
     $finish;
   end
 
