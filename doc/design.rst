@@ -1,0 +1,307 @@
+Butterbur-MIMO design
+=====================
+
+This is the microarchitecture behind ``doc/interface.rst``. It is meant for a
+colleague who will change the RTL, so it explains why the pipeline looks the
+way it does. The interface specification stays the authority on everything
+seen at the ports.
+
+Overview
+--------
+
+::
+
+   s_axis_chan  --> ingest (channel side) --> sorted QR --> channel memory
+                          |                                bank 0 | bank 1
+                     descriptor queue                            |
+   s_axis_rx    --> ingest (data side) ----------------> row read |
+   s_axis_prior --/        |                                     v
+                           |                                 rotation
+                           |                        even cycle /      \ odd cycle
+   APB4 <--> registers <---+                              lane 0        lane 1
+   irq  <--'   time base --+                   K-best x8, survivors, LLR (both)
+                                                                \      /
+                                                    output merge, skid buffer
+                                                                   |
+                                                              m_axis_llr
+
+Every vector takes the same path. A vector accepted in cycle c leaves the
+ingest in c + 2, has its channel-memory row in c + 4, leaves the rotation in
+c + 10, leaves its lane in c + 130 and is presented on ``m_axis_llr`` in
+c + 133. Nothing in that path waits on data, so the latency is the same for
+every channel, modulation, stream count and norm. The lanes alternate by the
+parity of the input cycle, and since both have the same latency the output
+never sees two lanes in one cycle.
+
+.. list-table:: Latency budget, cycles
+   :header-rows: 1
+
+   * - Part
+     - Plan
+     - Built
+   * - ingest and context
+     - 2
+     - 2
+   * - channel memory read
+     - 2
+     - 2
+   * - rotation
+     - 6
+     - 6
+   * - K-best, 8 levels
+     - 112
+     - 112 (14 per level)
+   * - traceback, LLR, un-sort
+     - 8
+     - 8
+   * - lane merge and output register
+     - 3
+     - 3
+   * - total (limit 160)
+     - 133
+     - 133
+
+All units live in ``rtl/`` and share ``rtl/bb_pkg.sv``. The configuration
+struct ``bb_cfg_t`` holds K, the Schnorr-Euchner window, the level count, the
+buffer depths and the level latency. The product configuration is
+``BB_CFG_PRODUCT``. ``BB_CFG_REDUCED`` keeps the control paths at K = 2 and
+two levels for proofs, but the K-best level is only built for K = 16 today
+(see the README's known issues).
+
+Packets and banks
+-----------------
+
+The descriptor queue (``bb_desc_queue``) keeps up to four descriptors in push
+order together with the progress of each side. The channel side and the data
+side each look up the first descriptor ahead of them whose packet id matches a
+start beat. Entries ahead of the match are skipped, which is what lets the
+block recover when a source was not reset with it. An entry leaves when both
+sides are done, which can happen out of order, so the array is compacted every
+cycle and the data side names its entry by a tag that moves with it.
+
+The channel side (``bb_ingest_chan``) claims a free bank at the start beat and
+copies the shadowed settings into the bank's context in that cycle. It gathers
+the N_s column beats of a subcarrier into one QR request. The request is a
+single register, and the beat that completes a subcarrier waits until the
+register is empty. That paces a one-stream channel to the QR's rate of one
+matrix every second cycle.
+
+The channel memory (``bb_chan_mem``) has two banks of 4096 rows of 792 bits,
+each a ``bb_ram_1p`` that the wrapper tiles from 2048x39 macros (42 per
+bank). A bank is FREE, FILL, READY or ACTIVE. The QR writes only a bank in
+FILL and the rotation reads only a bank in READY or ACTIVE, so one port is
+enough. A bank returns to FREE when all its rows are written and the data side
+has finished its packet, which covers a packet whose channel came late: its
+vectors are all not ready, and its channel is dropped when it finally comes.
+
+The data side (``bb_ingest_data``) checks each accepted vector against N_sc
+and the state of its bank in the accept cycle, joins a flagged vector with its
+a-priori beat in (symbol, subcarrier) order, and tags the vector with its
+bank and lane.
+
+Sorted QR
+---------
+
+``bb_qr`` scales the columns (one 16x16 product per stage), sums the exact
+norms as separate low and high fields so that no adder is wider than 19
+bits, and ranks the present columns with six pairwise compares. The working
+matrix then goes through the nine steps of the fixed Givens schedule: four
+phase steps and five Givens steps, each a CORDIC vectoring of 16 iterations
+with rotation cells that apply the same directions along the row, followed by
+a shift-add gain correction.
+
+We run two CORDIC iterations per pipeline stage. One iteration per stage would
+make each of the nine steps 18 stages long and the QR latency about 173 cycles,
+over the 150-cycle limit. With two, a step is 11 stages and the latency 110.
+The vectoring cell runs one iteration ahead of the rotation cells, so each
+rotation stage takes its two direction bits from its own registers, and its
+critical path is two chained 24-bit add-subtracts.
+
+Because the QR only needs one matrix every second cycle, a matrix travels as
+two half-matrices on consecutive cycles, the H columns first and the Q^H
+columns second. Every rotation cell serves both halves with directions that
+the vectoring cell holds for the two cycles. That halves the rotation cells
+(88 instead of 176) and the pipeline registers.
+
+The working words are 24 bits with four guard bits below the output words.
+With 20-bit words, every flooring shift lost up to one LSB, small R entries
+came out biased high, and the reference model's bit error rate on 4x4 16-QAM
+was 12 percent above the floating-point K-best at 18 dB (5,000 vectors per
+point, ``dv/py/bb_accuracy.py``). With the guard bits the gap is within 3
+percent at 18, 20 and 22 dB.
+
+Rotation
+--------
+
+``bb_rotation`` forms z = Q^H y with 64 products per clock summed in a tree of
+two-input adds, rounds and saturates, and multiplies by g. The rounding
+constant rides on the last add, and the saturation of t shares a stage with
+the multiply by g. It also gathers the 40 a-priori bits of every tree row in
+sorted order, so each level receives exactly its own a-priori LLRs.
+
+K-best lanes
+------------
+
+A lane (``bb_lane``) is the K-best engine, the survivor memory, the LLR unit
+and two context buffers. A vector enters in a phase-low cycle and leaves 120
+cycles later.
+
+The engine (``bb_kbest_engine``) chains eight copies of ``bb_kbest_level``
+with identical parameters. Everything row-specific (the row number, R values,
+modulations, zero-diagonal bits and a-priori bits) travels with the list, so
+every level is the same module. A level takes 14 cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - multiples r x 0 .. r x 31 of the row's diagonal
+   * - 1, 2
+     - parents 0..7, then 8..15, enter the expansion; the a-priori cost of
+       every point is built in cycle 1
+   * - 1 to 4
+     - slice, residual and a-priori add, square, metric (``bb_kbest_expand``)
+   * - 5, 6
+     - all-pairs rank of each pair of parents' 32 candidates, keep 16
+       (``bb_kbest_rank``)
+   * - 7 to 10
+     - two rank-merge rounds within each half (``bb_kbest_merge``)
+   * - 11
+     - the list of parents 0..7 waits one cycle for that of parents 8..15
+   * - 12, 13
+     - last merge round, with the residual update (``bb_kbest_update``)
+       running beside its compare, then the one-hot select
+
+Two points differ from the plan. The r multiples are built in the level's own
+first cycle, because level 1 receives the request in the same cycle as its
+list, so there is no earlier cycle to build them in. The update shares a cycle
+with the last merge, so the select picks already updated survivors.
+
+Every comparator sees the 21-bit metric (the invalid flag above the key) and
+takes the earlier list entry on a tie, so the order (key, parent position,
+Schnorr-Euchner rank) comes from list order. Missing children get the largest
+key, so every list that a rank or merge stage sees is sorted, valid or not.
+Between vectors the level's list slots carry no valid parent.
+
+The survivor memory (``bb_survivor_mem``) keeps the 16 (parent, symbol)
+records of levels 1 to 7 for every vector in flight, each level in its own
+one-port RAM written in phase-low cycles and read in phase-high cycles. Depths
+fall from 50 to 7 records toward the leaf, 28,656 bits per lane. At the leaf
+the 16 parent pointers are followed back two levels per cycle. Histories are
+never moved.
+
+The LLR unit (``bb_llr_unit``) turns the key distance of every leaf entry to
+the best one into a magnitude while the paths are traced, then picks the first
+entry that disagrees with the best path on each bit, sets the sign from the
+best bit, removes the a-priori LLR in extrinsic mode and places the LLRs in
+user slot order.
+
+Output
+------
+
+``bb_output`` merges the lanes, forms the timestamp over two stages (one
+32-bit carry chain each), and writes a 65-slot buffer (``bb_ram_1r1w``) that
+is read one beat ahead behind two head registers. An arrival passes straight
+through when the buffer is empty. A data beat is written only with two slots
+free, so a slot is always left for a marker. The drop decision counts every
+held beat, including the presented one, less a beat accepted in the same
+cycle. The newest marker is extended wherever it sits unless it is the beat on
+the port.
+
+Registers and time base
+-----------------------
+
+``bb_regs`` decodes APB4 accesses, which complete in the cycle PENABLE is high.
+Events set sticky STATUS bits, update LAST_EVENT and count in the cycle they
+arrive, so a W1C or a counter clear in the same cycle loses to the event. The
+time load and the descriptor push leave as registered pulses. ``bb_timebase``
+passes a load straight through, so the loaded value is seen in the cycle after
+the APB write. ``include/bb_mimo_regs.h`` is the register map for software.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Size
+     - Mapping
+   * - channel memory
+     - 2 x 4096 x 792
+     - ``bb_ram_1p``, 42 macros fakeram7_2048x39 per bank
+   * - survivor records, levels 1 to 3
+     - 50, 43, 36 x 144 per lane
+     - ``bb_ram_1p``, fakeram7_64x256
+   * - survivor records, levels 4 to 7
+     - 28, 21, 14, 7 x 144 per lane
+     - flops (each under 4,096 bits)
+   * - a-priori beat and metadata
+     - 59 x 361 per lane
+     - ``bb_ram_1p``, fakeram7_64x256
+   * - lane context
+     - 56 x 44 per lane
+     - flops
+   * - output buffer
+     - 65 x 425
+     - ``bb_ram_1r1w``, fakeregfile_128x64
+
+Verification
+------------
+
+The reference model (``dv/model``) is a bit-exact C++ model written from the
+specification alone, called through DPI-C. It has unit entry points (QR,
+rotation, one lane with its per-level lists) and a whole-block model that the
+top-level scoreboard feeds with what the monitors see accepted. NumPy
+(``dv/py``) generates channels and noise from named seeds and holds the
+floating-point K-best, exhaustive ML and a floating-point sorted QR.
+
+The top-level testbench (``dv/tb``) has line-paced sources with gaps for the
+channel estimator and the FFT, a decoder sink with stalls and a-priori return,
+and an APB host. Its scoreboard compares every output beat in order with the
+model, checks markers against the vectors they account for, checks every
+timestamp against the cycle its vector was accepted and the latency of every
+vector, and checks the event counters.
+
+Unit benches cover the hardest units: the QR against a floating-point QR
+(``unit_qr``) and bit-exactly against the model (``unit_qr_exact``), the
+engine against a brute-force search (``unit_kbest``), the lane bit-exactly
+against the model with the survivor lists of every level (``unit_lane``), the
+survivor memory and LLR unit with a replayed engine (``unit_lane_units``),
+and the front end, output and registers (``unit_front``, ``unit_output``,
+``unit_regs``).
+
+.. list-table:: Test plan
+   :header-rows: 1
+
+   * - Requirement or case
+     - Test
+   * - 4x2 QPSK end to end, bit-exact
+     - ``top_qpsk_4x2``
+   * - second packet preprocessed while the first is detected; 4x2 then
+       mixed-modulation 4x4
+     - ``top_back_to_back``
+   * - one vector per clock over 4096 subcarriers, latency of every vector
+     - ``top_full_rate_4096``
+   * - QR of N subcarriers within 2N + 200 cycles, 4x4 and 4x1
+     - ``top_qr_time``
+   * - reset in mid-packet with the sources running, access in the first
+       cycle after reset, framing example
+     - ``top_reset_mid_packet``
+   * - random start state
+     - ``top_random_init``
+   * - decoder stalls of 64 and 65 cycles, across short symbols, mid-symbol
+       overrun
+     - ``top_stall_tolerance``, ``unit_output``
+   * - two-pass iterative packet, missing and stale a-priori beats
+     - ``top_apriori``
+   * - error outcomes and event counters
+     - ``top_errors``, ``unit_regs``
+   * - every modulation, 1 to 4 streams, both norms, both LLR modes
+     - ``top_all_modulations``, ``unit_lane``
+   * - survivors exactly the 16 smallest, metrics never decrease, LLR signs
+     - ``unit_lane``, ``unit_kbest``, assertions in the level and LLR unit
+   * - zero column, rank-deficient and full-scale channels
+     - ``unit_qr``, ``unit_qr_exact``, ``unit_lane``
