@@ -57,6 +57,11 @@ test: tools-check $(BUILD)/tests.list
 test-model:
 	$(MAKE) -f dv/model/Makefile model-test
 
+# mutation check: the faults of dv/mutants/mutants.tsv for the units in dv/mutants/ci_units.txt
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py
+
 # ---------------------------------------------------------------------------
 # elab: synthesis reads the whole design, no latch, loop or driver fault
 elab: tools-check
@@ -69,6 +74,16 @@ synth:
 
 synth-level:
 	$(call synth_cmd,bb_kbest_level,rtl/bb_kbest_level.f,syn/bb_mimo_top.sdc,$(BUILD)/synth_level)
+
+# ---------------------------------------------------------------------------
+# accuracy: RTL bit error rate against the float K-best (outside CI)
+.PHONY: accuracy accuracy-run
+accuracy:
+	$(PYTHON) dv/py/bb_accuracy_rtl.py --build $(BUILD)/accuracy --seed $(SEED)
+
+# one simulator run of the accuracy test on a stimulus file
+accuracy-run:
+	$(call top_cmd,accuracy) +STIM=$(STIM) +HARD=$(HARD)
 
 clean:
 	rm -rf $(BUILD)

@@ -357,10 +357,10 @@ def shuffle(rows, count, seed, label, folder):
     return [by_key[key] for key in picked]
 
 
-def quotas(pools, total_per_unit, control_share):
+def quotas(pools, units, total_per_unit, control_share):
     """Control and data counts per unit, half of all rows in control logic."""
     wanted = {}
-    for index, (unit, _) in enumerate(UNITS):
+    for index, unit in enumerate(units):
         control = total_per_unit // 2 + (total_per_unit % 2 if index % 2 == 0 else 0)
         wanted[unit] = [control, total_per_unit - control]
     target = control_share
@@ -403,6 +403,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", type=int, default=0,
                         help="append this many rows per unit to an existing table")
+    parser.add_argument("--units", default="", help="comma-separated units of an added draw")
     parser.add_argument("--seed", default=SEED, help="seed string of this draw")
     parser.add_argument("--list", action="store_true", help="print the eligible lines only")
     args = parser.parse_args()
@@ -421,28 +422,39 @@ def main():
         return 0
 
     existing = []
+    used_ids = []
     if os.path.exists(table):
         if not args.add:
             sys.exit(f"draw: {TABLE} exists; later draws only add rows (--add N --seed NEW)")
         existing = read_table(table)
-        if args.seed == SEED or f"seed {args.seed}" in open(table).read():
+        text = open(table).read()
+        if args.seed == SEED or f"seed {args.seed}\n" in text:
             sys.exit("draw: a later draw needs a seed string of its own")
+
+        # lines of present and removed rows are never drawn again
         taken = {(r["file"], r["line"]) for r in existing}
+        taken |= set(re.findall(r"^# removed M\d+ (\S+):(\d+)", text, re.M))
+        used_ids = [int(n) for n in re.findall(r"\bM(\d+)\b", text)]
         for key in pools:
             pools[key] = [r for r in pools[key] if (r["file"], r["line"]) not in taken]
     elif args.add:
         sys.exit(f"draw: no {TABLE} to add to")
 
+    units = [u for u, _ in UNITS]
+    if args.units:
+        units = [u for u in units if u in args.units.split(",")]
+        if len(units) != len(args.units.split(",")):
+            sys.exit(f"draw: units are {', '.join(u for u, _ in UNITS)}")
     per_unit = args.add or PER_UNIT
-    wanted = quotas(pools, per_unit, per_unit * len(UNITS) // 2)
+    wanted = quotas(pools, units, per_unit, per_unit * len(units) // 2)
     drawn = []
-    for unit, _ in UNITS:
+    for unit in units:
         control, data = wanted[unit]
         drawn += shuffle(pools.get((unit, "yes"), []), control, args.seed, f"{unit}-control",
                          folder)
         drawn += shuffle(pools.get((unit, "no"), []), data, args.seed, f"{unit}-data", folder)
 
-    first = 1 + max([int(r["id"][1:]) for r in existing] or [0])
+    first = 1 + max(used_ids or [0]) if existing else 1
     mode = "a" if existing else "w"
     with open(table, mode) as out:
         if not existing:
