@@ -2,7 +2,8 @@
 //
 // Arrays up to 4,096 bits are flops. Larger ones are tiled from the ASAP7
 // fakeram7 macros: a deep array uses the 2048x39 macro, a shallow wide one the
-// 64x256 or 256x256 macro. Read data is valid the cycle after a read.
+// 64x256 or 256x256 macro. Read data is valid from the cycle after a read
+// until the next read.
 module bb_ram_1p #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64

@@ -1,9 +1,9 @@
 // Two-port RAM wrapper, one read and one write port
 //
 // Arrays up to 4,096 bits are flops. Larger ones are tiled from the ASAP7
-// fakeregfile macros (32x46, 64x64 or 128x64). Read data is valid the cycle
-// after a read; a read of the address written in the same cycle returns the
-// old data.
+// fakeregfile macros (32x46, 64x64 or 128x64). Read data is valid from the
+// cycle after a read until the next read; a read of the address written in
+// the same cycle returns the old data.
 module bb_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64,

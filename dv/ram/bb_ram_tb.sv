@@ -1,0 +1,222 @@
+// RAM wrapper bench: flop and macro mappings against a reference array
+module bb_ram_tb;
+
+  localparam int unsigned OPS = 20000;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned errors = 0;
+  int unsigned reads = 0;
+
+  // one-port, flops and two macro rows
+  localparam int unsigned P_SMALL_W = 24;
+  localparam int unsigned P_SMALL_D = 48;
+  localparam int unsigned P_BIG_W = 50;
+  localparam int unsigned P_BIG_D = 4096;
+
+  // one read and one write port, flops and two macro rows
+  localparam int unsigned T_SMALL_W = 40;
+  localparam int unsigned T_SMALL_D = 20;
+  localparam int unsigned T_BIG_W = 70;
+  localparam int unsigned T_BIG_D = 200;
+
+  logic                         ps_en;
+  logic                         ps_we;
+  logic [$clog2(P_SMALL_D)-1:0] ps_addr;
+  logic [        P_SMALL_W-1:0] ps_wdata;
+  logic [        P_SMALL_W-1:0] ps_rdata;
+
+  logic                       pb_en;
+  logic                       pb_we;
+  logic [$clog2(P_BIG_D)-1:0] pb_addr;
+  logic [        P_BIG_W-1:0] pb_wdata;
+  logic [        P_BIG_W-1:0] pb_rdata;
+
+  logic                         ts_wr_en;
+  logic [$clog2(T_SMALL_D)-1:0] ts_wr_addr;
+  logic [        T_SMALL_W-1:0] ts_wr_data;
+  logic                         ts_rd_en;
+  logic [$clog2(T_SMALL_D)-1:0] ts_rd_addr;
+  logic [        T_SMALL_W-1:0] ts_rd_data;
+
+  logic                       tb_wr_en;
+  logic [$clog2(T_BIG_D)-1:0] tb_wr_addr;
+  logic [        T_BIG_W-1:0] tb_wr_data;
+  logic                       tb_rd_en;
+  logic [$clog2(T_BIG_D)-1:0] tb_rd_addr;
+  logic [        T_BIG_W-1:0] tb_rd_data;
+
+  bb_ram_1p #(
+      .WIDTH(P_SMALL_W),
+      .DEPTH(P_SMALL_D)
+  ) u_one_port_flops (
+      .clk  (clk),
+      .en   (ps_en),
+      .we   (ps_we),
+      .addr (ps_addr),
+      .wdata(ps_wdata),
+      .rdata(ps_rdata)
+  );
+
+  bb_ram_1p #(
+      .WIDTH(P_BIG_W),
+      .DEPTH(P_BIG_D)
+  ) u_one_port_macros (
+      .clk  (clk),
+      .en   (pb_en),
+      .we   (pb_we),
+      .addr (pb_addr),
+      .wdata(pb_wdata),
+      .rdata(pb_rdata)
+  );
+
+  bb_ram_1r1w #(
+      .WIDTH(T_SMALL_W),
+      .DEPTH(T_SMALL_D)
+  ) u_two_port_flops (
+      .clk    (clk),
+      .wr_en  (ts_wr_en),
+      .wr_addr(ts_wr_addr),
+      .wr_data(ts_wr_data),
+      .rd_en  (ts_rd_en),
+      .rd_addr(ts_rd_addr),
+      .rd_data(ts_rd_data)
+  );
+
+  bb_ram_1r1w #(
+      .WIDTH(T_BIG_W),
+      .DEPTH(T_BIG_D)
+  ) u_two_port_macros (
+      .clk    (clk),
+      .wr_en  (tb_wr_en),
+      .wr_addr(tb_wr_addr),
+      .wr_data(tb_wr_data),
+      .rd_en  (tb_rd_en),
+      .rd_addr(tb_rd_addr),
+      .rd_data(tb_rd_data)
+  );
+
+  // reference contents and the data each port must show
+  logic [P_SMALL_W-1:0] ps_ref[P_SMALL_D];
+  logic [P_BIG_W-1:0] pb_ref[P_BIG_D];
+  logic [T_SMALL_W-1:0] ts_ref[T_SMALL_D];
+  logic [T_BIG_W-1:0] tb_ref[T_BIG_D];
+  logic [P_SMALL_W-1:0] ps_expect;
+  logic [P_BIG_W-1:0] pb_expect;
+  logic [T_SMALL_W-1:0] ts_expect;
+  logic [T_BIG_W-1:0] tb_expect;
+  bit ps_known;
+  bit pb_known;
+  bit ts_known;
+  bit tb_known;
+
+  task automatic check(input string name, input logic [127:0] seen, input logic [127:0] want);
+    reads++;
+    if (seen !== want) begin
+      errors++;
+      if (errors < 10) $error("%s: read %h, expected %h", name, seen, want);
+    end
+  endtask
+
+  // Read data must hold from the cycle after a read until the next read, as
+  // the macros do, so it is checked in every cycle and not only after reads.
+  always @(negedge clk) begin
+    if (ps_known) check("one-port flops", 128'(ps_rdata), 128'(ps_expect));
+    if (pb_known) check("one-port macros", 128'(pb_rdata), 128'(pb_expect));
+    if (ts_known) check("two-port flops", 128'(ts_rd_data), 128'(ts_expect));
+    if (tb_known) check("two-port macros", 128'(tb_rd_data), 128'(tb_expect));
+  end
+
+  // Addresses are written before they are read, so no check sees a word the
+  // bench has not written.
+  bit ps_written[P_SMALL_D];
+  bit pb_written[P_BIG_D];
+  bit ts_written[T_SMALL_D];
+  bit tb_written[T_BIG_D];
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    {ps_en, ps_we, pb_en, pb_we, ts_wr_en, ts_rd_en, tb_wr_en, tb_rd_en} = '0;
+    {ps_known, pb_known, ts_known, tb_known} = '0;
+
+    for (int unsigned op = 0; op < OPS; op++) begin
+      @(posedge clk);
+      #1;
+
+      // one-port flops
+      ps_addr  = $urandom_range(P_SMALL_D - 1);
+      ps_wdata = P_SMALL_W'({$urandom, $urandom});
+      ps_en    = ($urandom_range(3) != 0);
+      ps_we    = !ps_written[ps_addr] || ($urandom_range(1) == 0);
+
+      // one-port macros, addresses in both macro rows
+      pb_addr  = ($urandom_range(1) == 0) ? $urandom_range(63) : 2048 + $urandom_range(63);
+      pb_wdata = P_BIG_W'({$urandom, $urandom});
+      pb_en    = ($urandom_range(3) != 0);
+      pb_we    = !pb_written[pb_addr] || ($urandom_range(1) == 0);
+
+      // two-port flops and macros
+      ts_wr_addr = $urandom_range(T_SMALL_D - 1);
+      ts_wr_data = T_SMALL_W'({$urandom, $urandom});
+      ts_wr_en   = ($urandom_range(1) == 0);
+      ts_rd_addr = $urandom_range(T_SMALL_D - 1);
+      ts_rd_en   = ts_written[ts_rd_addr] && ($urandom_range(2) == 0);
+
+      tb_wr_addr = $urandom_range(T_BIG_D - 1);
+      tb_wr_data = T_BIG_W'({$urandom, $urandom, $urandom});
+      tb_wr_en   = ($urandom_range(1) == 0);
+      tb_rd_addr = $urandom_range(T_BIG_D - 1);
+      tb_rd_en   = tb_written[tb_rd_addr] && ($urandom_range(2) == 0);
+
+      // reference, updated as the edge will
+      @(posedge clk);
+      if (ps_en && !ps_we) begin
+        ps_expect = ps_ref[ps_addr];
+        ps_known  = 1'b1;
+      end
+      if (ps_en && ps_we) begin
+        ps_ref[ps_addr]     = ps_wdata;
+        ps_written[ps_addr] = 1'b1;
+      end
+      if (pb_en && !pb_we) begin
+        pb_expect = pb_ref[pb_addr];
+        pb_known  = 1'b1;
+      end
+      if (pb_en && pb_we) begin
+        pb_ref[pb_addr]     = pb_wdata;
+        pb_written[pb_addr] = 1'b1;
+      end
+      // a read of the word written in the same cycle returns the old data
+      if (ts_rd_en) begin
+        ts_expect = ts_ref[ts_rd_addr];
+        ts_known  = 1'b1;
+      end
+      if (ts_wr_en) begin
+        ts_ref[ts_wr_addr]     = ts_wr_data;
+        ts_written[ts_wr_addr] = 1'b1;
+      end
+      if (tb_rd_en) begin
+        tb_expect = tb_ref[tb_rd_addr];
+        tb_known  = 1'b1;
+      end
+      if (tb_wr_en) begin
+        tb_ref[tb_wr_addr]     = tb_wr_data;
+        tb_written[tb_wr_addr] = 1'b1;
+      end
+      #1;
+      {ps_en, pb_en, ts_wr_en, ts_rd_en, tb_wr_en, tb_rd_en} = '0;
+    end
+
+    if (reads < OPS) begin
+      errors++;
+      $error("only %0d checks", reads);
+    end
+    if (errors != 0) $fatal(1, "FAIL bb_ram_tb: %0d errors in %0d checks", errors, reads);
+    $display("PASS bb_ram_tb: %0d checks", reads);
+    $finish;
+  end
+
+endmodule
