@@ -351,6 +351,17 @@ module bb_front_tb;
     return seen_row[p.id][sc];
   endfunction
 
+  // cycle watchdog: a hung scenario ends the run
+  longint max_cycles = 200000;
+
+  initial begin
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+  end
+
+  always @(posedge clk) begin
+    if (cycle > max_cycles) $fatal(1, "FAIL: cycle limit %0d reached", max_cycles);
+  end
+
   // monitor and checker, on the rising edge
   always @(posedge clk) begin
     cycle++;

@@ -425,8 +425,9 @@ module bb_tb;
       hold_last = llr_tlast;
 
       // watchdog
-      if (!test_done && (!sources_idle() || sb.accepted.size() != 0) &&
-          cyc - progress_cycle > watchdog_cycles)
+      // Idle waits count too, so a host access that never completes or a
+      // block that never leaves reset ends the test here.
+      if (!test_done && cyc - progress_cycle > watchdog_cycles)
         $fatal(
             1,
             "FAIL %s: no progress for %0d cycles at cycle %0d (chan %0b rx %0b prior %0b)",
