@@ -15,13 +15,6 @@ elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches $(foreach model,$(2
 # synthesis: $(call synth_cmd,top,file list,sdc,output folder,extra)
 synth_cmd = bash $(TOOLS_DIR)/synth.sh $(1) $(2) $(3) $(4) $(5)
 
-# place and route under the stock OpenROAD flow scripts
-PNR_EXE := $(shell command -v laypnr)
-pnr_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(abspath $(2))
-
-# equivalence of a netlist with the RTL: $(call eq_cmd,job file)
-eq_cmd = eqcheck --config $(1)
-
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 # the team's tools must be installed; a missing one fails the step
