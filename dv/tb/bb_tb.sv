@@ -33,8 +33,10 @@ module bb_tb;
   localparam logic [31:0] ID_VALUE = 32'h424D_0100;
   localparam logic [31:0] SETTINGS_RESET = 32'h0002_7F20;
 
-  // clock and reset
-  logic         clk;
+  // Clock and reset. The clock starts low at its declaration, so no falling
+  // edge happens at time zero. With a random start state the monitors would
+  // otherwise sample the block before the reset has reached it.
+  logic         clk = 1'b0;
   logic         rst_n;
 
   // APB
@@ -108,7 +110,6 @@ module bb_tb;
       .m_axis_llr_tlast   (llr_tlast)
   );
 
-  initial clk = 1'b0;
   always #1 clk = ~clk;
 
   // Our copy of the block's reset synchronizer and time base. The cycle
