@@ -14,6 +14,7 @@ ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)),
 HERE = "dv/mutants"
 COLUMNS = ["id", "unit", "control", "file", "line", "old", "new", "test"]
 MAX_WAIVERS = 2
+PROVED = "build/mutants/proved"  # prove.py leaves <id>.ok here when eqy passed
 
 # elaboration of the mutated design, to tell a build error from a kill
 ELABORATE = ["slang", "--top", "bb_mimo_top", "-f", "rtl/bb_mimo_top.f",
@@ -128,6 +129,7 @@ def main():
     rows = read_rows(os.path.join(ROOT, HERE, "mutants.tsv"))
     ci_units = set(read_words(os.path.join(ROOT, HERE, "ci_units.txt")))
     waivers = read_words(os.path.join(ROOT, HERE, "waivers.txt"))
+    proved = read_words(os.path.join(ROOT, HERE, "proved.txt"))
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"run: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
     for name, reason in waivers.items():
@@ -211,6 +213,12 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = {ident: (state, seconds) for ident, state, seconds in pool.map(mutant, rows)}
 
+    # survivors whose last eqy run proved them equivalent
+    for ident, (state, seconds) in results.items():
+        if (state == "survived" and ident in proved
+                and os.path.exists(os.path.join(ROOT, PROVED, ident + ".ok"))):
+            results[ident] = ("proved", seconds)
+
     # summary
     print()
     print(f"{'id':4s} {'unit':7s} {'ctl':3s} {'test':20s} {'result':12s} {'time':>7s}  line")
@@ -234,7 +242,7 @@ def main():
     failing = []
     for row in rows:
         state = results[row["id"]][0]
-        if row["unit"] not in ci_units or state == "killed":
+        if row["unit"] not in ci_units or state in ("killed", "proved"):
             continue
         if state == "survived" and row["id"] in waivers:
             print(f"  waived: {row['id']}: {waivers[row['id']]}")

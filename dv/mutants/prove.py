@@ -1,0 +1,81 @@
+#!/usr/bin/env python3
+"""Prove surviving faults of mutants.tsv equivalent to the product RTL with eqy."""
+import argparse
+import os
+import shutil
+import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from run import HERE, PROVED, ROOT, apply, read_rows, read_words, run_group  # noqa: E402
+
+WORK = "build/eqy"
+LIMIT = 600
+JOBS = 4
+
+
+def read_jobs(path):
+    """Id and eqy job of every line of proved.txt."""
+    return {ident: job.split()[0] for ident, job in read_words(path).items() if job}
+
+
+def prove(row, job):
+    """passed, different, undecided or error, after one eqy run on the mutated copy."""
+    base = os.path.join(ROOT, WORK, row["id"])
+    if os.path.exists(base):
+        shutil.rmtree(base)
+    target = os.path.join(base, os.path.dirname(row["file"]))
+    os.makedirs(target)
+    shutil.copy(os.path.join(ROOT, row["file"]), target)
+    if not apply(row, base):
+        return "line gone"
+
+    # eqy reads the product files and the copy by their repository paths
+    log_path = os.path.join(base, "eqy.log")
+    command = ["eqy", "-f", "-j", str(JOBS), "-d", os.path.join(WORK, row["id"], "work"), job]
+    code = run_group(command, ROOT, log_path, LIMIT)
+    if code is None:
+        return "undecided"
+    # eqy leaves its verdict as an empty file named after it
+    verdict = [name for name in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT")
+               if os.path.exists(os.path.join(base, "work", name))]
+    if code == 0 and verdict == ["PASS"]:
+        return "passed"
+    if "FAIL" in verdict:
+        return "different"
+    return "undecided" if verdict else "error"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--ids", default="", help="comma-separated row ids (default proved.txt)")
+    args = parser.parse_args()
+
+    rows = {r["id"]: r for r in read_rows(os.path.join(ROOT, HERE, "mutants.tsv"))}
+    jobs = read_jobs(os.path.join(ROOT, HERE, "proved.txt"))
+    wanted = args.ids.split(",") if args.ids else list(jobs)
+    os.makedirs(os.path.join(ROOT, PROVED), exist_ok=True)
+
+    failing = 0
+    for ident in wanted:
+        job = jobs.get(ident, f"{HERE}/eqy/{ident}.eqy")
+        if ident not in rows or not os.path.exists(os.path.join(ROOT, job)):
+            print(f"prove: {ident} has no row or no eqy job")
+            failing += 1
+            continue
+        marker = os.path.join(ROOT, PROVED, ident + ".ok")
+        if os.path.exists(marker):
+            os.remove(marker)
+
+        start = time.time()
+        state = prove(rows[ident], job)
+        print(f"{ident:4s} {job:28s} {state:10s} {time.time() - start:6.1f} s")
+        if state == "passed":
+            open(marker, "w").write(job + "\n")
+        else:
+            failing += 1
+    return 1 if failing else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
