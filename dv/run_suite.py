@@ -52,7 +52,13 @@ def main():
         # a test passes only with exit 0, a PASS line and no FAIL line
         passed = (code == 0 and re.search(r"\bPASS\b", text) is not None
                   and re.search(r"\bFAIL\b", text) is None)
-        figures = [l.strip() for l in text.splitlines() if l.lstrip().startswith("FIGURE")]
+        # measured figures: lines a bench marks as figures, and its latencies
+        figures = []
+        for line in text.splitlines():
+            line = line.strip()
+            if (re.match(r"(FIGURE|figures:)", line) or re.search(r"\blatency\b|cycles after input", line)) \
+                    and not re.match(r"(ERROR|FATAL|Time:)", line) and line not in figures:
+                figures.append(line)
         return name, passed, seconds, figures
 
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
