@@ -7,7 +7,7 @@ import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run import HERE, PROVED, ROOT, apply, read_rows, read_words, run_group  # noqa: E402
+from run import HERE, PROVED, ROOT, apply, read_rows, run_group  # noqa: E402
 
 WORK = "build/eqy"
 LIMIT = 600
@@ -15,30 +15,43 @@ JOBS = 4
 
 
 def read_jobs(path):
-    """Id and eqy job of every line of proved.txt."""
-    return {ident: job.split()[0] for ident, job in read_words(path).items() if job}
+    """Id and eqy jobs of proved.txt; an id on several lines needs all of its jobs to pass."""
+    jobs = {}
+    if not os.path.exists(path):
+        return jobs
+    for line in open(path):
+        words = line.split()
+        if len(words) >= 2 and not words[0].startswith("#"):
+            jobs.setdefault(words[0], []).append(words[1])
+    return jobs
 
 
-def prove(row, job):
-    """passed, different, undecided or error, after one eqy run on the mutated copy."""
+def copy_mutant(row):
+    """The mutated file under build/eqy/<id>, or None when its line is gone."""
     base = os.path.join(ROOT, WORK, row["id"])
     if os.path.exists(base):
         shutil.rmtree(base)
     target = os.path.join(base, os.path.dirname(row["file"]))
     os.makedirs(target)
     shutil.copy(os.path.join(ROOT, row["file"]), target)
-    if not apply(row, base):
-        return "line gone"
+    return base if apply(row, base) else None
+
+
+def prove(row, job):
+    """passed, different, undecided or error, after one eqy run on the mutated copy."""
+    base = os.path.join(ROOT, WORK, row["id"])
+    stem = os.path.splitext(os.path.basename(job))[0]
+    work = os.path.join(WORK, row["id"], "work-" + stem)
 
     # eqy reads the product files and the copy by their repository paths
-    log_path = os.path.join(base, "eqy.log")
-    command = ["eqy", "-f", "-j", str(JOBS), "-d", os.path.join(WORK, row["id"], "work"), job]
+    log_path = os.path.join(base, stem + ".log")
+    command = ["eqy", "-f", "-j", str(JOBS), "-d", work, job]
     code = run_group(command, ROOT, log_path, LIMIT)
     if code is None:
         return "undecided"
     # eqy leaves its verdict as an empty file named after it
     verdict = [name for name in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT")
-               if os.path.exists(os.path.join(base, "work", name))]
+               if os.path.exists(os.path.join(ROOT, work, name))]
     if code == 0 and verdict == ["PASS"]:
         return "passed"
     if "FAIL" in verdict:
@@ -58,8 +71,8 @@ def main():
 
     failing = 0
     for ident in wanted:
-        job = jobs.get(ident, f"{HERE}/eqy/{ident}.eqy")
-        if ident not in rows or not os.path.exists(os.path.join(ROOT, job)):
+        own = jobs.get(ident, [f"{HERE}/eqy/{ident}.eqy"])
+        if ident not in rows or not all(os.path.exists(os.path.join(ROOT, job)) for job in own):
             print(f"prove: {ident} has no row or no eqy job")
             failing += 1
             continue
@@ -67,11 +80,19 @@ def main():
         if os.path.exists(marker):
             os.remove(marker)
 
-        start = time.time()
-        state = prove(rows[ident], job)
-        print(f"{ident:4s} {job:28s} {state:10s} {time.time() - start:6.1f} s")
-        if state == "passed":
-            open(marker, "w").write(job + "\n")
+        if copy_mutant(rows[ident]) is None:
+            print(f"{ident:4s} {rows[ident]['file']:28s} line gone")
+            failing += 1
+            continue
+
+        passed = 0
+        for job in own:
+            start = time.time()
+            state = prove(rows[ident], job)
+            passed += state == "passed"
+            print(f"{ident:4s} {job:28s} {state:10s} {time.time() - start:6.1f} s")
+        if passed == len(own):
+            open(marker, "w").write("\n".join(own) + "\n")
         else:
             failing += 1
     return 1 if failing else 0
