@@ -2,11 +2,12 @@ Design review
 =============
 
 The plan was reviewed before design work, by working concrete cases through
-it and keeping only the faults that could be shown. A second reading of the plan against the requirements added the cases
-S1 to S5. The table keeps each finding, its severity, what we did about it and
-the test or run that covers it. Test names are those of ``make test``
-(``top_*`` are top-level tests, ``unit_*`` unit benches); the status of each
-run is in the README's results table.
+it and keeping only the faults that could be shown. A second reading of the
+plan against the requirements added the cases S1 to S5. The table keeps each
+finding, its severity, what we did about it and the test or run that covers
+it. Test names are those of ``make test`` (``top_*`` are top-level tests,
+``unit_*`` unit benches), and every test named here passes on this version.
+Runs that have not been made are said so in their row.
 
 .. list-table::
    :header-rows: 1
