@@ -29,9 +29,10 @@ TAB := $(shell printf '\t')
 TEST_NAMES :=
 
 # unit benches
-TEST_NAMES += unit_ram unit_output unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_lane_units unit_lane
+TEST_NAMES += unit_ram unit_output unit_output_props unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_lane_units unit_lane
 TEST_CMD_unit_ram      = $(call sim_cmd,dv/ram/bb_ram_tb.f,,bb_ram_tb,$(SEED),+SEED=$(SEED))
 TEST_CMD_unit_output   = $(call sim_cmd,dv/back/bb_output_tb.f,,bb_output_tb,$(SEED),)
+TEST_CMD_unit_output_props = $(call sim_cmd,dv/formal/bb_output_formal_tb.f,,bb_output_formal_tb,$(SEED),)
 TEST_CMD_unit_regs     = $(call sim_cmd,dv/back/bb_regs_tb.f,,bb_regs_tb,$(SEED),)
 TEST_CMD_unit_front    = $(call sim_cmd,dv/front/front.f,,bb_front_tb,$(SEED),)
 TEST_CMD_unit_qr       = $(PYTHON) dv/qr/qr_ref.py --out $(BUILD)/test/qr && $(call sim_cmd,dv/qr/bb_qr_tb.f,,bb_qr_tb,$(SEED),+CASES=$(BUILD)/test/qr)
@@ -93,6 +94,12 @@ mutants:
 .PHONY: mutants-prove
 mutants-prove:
 	$(PYTHON) dv/mutants/prove.py
+
+# proofs of the LLR output at skid depths 4 and 2, every task must pass
+.PHONY: formal
+formal:
+	mkdir -p $(BUILD)/formal
+	sby -f -j 8 --prefix $(BUILD)/formal/bb_output dv/formal/bb_output.sby
 
 # ---------------------------------------------------------------------------
 # elab: synthesis reads the whole design, no latch, loop or driver fault
