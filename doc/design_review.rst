@@ -69,8 +69,10 @@ Runs that have not been made are said so in their row.
      - Drop spans end at the TLAST of the last affected symbol, one marker
        per span with first and last packet and symbol and the exact count,
        written into a slot kept free for it. See S4 and S5.
-     - ``top_stall_tolerance`` (64 and 65 cycles, three short symbols, a
-       mid-symbol overrun in a 4096-vector symbol); ``unit_output``.
+     - ``top_stall_tolerance`` (64 and 65 cycles, eight short symbols, a
+       mid-symbol overrun in a 4096-vector symbol); ``unit_output``;
+       ``unit_output_props`` and ``make formal`` (order and marker accounting
+       at skid depths 4 and 2, bounded to depths 19 and 17).
    * - R6
      - With iterative detection the bank is freed after N_sym symbols, so a
        second pass has no QR and is detected with the next packet's channel.
