@@ -6,7 +6,7 @@ to four spatial streams and four receive antennas. For each packet it takes
 the channel estimates, computes a sorted QR decomposition per subcarrier and
 stores it, then runs a K-best tree search (K = 16) on every received vector of
 the packet and emits 8-bit max-log LLRs. Everything runs on one clock. Every
-vector leaves exactly L = 133 cycles after it entered, whatever the channel,
+vector leaves exactly L = 134 cycles after it entered, whatever the channel,
 the noise, the modulation, the stream count or the norm.
 
 This document is what the ports and registers show. It is complete enough to
@@ -23,7 +23,8 @@ first cycle after reset. A transfer offered in that cycle is accepted at E2 if
 the port is ready.
 
 While in reset, every ``TREADY`` and ``PREADY`` is low, ``m_axis_llr_tvalid``
-and ``irq`` are low, and no port accepts a transfer.
+and ``irq`` are low, and no port accepts a transfer. The three stream inputs
+and the APB port are ready in the first cycle after reset.
 
 Reset returns every queue, bank, packet context, counter, status bit and
 register to its reset value. The time base restarts at zero. RAM contents are
@@ -107,6 +108,22 @@ Each AXI4-Stream port has ``tvalid``, ``tready``, ``tdata``, ``tuser`` and
 ``tlast``. A transfer happens at a rising edge where both ``tvalid`` and
 ``tready`` are high. The block never lowers ``m_axis_llr_tvalid`` or changes
 its TDATA, TUSER or TLAST before the beat is accepted.
+
+Input slices
+~~~~~~~~~~~~
+
+Every stream input enters through a register slice of two entries, so no
+combinational path runs from an input port to an output port. ``TREADY`` of
+an input is high whenever its slice holds fewer than two beats. A beat
+accepted at rising edge t can take part in the join (see A-priori input) at
+edge t + 1 at the earliest. The slices keep the order of each input.
+
+A vector is *joined* at the edge at which it leaves its slice. Its *input
+cycle* is the edge before that. For a vector that does not wait at the join,
+behind an earlier vector or for its descriptor or a-priori beat, the input
+cycle is the edge of its port transfer. Latency and timestamps count from the
+input cycle. Every event of a vector (NOT_READY, INDEX_ERROR, APRIORI_ERROR)
+is raised when it is joined.
 
 Complex samples
 ~~~~~~~~~~~~~~~
@@ -317,9 +334,22 @@ the symbol difference taken modulo 4096 as a signed 12-bit number:
   LLRs and the a-priori error flag (APRIORI_ERROR), and the beat is held for a
   later vector.
 
-While ``s_axis_prior`` presents no beat, a flagged vector waits. A vector
-without the flag never waits for the a-priori input. Beats on
+A vector without the flag never waits for the a-priori input. Beats on
 ``s_axis_prior`` while no data packet is open are held.
+
+While no a-priori beat is at the join, a flagged vector waits, for at most
+PRIOR_WAIT cycles (register 0x00C, W below). The wait is counted in the
+edges at which the vector is at the join and no a-priori beat is. Edges at
+which an older beat is dropped are not counted, and the count starts again
+for every vector. At the edge where the count would exceed W, the vector is
+joined alone with zero a-priori LLRs, the a-priori error flag and
+APRIORI_ERROR. A beat that comes later follows the ordering rule above, so
+the beat that was waited for is dropped as older than the next vector.
+
+With both slices empty and the join free, a flagged vector accepted at edge t
+is therefore joined with an a-priori beat accepted by edge t + W, and is
+joined alone at edge t + W + 1 if none came. W = 0 means a flagged vector
+never waits for a beat that is not there. Every value of W is a finite wait.
 
 Framing example
 ~~~~~~~~~~~~~~~
@@ -352,16 +382,18 @@ significant of the m bits is the first bit. For 16-QAM, I bits b0 b1 are 00,
 01, 11, 10 for s = -3, -1, +1, +3.
 
 TUSER gives the vector's subcarrier, symbol, packet id, flags, and the
-timestamp: the value of the time base in the cycle the vector was accepted.
+timestamp: the value of the time base in the vector's input cycle (see Input
+slices), which is the cycle of its port transfer unless it waited at the join.
 TLAST copies the input TLAST of the vector.
 
 Latency
 ~~~~~~~
 
-A vector accepted at rising edge t appears on ``m_axis_llr`` with TVALID high
-in the cycle that ends at edge t + L, with L = 133, when the output buffer is
-empty and TREADY is high. This holds for every vector, including not-ready
-and index-error vectors. Vectors leave in input order.
+A vector whose input cycle is edge t appears on ``m_axis_llr`` with TVALID
+high in the cycle that ends at edge t + L, with L = 134, when the output buffer
+is empty and TREADY is high. For a vector that did not wait at the join, t is
+the edge of its port transfer. This holds for every vector, including
+not-ready and index-error vectors. Vectors leave in input order.
 
 Skid buffer and overrun
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -394,7 +426,8 @@ the TLAST vector that closed it (of the last one, if extended). Its TDATA is:
    * - Bits
      - Field
    * - 31:0
-     - number of vectors dropped (all affected symbols)
+     - number of vectors dropped (all affected symbols), saturating at
+       2^32 - 1
    * - 39:32
      - first affected packet id
    * - 51:40
@@ -523,6 +556,13 @@ zeros.
 Tree
 ~~~~
 
+The product is built with K = 16 survivors and a Schnorr-Euchner window of
+W_se = 16 children per parent. A reduced build (K = 2, W_se = 2, 16
+subcarriers, a two-entry queue and a four-beat output buffer) follows the same
+rules with its own K and W_se, and has the same latency L. In the reduced
+build N_sc runs from 1 to 16 (a larger N_sc is DESC_INVALID), QUEUE_STATUS
+counts up to two and the output buffer has five slots, four for data.
+
 The tree has eight real rows. Row rho = 2k + a is the in-phase (a = 0) or
 quadrature (a = 1) part of sorted stream k. Stage t = 1..8 handles row
 rho = 8 - t, so the search starts with the quadrature part of sorted stream 3.
@@ -536,7 +576,8 @@ At a stage for row rho of stream k with r = r_diag[k] and 2^m points per
 axis:
 
 1. Children. The points are the odd integers s with |s| < 2^m. A parent's
-   children are the min(2^m, 16) points nearest to b[rho] / r, nearest first.
+   children are the min(2^m, W_se) points nearest to b[rho] / r, nearest
+   first.
    Equal distances put the lower point first. With r = 0 (``zero_diag[k]``)
    each parent has exactly one child, s = +1.
 2. Metrics, with e = b[rho] - r s exact::
@@ -553,8 +594,8 @@ axis:
    La_i is the a-priori LLR of that bit (zero for a vector without a-priori
    data).
 3. Selection. The candidates are listed by parent position, then child rank.
-   The new list is the 16 candidates with the smallest key, sorted by key,
-   equal keys in list order. Fewer than 16 candidates give a shorter list.
+   The new list is the K candidates with the smallest key, sorted by key,
+   equal keys in list order. Fewer than K candidates give a shorter list.
 4. Update. For each survivor with symbol s at row rho of stream k, every
    stream j < k updates, with r_jk = r_off of (j, k)::
 
@@ -641,6 +682,12 @@ registers are ignored without an error. An access to an address not listed
 completes with PSLVERR high; a write there has no effect and a read returns
 zero. Every access completes in the cycle PENABLE is high.
 
+Read data and PSLVERR are registered in the setup phase (PSEL high, PENABLE
+low), so PRDATA does not depend on PADDR in the same cycle. A read returns
+the register's value in the setup cycle, and the side effect of a TIME_LO
+read (the capture of bits 63:32) happens at the end of the setup cycle. A
+write takes effect at the end of the access cycle, as before.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 18 8 64
@@ -664,6 +711,13 @@ zero. Every access completes in the cycle PENABLE is high.
      - [0] norm: 0 l2, 1 l-infinity. [1] LLR mode: 0 a-posteriori,
        1 extrinsic. [7:4] LLR shift. [14:8] clip magnitude. [18:16] a-priori
        scale. Reset 0x0002_7F20
+   * - 0x00C
+     - PRIOR_WAIT
+     - RW
+     - [15:0] W, the most cycles a flagged vector waits at the join while no
+       a-priori beat is there, 0 to 65535. Reset 0x0000_0100. Not shadowed:
+       the running count is compared with the new value from the edge after
+       the write
    * - 0x010
      - TIME_LO
      - RO
@@ -765,3 +819,6 @@ Meeting requests
      - independent, each side keeps its own position
    * - bank release and a channel start waiting for a bank
      - the start claims the bank in the cycle after the release
+   * - a-priori beat reaching the join at the edge where the wait runs out
+     - the beat is joined with the vector (the count only runs out at an
+       edge with no beat at the join)
