@@ -124,7 +124,10 @@ vlt_run_unit_lane         = $(call vlt_bin,$(1),unit_lane) $(3)
 vlt_top_args = $(shell sed -n 's/^$(1)[[:space:]]\+//p' dv/tb/bb_tests.txt)
 $(foreach test,$(TOP_TESTS),$(eval vlt_run_top_$(test) = $$(call vlt_bin,$$(1),top) +TEST=$(test) \
   $$(filter +%,$$(call vlt_top_args,$(test))) $$(if $$(filter random-init,$$(call vlt_top_args,$(test))),+verilator+rand+reset+2) $$(3)))
-VLT_TESTS := $(VLT_UNITS) $(addprefix top_,$(TOP_TESTS))
+# the long top-level tests start first, so that they set the run time
+VLT_LONG  := top_full_rate_4096 top_qr_time top_stall_tolerance
+VLT_TESTS := $(filter $(VLT_LONG),$(addprefix top_,$(TOP_TESTS))) \
+  $(filter-out $(VLT_LONG),$(addprefix top_,$(TOP_TESTS))) $(VLT_UNITS)
 
 # $(call vlt_list,list file,build folder,plusargs of each test)
 define vlt_list
