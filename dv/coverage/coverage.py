@@ -181,6 +181,7 @@ def code_figures(records, prefix, rules, source):
 def group_bins(records):
     """Verilator's covergroup bins: point -> bin -> hits, crosses included."""
     points = defaultdict(lambda: defaultdict(int))
+    illegal = []
     for fields, count in records:
         if fields.get("t") != "covergroup":
             continue
@@ -188,7 +189,14 @@ def group_bins(records):
         group_point, _, bin_name = name.rpartition(".")
         if not group_point or not bin_name:
             raise Failure(f"covergroup bin without a name: {fields}")
+        kind = fields.get("bin_type", "")
+        if kind == "illegal" and count:
+            illegal.append(name)
+        if kind in ("ignore", "illegal"):
+            continue
         points[group_point][bin_name] += count
+    if illegal:
+        raise Failure(f"illegal bins hit: {' '.join(sorted(set(illegal)))}")
     return points
 
 
