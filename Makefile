@@ -70,7 +70,7 @@ COV_DIR   := $(BUILD)/coverage
 VLT_OPT   ?= -O0
 VLT_JOBS  ?= 4
 VLT_RUNS  ?= 3
-VLT_LIMIT ?= 3600
+VLT_LIMIT ?= 7200
 VLT_FLAGS := --cc --exe --main --timing --assert -Wno-lint -Wno-style \
   --x-assign fast --x-initial unique dv/bb_sim.vlt
 # The coverage counters inside combinational blocks make Verilator see loops
