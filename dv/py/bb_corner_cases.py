@@ -1,0 +1,466 @@
+#!/usr/bin/env python3
+"""Corner-case packets for the top-level tests, written to dv/tests/cases/."""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+import bb_model_lib
+from bb_gen import NORM, bits_per_axis
+from bb_qr_float import sorted_qr
+
+SEEDS = {
+    "rank_deficient": 211,
+    "saturation": 223,
+    "ties": 227,
+    "shape_switch": 229,
+}
+
+FULL_POSITIVE = 32767
+FULL_NEGATIVE = -32768
+G_MAX = 0xFFFF
+# with g = 64.0 the noise scaling is exact, so y~ equals t
+G_UNIT = 0x4000
+
+
+def settings_word(linf=False, extrinsic=False, shift=2, clip=127, scale=2):
+    return int(linf) | (int(extrinsic) << 1) | (shift << 4) | (clip << 8) | (scale << 16)
+
+
+def noise_scale(snr_db, amplitude=0.12):
+    return int(min(G_MAX, round(256.0 / (amplitude * 10 ** (-snr_db / 20)))))
+
+
+class Packet:
+    def __init__(self, name, n_s, mods, g, settings, n_sym):
+        self.name = name
+        self.n_s = n_s
+        self.mods = list(mods) + [0] * (4 - len(mods))
+        self.g = g
+        self.settings = settings
+        self.n_sym = n_sym
+        self.channels = []  # complex int [n_s][4] per subcarrier
+        self.notes = []
+        self.vectors = {}  # (symbol, subcarrier) -> complex int [4]
+
+    def add_channel(self, columns, note):
+        columns = np.asarray(columns, dtype=complex)
+        assert columns.shape == (self.n_s, 4)
+        for part in (columns.real, columns.imag):
+            assert np.all(part == np.round(part)) and part.min() >= -32768 and part.max() <= 32767
+        self.channels.append(columns)
+        self.notes.append(note)
+        return len(self.channels) - 1
+
+    def parts(self, sc):
+        h = np.zeros((4, 4, 2), dtype=np.int32)
+        h[:self.n_s, :, 0] = self.channels[sc].real
+        h[:self.n_s, :, 1] = self.channels[sc].imag
+        return h
+
+    def row(self, sc):
+        return bb_model_lib.qr(self.parts(sc), self.n_s, self.mods[:self.n_s], self.g)
+
+    def received(self, rng, sc, points=None):
+        """y = H x + noise at the packet's scale, x random unless given."""
+        if points is None:
+            points = []
+            for mod in self.mods[:self.n_s]:
+                m = bits_per_axis(mod)
+                top = (1 << m) - 1
+                points.append(complex(2 * rng.integers(0, 1 << m) - top,
+                                      2 * rng.integers(0, 1 << m) - top))
+        x = np.array([p * NORM[mod] / 65536.0 for p, mod in zip(points, self.mods)])
+        y = (self.channels[sc] / 32768.0).T @ x
+        sigma = 256.0 / self.g
+        y = y + sigma * (rng.standard_normal(4) + 1j * rng.standard_normal(4)) / np.sqrt(2)
+        return quantize(y * 32768.0)
+
+    def write(self, out):
+        out.write(f"packet {self.name} {len(self.channels)} {self.n_sym} {self.n_s} "
+                  + " ".join(str(m) for m in self.mods) + f" {self.g} {self.settings:05x}\n")
+        for sc, columns in enumerate(self.channels):
+            out.write(f"# sc {sc}: {self.notes[sc]}\n")
+            for col in range(self.n_s):
+                out.write(f"h {sc} {col} {format_entries(columns[col])}\n")
+        for sym in range(self.n_sym):
+            for sc in range(len(self.channels)):
+                out.write(f"y {sym} {sc} {format_entries(self.vectors[(sym, sc)])}\n")
+        out.write("end\n")
+
+
+def quantize(values):
+    values = np.asarray(values, dtype=complex)
+    re = np.clip(np.round(values.real), -32768, 32767)
+    im = np.clip(np.round(values.imag), -32768, 32767)
+    return re + 1j * im
+
+
+def format_entries(values):
+    return " ".join(f"{int(v.real)} {int(v.imag)}" for v in values)
+
+
+def rayleigh_columns(rng, n_s, amplitude=0.12, powers=None):
+    powers = np.ones(n_s) if powers is None else np.asarray(powers)
+    h = amplitude * (rng.standard_normal((n_s, 4)) + 1j * rng.standard_normal((n_s, 4))) / np.sqrt(2)
+    return quantize(h * np.sqrt(powers)[:, None] * 32768.0)
+
+
+def scaled(columns, mods, g):
+    """Columns a as the detector scales them, complex ints."""
+    out = []
+    for col, mod in zip(columns, mods):
+        gc = (g * NORM[mod] + (1 << 15)) >> 16
+        parts = [np.clip((np.int64(v) * gc + (1 << 14)) >> 15, -32768, 32767)
+                 for v in (col.real.astype(np.int64), col.imag.astype(np.int64))]
+        out.append(parts[0] + 1j * parts[1])
+    return out
+
+
+def copy_scaled(column, mod_from, mod_to, g):
+    """A column for modulation mod_to that scales to exactly the scaled column of mod_from."""
+    target = scaled([column], [mod_from], g)[0]
+    gc = (g * NORM[mod_to] + (1 << 15)) >> 16
+    copy = quantize(target * 32768.0 / gc)
+    if not np.array_equal(scaled([copy], [mod_to], g)[0], target):
+        return None
+    return copy
+
+
+def zero_positions(row, n_s):
+    return [k for k in range(n_s) if row["zero_diag"][k]]
+
+
+def float_rank(columns):
+    return np.linalg.matrix_rank(np.asarray(columns).T, tol=1e-6 * np.abs(columns).max())
+
+
+# ---------------------------------------------------------------------------
+# rank-deficient channels
+
+def rank_deficient_packet(rng, name, n_s, mods, snr_db, settings):
+    g = noise_scale(snr_db)
+    packet = Packet(name, n_s, mods, g, settings, 2)
+
+    def add_checked(columns, note, zeros, user_at=None):
+        index = packet.add_channel(columns, note)
+        row = packet.row(index)
+        found = zero_positions(row, n_s)
+        assert found == zeros, f"{name} sc {index}: zero diagonals {found}, wanted {zeros}"
+        if user_at is not None:
+            position, user = user_at
+            assert row["perm"][position] == user, f"{name} sc {index}: perm {row['perm']}"
+        return row
+
+    add_checked(rayleigh_columns(rng, n_s), "regular channel", [])
+
+    # one zero column, always sorted first
+    for user in range(n_s):
+        columns = rayleigh_columns(rng, n_s)
+        columns[user] = 0
+        add_checked(columns, f"zero column in user {user}", [0], (0, user))
+
+    # several zero columns, up to all of them
+    for count in range(2, n_s + 1):
+        users = sorted(rng.choice(n_s, count, replace=False))
+        columns = rayleigh_columns(rng, n_s)
+        columns[users] = 0
+        add_checked(columns, "zero columns in users " + " ".join(str(u) for u in users),
+                    list(range(count)))
+
+    # a column equal after scaling to the one sorted just below it, so the
+    # zero diagonal sits at sorted position t
+    for position in range(1, n_s):
+        for repeat in range(2):
+            for attempt in range(2000):
+                columns = rayleigh_columns(rng, n_s, powers=rng.uniform(0.3, 3.0, n_s))
+                base = sorted_qr(bb_model_lib_parts(columns), n_s, mods, g)[0]
+                lower = base[position - 1]
+                higher = [u for u in base[position:] if u > lower]
+                if not higher:
+                    continue
+                user = higher[rng.integers(0, len(higher))]
+                copy = copy_scaled(columns[lower], mods[lower], mods[user], g)
+                if copy is None:
+                    continue
+                columns[user] = copy
+                index = packet.add_channel(
+                    columns, f"user {user} equals user {lower} after scaling, "
+                    f"zero diagonal at sorted position {position}")
+                row = packet.row(index)
+                if zero_positions(row, n_s) == [position] and row["perm"][position] == user:
+                    break
+                packet.channels.pop()
+                packet.notes.pop()
+            else:
+                sys.exit(f"{name}: no zero diagonal at sorted position {position}")
+
+    # rank-deficient H with no zero diagonal in fixed point
+    for repeat in range(2):
+        columns = rayleigh_columns(rng, n_s, powers=np.full(n_s, 0.5))
+        if n_s == 2:
+            columns[1] = 2 * columns[0]
+            note = "rank-deficient H, user 1 = 2 x user 0"
+        else:
+            top = n_s - 1
+            columns[top] = columns[0] + 1j * columns[1]
+            note = f"rank-deficient H, user {top} = user 0 + j user 1"
+        assert float_rank(columns) < n_s
+        index = packet.add_channel(columns, note)
+        row = packet.row(index)
+        packet.notes[index] += f", r_diag {list(int(v) for v in row['r_diag'][:n_s])}"
+
+    for sym in range(packet.n_sym):
+        for sc in range(len(packet.channels)):
+            packet.vectors[(sym, sc)] = packet.received(rng, sc)
+    return packet
+
+
+def bb_model_lib_parts(columns):
+    n_s = len(columns)
+    h = np.zeros((4, 4, 2), dtype=np.int32)
+    h[:n_s, :, 0] = np.real(columns)
+    h[:n_s, :, 1] = np.imag(columns)
+    return h
+
+
+def rank_deficient(rng):
+    return [
+        rank_deficient_packet(rng, "rank_4x2", 2, [1, 2], 28.0, settings_word()),
+        rank_deficient_packet(rng, "rank_4x3", 3, [0, 3, 1], 30.0, settings_word(linf=True)),
+        rank_deficient_packet(rng, "rank_4x4", 4, [2, 4, 0, 1], 32.0, settings_word(shift=1)),
+    ]
+
+
+# ---------------------------------------------------------------------------
+# full-scale saturated inputs
+
+def full_scale(rng, shape):
+    choice = rng.integers(0, 2, shape + (2,))
+    parts = np.where(choice == 1, FULL_POSITIVE, FULL_NEGATIVE)
+    return parts[..., 0] + 1j * parts[..., 1]
+
+
+def saturation_packet(rng, name, n_s, mods, settings):
+    packet = Packet(name, n_s, mods, G_MAX, settings, 2)
+    hadamard = np.array([[1, 1, 1, 1], [1, -1, 1, -1], [1, 1, -1, -1], [1, -1, -1, 1]])
+    high = FULL_POSITIVE + 1j * FULL_POSITIVE
+    low = FULL_NEGATIVE + 1j * FULL_NEGATIVE
+    kinds = [
+        ("random full-scale channel and vector", full_scale(rng, (n_s, 4)), "full"),
+        ("random full-scale channel and vector", full_scale(rng, (n_s, 4)), "full"),
+        ("every part +32767", np.full((n_s, 4), high), "high"),
+        ("every part -32768", np.full((n_s, 4), low), "low"),
+        ("re +32767, im -32768", np.full((n_s, 4), FULL_POSITIVE + 1j * FULL_NEGATIVE), "mixed"),
+        ("orthogonal full-scale columns",
+         np.where(hadamard[:n_s] > 0, high, low), "full"),
+        ("orthogonal full-scale columns, vector -32768",
+         np.where(hadamard[:n_s] > 0, FULL_POSITIVE + 0j, FULL_NEGATIVE + 0j), "low"),
+        ("full-scale channel, zero vector", full_scale(rng, (n_s, 4)), "zero"),
+        ("Rayleigh channel, full-scale vector", rayleigh_columns(rng, n_s), "full"),
+        ("Rayleigh channel, constellation corner", rayleigh_columns(rng, n_s), "corner"),
+    ]
+    for note, columns, vector in kinds:
+        packet.add_channel(columns, note + f", vector {vector}")
+    before = bb_model_lib.cordic_overflows()
+    for sc in range(len(packet.channels)):
+        packet.row(sc)
+    assert bb_model_lib.cordic_overflows() == before, f"{name}: CORDIC left the 24-bit range"
+
+    for sym in range(packet.n_sym):
+        for sc, (_, _, vector) in enumerate(kinds):
+            if vector == "full":
+                y = full_scale(rng, (4,))
+            elif vector == "high":
+                y = np.full(4, high)
+            elif vector == "low":
+                y = np.full(4, low)
+            elif vector == "mixed":
+                y = np.full(4, FULL_POSITIVE + 1j * FULL_NEGATIVE)
+            elif vector == "zero":
+                y = np.zeros(4, dtype=complex)
+            else:
+                corner = [((1 << bits_per_axis(m)) - 1) * (1 + 1j) * (-1) ** sym
+                          for m in packet.mods[:n_s]]
+                y = packet.received(rng, sc, points=corner)
+            packet.vectors[(sym, sc)] = y
+    return packet
+
+
+def saturation(rng):
+    return [
+        saturation_packet(rng, "sat_1024_4x4", 4, [4, 4, 4, 4], settings_word()),
+        saturation_packet(rng, "sat_1024_4x1", 1, [4], settings_word(shift=0)),
+        saturation_packet(rng, "sat_mixed_4x4", 4, [4, 0, 1, 3], settings_word()),
+        saturation_packet(rng, "sat_mixed_4x3", 3, [4, 2, 0], settings_word(linf=True)),
+        saturation_packet(rng, "sat_mixed_4x2", 2, [0, 4], settings_word(extrinsic=True, shift=4)),
+    ]
+
+
+# ---------------------------------------------------------------------------
+# exact distance ties
+
+def rotate(row, y, g):
+    """y~ per row rho = 2k + axis, as the rotation computes it."""
+    ytil = np.zeros(8, dtype=np.int64)
+    for k in range(4):
+        z_re = z_im = 0
+        for i in range(4):
+            q_re, q_im = int(row["qh"][k][i].real), int(row["qh"][k][i].imag)
+            y_re, y_im = int(y[i].real), int(y[i].imag)
+            z_re += q_re * y_re - q_im * y_im
+            z_im += q_re * y_im + q_im * y_re
+        for axis, z in enumerate((z_re, z_im)):
+            t = min(32767, max(-32768, (z + (1 << 14)) >> 15))
+            ytil[2 * k + axis] = min(131071, max(-131072, (t * g + (1 << 13)) >> 14))
+    return ytil
+
+
+def aligned_channel(rng, n_s, mods, g):
+    """Columns on distinct antennas whose R has no off-diagonal part."""
+    for attempt in range(5000):
+        columns = np.zeros((n_s, 4), dtype=complex)
+        antennas = rng.permutation(4)[:n_s]
+        for j in range(n_s):
+            # smaller entries for dense constellations keep r * s inside t
+            scale = 4000 if mods[j] < 3 else 12000
+            columns[j, antennas[j]] = rng.integers(scale // 4, scale)
+        parts = bb_model_lib_parts(columns)
+        row = bb_model_lib.qr(parts, n_s, mods, g)
+        if np.all(row["r_off"] == 0) and min(row["r_diag"][:n_s]) > 0:
+            return columns, row
+    sys.exit("no channel with a diagonal R")
+
+
+def tie_targets(rng, row, n_s, kind):
+    """y~ on a midpoint (even multiple of r) or on a point (odd multiple) per row."""
+    targets = np.zeros(8, dtype=np.int64)
+    for k in range(n_s):
+        m = bits_per_axis(row["mods"][k])
+        top = (1 << m) - 1
+        r = int(row["r_diag"][k])
+        for axis in range(2):
+            pick = kind if kind != "mixed" else ("midpoint", "point")[rng.integers(0, 2)]
+            if pick == "midpoint":
+                multiple = 2 * rng.integers(-(top - 1) // 2, (top - 1) // 2 + 1)
+            elif pick == "zero":
+                multiple = 0
+            else:
+                multiple = 2 * rng.integers(0, 1 << m) - top
+            targets[2 * k + axis] = r * multiple
+    return targets
+
+
+def solve_vector(row, targets, n_s, g):
+    """A vector whose y~ hits the targets exactly, by a local search from y = 2 t."""
+    y = np.zeros(4, dtype=complex)
+    perm_inverse = {}
+    for k in range(n_s):
+        antenna = int(np.argmax(np.abs(row["qh"][k])))
+        perm_inverse[k] = antenna
+        y[antenna] = complex(2 * targets[2 * k], 2 * targets[2 * k + 1])
+    for sweep in range(40):
+        ytil = rotate(row, y, g)
+        wrong = [rho for rho in range(2 * n_s) if ytil[rho] != targets[rho]]
+        if not wrong:
+            return y
+        for rho in wrong:
+            k, axis = divmod(rho, 2)
+            step = np.sign(targets[rho] - ytil[rho])
+            if axis == 0:
+                y[perm_inverse[k]] += step
+            else:
+                y[perm_inverse[k]] += 1j * step
+    return None
+
+
+def ties_packet(rng, name, n_s, mods, settings, n_sc=8):
+    packet = Packet(name, n_s, mods, G_UNIT, settings, 2)
+    kinds = ["midpoint", "point", "zero", "mixed"]
+    rows = []
+    for sc in range(n_sc):
+        columns, row = aligned_channel(rng, n_s, mods, G_UNIT)
+        kind = kinds[sc % len(kinds)]
+        packet.add_channel(columns, f"diagonal R, vectors on {kind} ties")
+        rows.append((row, kind))
+    for sym in range(packet.n_sym):
+        for sc, (row, kind) in enumerate(rows):
+            for attempt in range(50):
+                targets = tie_targets(rng, row, n_s, kind)
+                y = solve_vector(row, targets, n_s, G_UNIT)
+                if y is not None:
+                    break
+            else:
+                sys.exit(f"{name} sc {sc}: no vector on the targets")
+            packet.vectors[(sym, sc)] = y
+    return packet
+
+
+def ties(rng):
+    packets = []
+    for norm, linf in (("l2", False), ("linf", True)):
+        packets += [
+            ties_packet(rng, f"ties_4x1_{norm}", 1, [1], settings_word(linf=linf)),
+            ties_packet(rng, f"ties_4x1_1024_{norm}", 1, [4], settings_word(linf=linf, shift=0)),
+            ties_packet(rng, f"ties_4x2_{norm}", 2, [1, 2], settings_word(linf=linf)),
+            ties_packet(rng, f"ties_4x3_{norm}", 3, [0, 2, 1], settings_word(linf=linf, shift=1)),
+            ties_packet(rng, f"ties_4x4_{norm}", 4, [0, 1, 2, 1], settings_word(linf=linf)),
+        ]
+    return packets
+
+
+# ---------------------------------------------------------------------------
+# 4x2 packet, then a mixed-modulation multi-user 4x4 packet
+
+def shape_switch(rng):
+    first = Packet("switch_4x2", 2, [0, 1], noise_scale(22.0), settings_word(), 4)
+    for sc in range(128):
+        first.add_channel(rayleigh_columns(rng, 2), "Rayleigh")
+    second = Packet("switch_4x4_users", 4, [4, 0, 2, 1], noise_scale(34.0), settings_word(), 2)
+    orders = set()
+    for sc in range(32):
+        # Users at different path loss, denser constellations nearer. The
+        # spread is wide enough that the sorted order moves between subcarriers.
+        powers = rng.uniform(0.3, 3.0, 4) * np.array(
+            [(NORM[4] / NORM[m]) ** 2 for m in second.mods])
+        second.add_channel(rayleigh_columns(rng, 4, powers=powers), "user powers "
+                           + " ".join(f"{p:.3f}" for p in powers))
+        orders.add(tuple(int(u) for u in second.row(sc)["perm"]))
+    assert len(orders) >= 8, "the sorted order hardly changes"
+    for packet in (first, second):
+        for sym in range(packet.n_sym):
+            for sc in range(len(packet.channels)):
+                packet.vectors[(sym, sc)] = packet.received(rng, sc)
+    return [first, second]
+
+
+CASES = {
+    "rank_deficient": rank_deficient,
+    "saturation": saturation,
+    "ties": ties,
+    "shape_switch": shape_switch,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default=os.path.join(bb_model_lib.ROOT, "dv", "tests", "cases"))
+    parser.add_argument("names", nargs="*", default=list(CASES))
+    args = parser.parse_args()
+    for name in args.names:
+        rng = np.random.default_rng(SEEDS[name])
+        packets = CASES[name](rng)
+        path = os.path.join(args.out, f"corner_{name}.txt")
+        with open(path, "w") as out:
+            out.write(f"# {name} packets from dv/py/bb_corner_cases.py, seed {name} "
+                      f"({SEEDS[name]})\n")
+            out.write("# packet name n_sc n_sym n_s mod0..mod3 g settings, "
+                      "then h sc column and y symbol sc with re im per antenna\n")
+            for packet in packets:
+                packet.write(out)
+        print(f"{path}: " + ", ".join(f"{p.name} ({len(p.channels)} sc)" for p in packets))
+
+
+if __name__ == "__main__":
+    main()
