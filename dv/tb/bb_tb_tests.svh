@@ -689,6 +689,8 @@ task automatic test_accuracy();
   expect_no_not_ready("accuracy");
 endtask
 
+`include "bb_tb_corner.svh"
+
 task automatic run_test(input string name);
   case (name)
     "qpsk_4x2":         test_qpsk_4x2();
@@ -702,6 +704,10 @@ task automatic run_test(input string name);
     "errors":           test_errors();
     "all_modulations":  test_all_modulations();
     "accuracy":         test_accuracy();
+    "rank_deficient":   test_rank_deficient();
+    "saturation":       test_saturation();
+    "ties":             test_ties();
+    "shape_switch":     test_shape_switch();
     default:            $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask

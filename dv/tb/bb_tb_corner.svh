@@ -1,0 +1,473 @@
+// Corner-case tests on packets from dv/tests/cases, included in the testbench module
+
+typedef struct {
+  string       name;
+  bb_desc_t    desc;
+  logic [31:0] settings;
+  int          first_chan;
+  int          first_vector;
+} corner_packet_t;
+
+corner_packet_t corner_packets [$];
+bb_beat         corner_chan    [$];
+bb_beat         corner_vectors [$];
+
+// channel and vectors by packet id, for the best-path check
+logic [BB_STREAMS*BB_ANTENNAS*32-1:0] corner_h       [int];
+logic [127:0]                         corner_y       [longint];
+logic [31:0]                          corner_setting [int];
+bb_desc_t                             corner_desc    [int];
+
+// figures of the best-path check
+longint corner_checked;
+longint corner_llrs;
+longint corner_ties[2];
+longint corner_midpoints;
+longint corner_points;
+longint corner_zero_diag[BB_STREAMS];
+longint corner_saturated_ytil;
+longint corner_saturated_keys;
+int     corner_orders[int];
+
+function automatic int corner_channel_key(input int unsigned id, input int unsigned sc);
+  return int'(id) * 4096 + int'(sc);
+endfunction
+
+function automatic longint corner_vector_key(input int unsigned id, input int unsigned sym,
+                                             input int unsigned sc);
+  return (longint'(id) * 4096 + longint'(sym)) * 4096 + longint'(sc);
+endfunction
+
+function automatic logic [31:0] corner_entry(input int re, input int im);
+  return {16'(im), 16'(re)};
+endfunction
+
+// Case file: "packet name n_sc n_sym n_s mod0..mod3 g settings", the h lines
+// by subcarrier and column, the y lines by symbol and subcarrier, then "end".
+task automatic corner_load(input string path);
+  int fd;
+  string line;
+  string kind;
+  corner_packet_t p;
+  int n_sc;
+  int n_sym;
+  int n_s;
+  int mods[BB_STREAMS];
+  int g;
+  int h_lines;
+  int y_lines;
+  bit open;
+  int line_number;
+
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    fail($sformatf("cannot open the case file %s", path));
+    return;
+  end
+  open        = 1'b0;
+  line_number = 0;
+  while ($fgets(line, fd) > 0) begin
+    int sc;
+    int col;
+    int sym;
+    int parts[8];
+    line_number++;
+    if (line.len() < 2 || line[0] == "#") continue;
+    void'($sscanf(line, "%s", kind));
+
+    if (kind == "packet") begin
+      if (open) fail($sformatf("%s:%0d: packet inside packet %s", path, line_number, p.name));
+      if ($sscanf(line, "packet %s %d %d %d %d %d %d %d %d %h", p.name, n_sc, n_sym, n_s,
+                  mods[0], mods[1], mods[2], mods[3], g, p.settings) != 10) begin
+        fail($sformatf("%s:%0d: bad packet line", path, line_number));
+        break;
+      end
+      p.desc           = '0;
+      p.desc.pkt_id    = next_id[BB_PKT_W-1:0];
+      p.desc.n_sc      = n_sc[BB_NSC_W-1:0];
+      p.desc.n_sym     = n_sym[BB_NSYM_W-1:0];
+      p.desc.n_streams = n_s[2:0];
+      for (int j = 0; j < BB_STREAMS; j++) p.desc.mods[j] = mods[j][BB_MOD_W-1:0];
+      p.desc.g        = g[BB_G_W-1:0];
+      p.desc.deadline = '1;
+      p.first_chan    = corner_chan.size();
+      p.first_vector  = corner_vectors.size();
+      next_id         = (next_id + 1) % 256;
+      corner_setting[int'(p.desc.pkt_id)] = p.settings;
+      corner_desc[int'(p.desc.pkt_id)]    = p.desc;
+      h_lines         = 0;
+      y_lines         = 0;
+      open            = 1'b1;
+
+    end else if (kind == "h") begin
+      bb_beat b;
+      bb_chan_user_t u;
+      int key;
+      if (!open || $sscanf(line, "h %d %d %d %d %d %d %d %d %d %d", sc, col, parts[0], parts[1],
+                           parts[2], parts[3], parts[4], parts[5], parts[6], parts[7]) != 10 ||
+          sc != h_lines / n_s || col != h_lines % n_s) begin
+        fail($sformatf("%s:%0d: bad or misplaced h line", path, line_number));
+        break;
+      end
+      b      = new;
+      b.data = '0;
+      key    = corner_channel_key(p.desc.pkt_id, sc);
+      if (!corner_h.exists(key)) corner_h[key] = '0;
+      for (int i = 0; i < BB_ANTENNAS; i++) begin
+        b.data[32*i+:32] = corner_entry(parts[2*i], parts[2*i+1]);
+        corner_h[key][32*(4*col+i)+:32] = corner_entry(parts[2*i], parts[2*i+1]);
+      end
+      u.pkt_id     = p.desc.pkt_id;
+      u.column     = col[1:0];
+      u.subcarrier = sc[BB_SC_W-1:0];
+      b.user       = 33'(u);
+      b.last       = (h_lines == n_sc * n_s - 1);
+      corner_chan.push_back(b);
+      h_lines++;
+
+    end else if (kind == "y") begin
+      bb_beat b;
+      bb_rx_user_t u;
+      if (!open || $sscanf(line, "y %d %d %d %d %d %d %d %d %d %d", sym, sc, parts[0], parts[1],
+                           parts[2], parts[3], parts[4], parts[5], parts[6], parts[7]) != 10 ||
+          h_lines != n_sc * n_s || sym != y_lines / n_sc || sc != y_lines % n_sc) begin
+        fail($sformatf("%s:%0d: bad or misplaced y line", path, line_number));
+        break;
+      end
+      b      = new;
+      b.data = '0;
+      for (int i = 0; i < BB_ANTENNAS; i++)
+        b.data[32*i+:32] = corner_entry(parts[2*i], parts[2*i+1]);
+      corner_y[corner_vector_key(p.desc.pkt_id, sym, sc)] = b.data[127:0];
+      u.apriori    = 1'b0;
+      u.pkt_id     = p.desc.pkt_id;
+      u.symbol     = sym[BB_SYM_W-1:0];
+      u.subcarrier = sc[BB_SC_W-1:0];
+      b.user       = 33'(u);
+      b.last       = (sc == n_sc - 1);
+      corner_vectors.push_back(b);
+      y_lines++;
+
+    end else if (kind == "end") begin
+      if (!open || h_lines != n_sc * n_s || y_lines != n_sc * n_sym)
+        fail($sformatf("%s:%0d: packet %s has %0d h and %0d y lines", path, line_number, p.name,
+                       h_lines, y_lines));
+      corner_packets.push_back(p);
+      open = 1'b0;
+
+    end else begin
+      fail($sformatf("%s:%0d: unknown line '%s'", path, line_number, kind));
+      break;
+    end
+  end
+  $fclose(fd);
+  if (open) fail($sformatf("%s ends inside packet %s", path, p.name));
+  if (corner_packets.size() == 0) fail($sformatf("%s holds no packet", path));
+  $display("%s: %0d packets, %0d channel beats, %0d vectors", path, corner_packets.size(),
+           corner_chan.size(), corner_vectors.size());
+endtask
+
+task automatic corner_load_named(input string name);
+  string path;
+  if (!$value$plusargs("CASES=%s", path)) path = {"dv/tests/cases/corner_", name, ".txt"};
+  corner_load(path);
+endtask
+
+function automatic int corner_chan_count(input int index);
+  return int'(corner_packets[index].desc.n_sc) * int'(corner_packets[index].desc.n_streams);
+endfunction
+
+function automatic int corner_vector_count(input int index);
+  return int'(corner_packets[index].desc.n_sc) * int'(corner_packets[index].desc.n_sym);
+endfunction
+
+// settings, descriptor and channel of one packet; returns the cycle from which
+// its channel is READY
+task automatic corner_send_channel(input int index, input bb_pace pace, output longint ready,
+                                   input longint at_cycle = -1);
+  corner_packet_t p;
+  bit accepted;
+  int k;
+  longint last_beat;
+  p = corner_packets[index];
+  write_settings(p.settings);
+  push_desc(p.desc, accepted);
+  require(accepted, $sformatf("%s: the model refused the descriptor", p.name));
+  k = chan_tlast_cycles.size();
+  for (int n = 0; n < corner_chan_count(index); n++) begin
+    corner_chan[p.first_chan+n].gap      = pace.next_gap(rng);
+    corner_chan[p.first_chan+n].at_cycle = (n == 0) ? at_cycle : -1;
+    u_chan_src.push(corner_chan[p.first_chan+n]);
+  end
+  wait_chan_last(k, last_beat);
+  ready = last_beat + 2 * longint'(p.desc.n_sc) + 200;
+endtask
+
+task automatic corner_send_vectors(input int index, input bb_pace pace, input longint at_cycle);
+  corner_packet_t p;
+  p = corner_packets[index];
+  for (int n = 0; n < corner_vector_count(index); n++) begin
+    corner_vectors[p.first_vector+n].gap      = pace.next_gap(rng);
+    corner_vectors[p.first_vector+n].at_cycle = (n == 0) ? at_cycle : -1;
+    u_rx_src.push(corner_vectors[p.first_vector+n]);
+  end
+endtask
+
+// Every packet of the file in turn. The next packet's channel goes in while
+// the data of the one before is detected.
+task automatic corner_run_all(input bb_pace chan, input bb_pace rx);
+  foreach (corner_packets[n]) begin
+    longint ready;
+    corner_send_channel(n, chan, ready);
+    corner_send_vectors(n, rx, ready);
+  end
+  drain();
+endtask
+
+// Best-path check of one data beat. The model's QR, rotation and lane run on
+// the vector again, and its stage lists give every path of the final list.
+// Each LLR must carry the sign of entry 0's bit, and an exact key tie with
+// the counter-hypothesis must give magnitude 1.
+task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t user);
+  bb_qr_req_t request;
+  bb_chan_row_t row;
+  bit [$bits(bb_chan_row_t)-1:0] row_bits;
+  bb_vec_t vector;
+  bit [$bits(bb_lane_req_t)-1:0] lane_bits;
+  bb_lane_req_t lane_request;
+  bit [$bits(bb_lane_rsp_t)-1:0] response_bits;
+  bb_lane_rsp_t response;
+  bit [16*9-1:0] records[1:BB_ROWS];
+  bit [16*41-1:0] metrics[1:BB_ROWS];
+  int count;
+  int unsigned path[16][BB_ROWS];
+  int unsigned key[16];
+  bb_desc_t desc;
+  logic [31:0] settings;
+  int channel_key;
+  longint vector_key;
+  int order;
+  longint t_high;
+  longint t_low;
+
+  channel_key = corner_channel_key(user.pkt_id, user.subcarrier);
+  vector_key  = corner_vector_key(user.pkt_id, user.symbol, user.subcarrier);
+  if (!corner_desc.exists(int'(user.pkt_id)) || !corner_h.exists(channel_key) ||
+      !corner_y.exists(vector_key)) begin
+    fail($sformatf("best path: no stimulus for pkt %0d sym %0d sc %0d", user.pkt_id, user.symbol,
+                   user.subcarrier));
+    return;
+  end
+  desc     = corner_desc[int'(user.pkt_id)];
+  settings = corner_setting[int'(user.pkt_id)];
+
+  // model chain
+  request           = '0;
+  request.h         = corner_h[channel_key];
+  request.n_streams = desc.n_streams;
+  request.mods      = desc.mods;
+  request.g         = desc.g;
+  bb_model_qr(request, row_bits);
+  row                          = bb_chan_row_t'(row_bits);
+  vector                       = '0;
+  vector.y                     = corner_y[vector_key];
+  vector.meta.subcarrier       = user.subcarrier;
+  vector.meta.symbol           = user.symbol;
+  vector.meta.pkt_id           = user.pkt_id;
+  vector.settings.norm_linf    = settings[0];
+  vector.settings.llr_extrinsic = settings[1];
+  vector.settings.llr_shift    = settings[7:4];
+  vector.settings.clip         = settings[14:8];
+  vector.settings.apriori_scale = settings[18:16];
+  vector.n_streams             = desc.n_streams;
+  vector.g                     = desc.g;
+  vector.read_en               = 1'b1;
+  bb_model_rotate(vector, row_bits, lane_bits);
+  bb_model_lane(lane_bits, response_bits);
+  lane_request = bb_lane_req_t'(lane_bits);
+  response     = bb_lane_rsp_t'(response_bits);
+  if (response.llr !== data)
+    fail($sformatf("best path: pkt %0d sym %0d sc %0d, the model's lane gives %h", user.pkt_id,
+                   user.symbol, user.subcarrier, response.llr));
+
+  // paths of the final list
+  for (int t = 1; t <= BB_ROWS; t++) count = bb_model_lane_stage(t, records[t], metrics[t]);
+  for (int e = 0; e < count; e++) begin
+    int index;
+    index  = e;
+    key[e] = metrics[BB_ROWS][41*e+:20] + metrics[BB_ROWS][41*e+20+:20];
+    if (key[e] > 20'hFFFFF) key[e] = 20'hFFFFF;
+    if (key[e] == 20'hFFFFF) corner_saturated_keys++;
+    for (int t = BB_ROWS; t >= 1; t--) begin
+      path[e][BB_ROWS-t] = records[t][9*index+4+:5];
+      index              = int'(records[t][9*index+:4]);
+    end
+  end
+
+  // Sorted order and saturated residuals. The 18-bit clamp of y~ is never
+  // reached, because t is clamped to 16 bits first, so we count clamped t.
+  t_high = (longint'(32767) * longint'(desc.g) + 8192) >>> 14;
+  t_low  = (longint'(-32768) * longint'(desc.g) + 8192) >>> 14;
+  order  = 0;
+  for (int k = 0; k < BB_STREAMS; k++) order = order * 4 + int'(row.perm[k]);
+  if (!corner_orders.exists(order)) corner_orders[order] = 0;
+  corner_orders[order]++;
+  for (int rho = 0; rho < 2 * int'(desc.n_streams); rho++) begin
+    int ytil;
+    int r;
+    ytil = int'($signed(lane_request.ytil[rho]));
+    r    = int'($signed(row.r_diag[rho/2]));
+    if (ytil >= t_high || ytil <= t_low) corner_saturated_ytil++;
+    if (r > 0 && ytil % r == 0) begin
+      if ((ytil / r) % 2 == 0) corner_midpoints++;
+      else corner_points++;
+    end
+  end
+
+  // signs, ties and zero diagonals
+  corner_checked++;
+  for (int k = 0; k < int'(desc.n_streams); k++) begin
+    int unsigned m;
+    int u;
+    m = bb_bits_per_axis(row.mods[k]);
+    u = int'(row.perm[k]);
+    if (row.zero_diag[k]) begin
+      corner_zero_diag[k]++;
+      if (data[80*u+:80] !== '0)
+        fail($sformatf("pkt %0d sym %0d sc %0d: user %0d has a zero diagonal but LLRs %h",
+                       user.pkt_id, user.symbol, user.subcarrier, u, data[80*u+:80]));
+      continue;
+    end
+    for (int unsigned b = 0; b < 2 * m; b++) begin
+      int rho;
+      int unsigned label;
+      bit own;
+      int llr;
+      int counter;
+      rho     = 2 * k + ((b >= m) ? 1 : 0);
+      label   = b % m;
+      own     = label_bit(2 * int'(path[0][rho]) - int'((1 << m) - 1), m, label);
+      llr     = int'($signed(data[8*(10*u+int'(b))+:8]));
+      counter = -1;
+      for (int e = 1; e < count && counter < 0; e++)
+        if (label_bit(2 * int'(path[e][rho]) - int'((1 << m) - 1), m, label) != own) counter = e;
+      corner_llrs++;
+      if (own ? (llr >= 0) : (llr <= 0))
+        fail($sformatf("pkt %0d sym %0d sc %0d slot %0d: LLR %0d, best path bit %0b",
+                       user.pkt_id, user.symbol, user.subcarrier, 10 * u + int'(b), llr, own));
+      if (counter > 0 && key[counter] == key[0]) begin
+        corner_ties[settings[0]]++;
+        if (llr != 1 && llr != -1)
+          fail($sformatf("pkt %0d sym %0d sc %0d slot %0d: exact tie gives LLR %0d",
+                         user.pkt_id, user.symbol, user.subcarrier, 10 * u + int'(b), llr));
+      end
+    end
+  end
+endtask
+
+// Runs alongside the monitor. Without a-priori beats the extrinsic LLR equals
+// the a-posteriori one, so the check holds in both modes.
+task automatic corner_watch();
+  forever begin
+    @(negedge clk);
+    if (!in_reset && llr_tvalid && llr_tready && !llr_tuser[32]) begin
+      bb_llr_user_t user;
+      user = bb_llr_user_t'(llr_tuser);
+      if (!user.flags.not_ready && !user.flags.index_err) corner_check_beat(llr_tdata, user);
+    end
+  end
+endtask
+
+task automatic corner_start(input string name);
+  corner_checked        = 0;
+  corner_llrs           = 0;
+  corner_ties           = '{0, 0};
+  corner_midpoints      = 0;
+  corner_points         = 0;
+  corner_zero_diag      = '{0, 0, 0, 0};
+  corner_saturated_ytil = 0;
+  corner_saturated_keys = 0;
+  corner_orders.delete();
+  corner_load_named(name);
+  fork
+    corner_watch();
+  join_none
+endtask
+
+task automatic corner_finish(input string name);
+  longint vectors;
+  vectors = 0;
+  foreach (corner_packets[n]) vectors += corner_vector_count(n);
+  $display("figures: best path checked on %0d vectors, %0d LLRs, exact ties %0d (l2) %0d (l-inf)",
+           corner_checked, corner_llrs, corner_ties[0], corner_ties[1]);
+  $display("figures: zero diagonals at sorted positions 0..3: %0d %0d %0d %0d",
+           corner_zero_diag[0], corner_zero_diag[1], corner_zero_diag[2], corner_zero_diag[3]);
+  $display("figures: y~ on a midpoint %0d, on a point %0d, clamped %0d, saturated final keys %0d",
+           corner_midpoints, corner_points, corner_saturated_ytil, corner_saturated_keys);
+  $display("figures: %0d sorted orders", corner_orders.num());
+  expect_no_not_ready(name);
+  require(sb.ready_out == vectors && corner_checked == vectors, $sformatf(
+          "%s: %0d ready and %0d checked of %0d vectors", name, sb.ready_out, corner_checked,
+          vectors));
+endtask
+
+// zero columns and rank-deficient channels, zero diagonal at every sorted position
+task automatic test_rank_deficient();
+  corner_start("rank_deficient");
+  corner_run_all(chan_pace(), line_pace());
+  corner_finish("rank_deficient");
+  for (int k = 0; k < BB_STREAMS; k++)
+    require(corner_zero_diag[k] > 0, $sformatf(
+            "rank_deficient: no zero diagonal at sorted position %0d", k));
+endtask
+
+// full-scale channel and vectors at g = 0xFFFF
+task automatic test_saturation();
+  corner_start("saturation");
+  foreach (corner_packets[n])
+    require(corner_packets[n].desc.g == 16'hFFFF, "saturation: g below its maximum");
+  corner_run_all(chan_pace(), line_pace());
+  corner_finish("saturation");
+  require(corner_saturated_ytil > 0 && corner_saturated_keys > 0,
+          "saturation: t was never clamped or no final key saturated");
+endtask
+
+// vectors on decision midpoints and on points, l2 and l-infinity
+task automatic test_ties();
+  corner_start("ties");
+  corner_run_all(chan_pace(), line_pace());
+  corner_finish("ties");
+  require(corner_midpoints > 0 && corner_points > 0, "ties: no y~ on a midpoint or a point");
+  require(corner_ties[0] > 0 && corner_ties[1] > 0, "ties: no exact LLR tie in one of the norms");
+endtask
+
+// 4x2 packet, then a multi-user 4x4 packet whose channel goes in during the
+// first packet's data and whose data follows it without a gap
+task automatic test_shape_switch();
+  longint ready_first;
+  longint ready_second;
+  int first_symbol;
+  int last_symbol;
+  corner_start("shape_switch");
+  require(corner_packets.size() == 2 && corner_packets[0].desc.n_streams == 2 &&
+              corner_packets[1].desc.n_streams == 4, "shape_switch: expected a 4x2 and a 4x4 packet");
+  if (errors != 0) return;
+  first_symbol = first_vector_cycle.size();
+  last_symbol  = first_symbol + int'(corner_packets[0].desc.n_sym) - 1;
+  require(rx_tlast_cycles.size() == first_symbol, "shape_switch: symbols counted before the test");
+  corner_send_channel(0, chan_pace(), ready_first);
+  corner_send_vectors(0, full_rate(), ready_first);
+  corner_send_channel(1, full_rate(), ready_second, ready_first);
+  corner_send_vectors(1, full_rate(), ready_second);
+  drain();
+
+  $display("4x2 data from %0d to %0d, 4x4 channel from %0d to %0d, 4x4 data from %0d",
+           first_vector_cycle[first_symbol], rx_tlast_cycles[last_symbol], ready_first,
+           chan_tlast_cycles[$], first_vector_cycle[last_symbol+1]);
+  corner_finish("shape_switch");
+  require(chan_tlast_cycles[$] < rx_tlast_cycles[last_symbol],
+          "shape_switch: the 4x4 channel did not go in during the 4x2 data");
+  require(first_vector_cycle[last_symbol+1] == rx_tlast_cycles[last_symbol] + 1,
+          "shape_switch: the 4x4 data did not follow the 4x2 data directly");
+  require(corner_orders.num() >= 8, "shape_switch: the sorted order hardly changed");
+endtask
