@@ -43,6 +43,7 @@ class Packet:
         self.channels = []  # complex int [n_s][4] per subcarrier
         self.notes = []
         self.vectors = {}  # (symbol, subcarrier) -> complex int [4]
+        self.priors = {}  # (symbol, subcarrier) -> 40 a-priori LLRs
 
     def add_channel(self, columns, note):
         columns = np.asarray(columns, dtype=complex)
@@ -87,6 +88,9 @@ class Packet:
         for sym in range(self.n_sym):
             for sc in range(len(self.channels)):
                 out.write(f"y {sym} {sc} {format_entries(self.vectors[(sym, sc)])}\n")
+                if (sym, sc) in self.priors:
+                    out.write(f"a {sym} {sc} " + " ".join(str(v) for v in self.priors[(sym, sc)])
+                              + "\n")
         out.write("end\n")
 
 
@@ -250,19 +254,21 @@ def saturation_packet(rng, name, n_s, mods, settings):
     kinds = [
         ("random full-scale channel and vector", full_scale(rng, (n_s, 4)), "full"),
         ("random full-scale channel and vector", full_scale(rng, (n_s, 4)), "full"),
-        ("every part +32767", np.full((n_s, 4), high), "high"),
-        ("every part -32768", np.full((n_s, 4), low), "low"),
-        ("re +32767, im -32768", np.full((n_s, 4), FULL_POSITIVE + 1j * FULL_NEGATIVE), "mixed"),
-        ("orthogonal full-scale columns",
+        ("every channel and vector part +32767", np.full((n_s, 4), high), "high"),
+        ("every channel and vector part -32768", np.full((n_s, 4), low), "low"),
+        ("re +32767 and im -32768 everywhere",
+         np.full((n_s, 4), FULL_POSITIVE + 1j * FULL_NEGATIVE), "mixed"),
+        ("orthogonal full-scale columns, random full-scale vector",
          np.where(hadamard[:n_s] > 0, high, low), "full"),
-        ("orthogonal full-scale columns, vector -32768",
+        ("orthogonal full-scale real columns, vector -32768",
          np.where(hadamard[:n_s] > 0, FULL_POSITIVE + 0j, FULL_NEGATIVE + 0j), "low"),
         ("full-scale channel, zero vector", full_scale(rng, (n_s, 4)), "zero"),
-        ("Rayleigh channel, full-scale vector", rayleigh_columns(rng, n_s), "full"),
-        ("Rayleigh channel, constellation corner", rayleigh_columns(rng, n_s), "corner"),
+        ("Rayleigh channel, random full-scale vector", rayleigh_columns(rng, n_s), "full"),
+        ("Rayleigh channel, vector of the outer corner points", rayleigh_columns(rng, n_s),
+         "corner"),
     ]
     for note, columns, vector in kinds:
-        packet.add_channel(columns, note + f", vector {vector}")
+        packet.add_channel(columns, note)
     before = bb_model_lib.cordic_overflows()
     for sc in range(len(packet.channels)):
         packet.row(sc)
@@ -288,14 +294,37 @@ def saturation_packet(rng, name, n_s, mods, settings):
     return packet
 
 
+def full_scale_priors(rng, packet):
+    """A-priori LLRs at +127 and -128 in all 40 slots, unused ones included."""
+    patterns = ["random", "all -128", "all +127", "alternating"]
+    for sym in range(packet.n_sym):
+        for sc in range(len(packet.channels)):
+            pattern = patterns[(sc + sym) % len(patterns)]
+            if pattern == "random":
+                values = np.where(rng.integers(0, 2, 40) == 1, 127, -128)
+            elif pattern == "all -128":
+                values = np.full(40, -128)
+            elif pattern == "all +127":
+                values = np.full(40, 127)
+            else:
+                values = np.where(np.arange(40) % 2 == 0, 127, -128)
+            packet.priors[(sym, sc)] = [int(v) for v in values]
+
+
 def saturation(rng):
-    return [
+    packets = [
         saturation_packet(rng, "sat_1024_4x4", 4, [4, 4, 4, 4], settings_word()),
         saturation_packet(rng, "sat_1024_4x1", 1, [4], settings_word(shift=0)),
         saturation_packet(rng, "sat_mixed_4x4", 4, [4, 0, 1, 3], settings_word()),
         saturation_packet(rng, "sat_mixed_4x3", 3, [4, 2, 0], settings_word(linf=True)),
         saturation_packet(rng, "sat_mixed_4x2", 2, [0, 4], settings_word(extrinsic=True, shift=4)),
+        saturation_packet(rng, "sat_prior_1024_4x4", 4, [4, 4, 4, 4], settings_word(scale=7)),
+        saturation_packet(rng, "sat_prior_mixed_4x3", 3, [1, 4, 0],
+                          settings_word(extrinsic=True, scale=7)),
     ]
+    for packet in packets[-2:]:
+        full_scale_priors(rng, packet)
+    return packets
 
 
 # ---------------------------------------------------------------------------
@@ -455,8 +484,8 @@ def main():
         with open(path, "w") as out:
             out.write(f"# {name} packets from dv/py/bb_corner_cases.py, seed {name} "
                       f"({SEEDS[name]})\n")
-            out.write("# packet name n_sc n_sym n_s mod0..mod3 g settings, "
-                      "then h sc column and y symbol sc with re im per antenna\n")
+            out.write("# packet name n_sc n_sym n_s mod0..mod3 g settings, then h sc column\n"
+                      "# and y symbol sc with re im per antenna, a symbol sc with 40 a-priori LLRs\n")
             for packet in packets:
                 packet.write(out)
         print(f"{path}: " + ", ".join(f"{p.name} ({len(p.channels)} sc)" for p in packets))

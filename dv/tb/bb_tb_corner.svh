@@ -6,21 +6,26 @@ typedef struct {
   logic [31:0] settings;
   int          first_chan;
   int          first_vector;
+  int          first_prior;
+  int          priors;
 } corner_packet_t;
 
 corner_packet_t corner_packets [$];
 bb_beat         corner_chan    [$];
 bb_beat         corner_vectors [$];
+bb_beat         corner_priors  [$];
 
 // channel and vectors by packet id, for the best-path check
 logic [BB_STREAMS*BB_ANTENNAS*32-1:0] corner_h       [int];
 logic [127:0]                         corner_y       [longint];
+logic [319:0]                         corner_prior   [longint];
 logic [31:0]                          corner_setting [int];
 bb_desc_t                             corner_desc    [int];
 
 // figures of the best-path check
 longint corner_checked;
 longint corner_llrs;
+longint corner_extrinsic;
 longint corner_ties[2];
 longint corner_midpoints;
 longint corner_points;
@@ -44,6 +49,7 @@ endfunction
 
 // Case file: "packet name n_sc n_sym n_s mod0..mod3 g settings", the h lines
 // by subcarrier and column, the y lines by symbol and subcarrier, then "end".
+// An "a" line after a y line flags that vector and gives its a-priori beat.
 task automatic corner_load(input string path);
   int fd;
   string line;
@@ -92,6 +98,8 @@ task automatic corner_load(input string path);
       p.desc.deadline = '1;
       p.first_chan    = corner_chan.size();
       p.first_vector  = corner_vectors.size();
+      p.first_prior   = corner_priors.size();
+      p.priors        = 0;
       next_id         = (next_id + 1) % 256;
       corner_setting[int'(p.desc.pkt_id)] = p.settings;
       corner_desc[int'(p.desc.pkt_id)]    = p.desc;
@@ -148,6 +156,37 @@ task automatic corner_load(input string path);
       corner_vectors.push_back(b);
       y_lines++;
 
+    end else if (kind == "a") begin
+      bb_beat b;
+      bb_prior_user_t u;
+      bb_rx_user_t flagged;
+      string tokens[$];
+      int value;
+      corner_split(line, tokens);
+      if (!open || y_lines == 0 || tokens.size() != 3 + BB_SLOTS ||
+          $sscanf(tokens[1], "%d", sym) != 1 || $sscanf(tokens[2], "%d", sc) != 1 ||
+          sym != (y_lines - 1) / n_sc || sc != (y_lines - 1) % n_sc) begin
+        fail($sformatf("%s:%0d: bad or misplaced a line", path, line_number));
+        break;
+      end
+      b      = new;
+      b.data = '0;
+      for (int slot = 0; slot < BB_SLOTS; slot++) begin
+        if ($sscanf(tokens[3+slot], "%d", value) != 1 || value < -128 || value > 127)
+          fail($sformatf("%s:%0d: bad a-priori LLR '%s'", path, line_number, tokens[3+slot]));
+        b.data[8*slot+:8] = 8'(value);
+      end
+      corner_prior[corner_vector_key(p.desc.pkt_id, sym, sc)] = b.data;
+      u.symbol     = sym[BB_SYM_W-1:0];
+      u.subcarrier = sc[BB_SC_W-1:0];
+      b.user       = 33'(u);
+      b.last       = 1'b0;
+      corner_priors.push_back(b);
+      flagged         = bb_rx_user_t'(corner_vectors[$].user);
+      flagged.apriori = 1'b1;
+      corner_vectors[$].user = 33'(flagged);
+      p.priors++;
+
     end else if (kind == "end") begin
       if (!open || h_lines != n_sc * n_s || y_lines != n_sc * n_sym)
         fail($sformatf("%s:%0d: packet %s has %0d h and %0d y lines", path, line_number, p.name,
@@ -163,9 +202,24 @@ task automatic corner_load(input string path);
   $fclose(fd);
   if (open) fail($sformatf("%s ends inside packet %s", path, p.name));
   if (corner_packets.size() == 0) fail($sformatf("%s holds no packet", path));
-  $display("%s: %0d packets, %0d channel beats, %0d vectors", path, corner_packets.size(),
-           corner_chan.size(), corner_vectors.size());
+  $display("%s: %0d packets, %0d channel beats, %0d vectors, %0d a-priori beats", path,
+           corner_packets.size(), corner_chan.size(), corner_vectors.size(), corner_priors.size());
 endtask
+
+function automatic void corner_split(input string line, output string tokens[$]);
+  string token;
+  token = "";
+  tokens.delete();
+  for (int n = 0; n < line.len(); n++) begin
+    if (line[n] == " " || line[n] == "\t" || line[n] == "\n" || line[n] == "\r") begin
+      if (token.len() > 0) tokens.push_back(token);
+      token = "";
+    end else begin
+      token = {token, string'(line[n])};
+    end
+  end
+  if (token.len() > 0) tokens.push_back(token);
+endfunction
 
 task automatic corner_load_named(input string name);
   string path;
@@ -211,6 +265,10 @@ task automatic corner_send_vectors(input int index, input bb_pace pace, input lo
     corner_vectors[p.first_vector+n].at_cycle = (n == 0) ? at_cycle : -1;
     u_rx_src.push(corner_vectors[p.first_vector+n]);
   end
+  for (int n = 0; n < p.priors; n++) begin
+    corner_priors[p.first_prior+n].gap = 0;
+    u_prior_src.push(corner_priors[p.first_prior+n]);
+  end
 endtask
 
 // Every packet of the file in turn. The next packet's channel goes in while
@@ -227,7 +285,8 @@ endtask
 // Best-path check of one data beat. The model's QR, rotation and lane run on
 // the vector again, and its stage lists give every path of the final list.
 // Each LLR must carry the sign of entry 0's bit, and an exact key tie with
-// the counter-hypothesis must give magnitude 1.
+// the counter-hypothesis must give magnitude 1. An extrinsic LLR has La taken
+// off, so with an a-priori beat it is left to the bit-exact comparison.
 task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t user);
   bb_qr_req_t request;
   bb_chan_row_t row;
@@ -271,6 +330,8 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
   row                          = bb_chan_row_t'(row_bits);
   vector                       = '0;
   vector.y                     = corner_y[vector_key];
+  vector.prior                 = corner_prior.exists(vector_key) ? corner_prior[vector_key] : '0;
+  vector.meta.flags.apriori_used = corner_prior.exists(vector_key);
   vector.meta.subcarrier       = user.subcarrier;
   vector.meta.symbol           = user.symbol;
   vector.meta.pkt_id           = user.pkt_id;
@@ -351,6 +412,10 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
       counter = -1;
       for (int e = 1; e < count && counter < 0; e++)
         if (label_bit(2 * int'(path[e][rho]) - int'((1 << m) - 1), m, label) != own) counter = e;
+      if (settings[1] && corner_prior.exists(vector_key)) begin
+        corner_extrinsic++;
+        continue;
+      end
       corner_llrs++;
       if (own ? (llr >= 0) : (llr <= 0))
         fail($sformatf("pkt %0d sym %0d sc %0d slot %0d: LLR %0d, best path bit %0b",
@@ -365,8 +430,8 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
   end
 endtask
 
-// Runs alongside the monitor. Without a-priori beats the extrinsic LLR equals
-// the a-posteriori one, so the check holds in both modes.
+// Runs alongside the monitor. Without an a-priori beat the extrinsic LLR
+// equals the a-posteriori one, so the check holds in both modes.
 task automatic corner_watch();
   forever begin
     @(negedge clk);
@@ -381,6 +446,7 @@ endtask
 task automatic corner_start(input string name);
   corner_checked        = 0;
   corner_llrs           = 0;
+  corner_extrinsic      = 0;
   corner_ties           = '{0, 0};
   corner_midpoints      = 0;
   corner_points         = 0;
@@ -400,6 +466,9 @@ task automatic corner_finish(input string name);
   foreach (corner_packets[n]) vectors += corner_vector_count(n);
   $display("figures: best path checked on %0d vectors, %0d LLRs, exact ties %0d (l2) %0d (l-inf)",
            corner_checked, corner_llrs, corner_ties[0], corner_ties[1]);
+  if (corner_extrinsic > 0)
+    $display("figures: %0d extrinsic LLRs with a-priori input left to the scoreboard",
+             corner_extrinsic);
   $display("figures: zero diagonals at sorted positions 0..3: %0d %0d %0d %0d",
            corner_zero_diag[0], corner_zero_diag[1], corner_zero_diag[2], corner_zero_diag[3]);
   $display("figures: y~ on a midpoint %0d, on a point %0d, clamped %0d, saturated final keys %0d",
@@ -409,6 +478,9 @@ task automatic corner_finish(input string name);
   require(sb.ready_out == vectors && corner_checked == vectors, $sformatf(
           "%s: %0d ready and %0d checked of %0d vectors", name, sb.ready_out, corner_checked,
           vectors));
+  require(sb.apriori_used_out == corner_priors.size() && sb.apriori_err_out == 0, $sformatf(
+          "%s: %0d vectors joined with a-priori beats of %0d", name, sb.apriori_used_out,
+          corner_priors.size()));
 endtask
 
 // zero columns and rank-deficient channels, zero diagonal at every sorted position
@@ -421,7 +493,7 @@ task automatic test_rank_deficient();
             "rank_deficient: no zero diagonal at sorted position %0d", k));
 endtask
 
-// full-scale channel and vectors at g = 0xFFFF
+// full-scale channel, vectors and a-priori LLRs at g = 0xFFFF
 task automatic test_saturation();
   corner_start("saturation");
   foreach (corner_packets[n])
