@@ -229,12 +229,24 @@ def bb_model_lib_parts(columns):
     return h
 
 
+def random_priors(rng, packet):
+    for key in packet.vectors:
+        packet.priors[key] = [int(v) for v in rng.integers(-128, 128, 40)]
+
+
 def rank_deficient(rng):
-    return [
+    packets = [
         rank_deficient_packet(rng, "rank_4x2", 2, [1, 2], 28.0, settings_word()),
         rank_deficient_packet(rng, "rank_4x3", 3, [0, 3, 1], 30.0, settings_word(linf=True)),
         rank_deficient_packet(rng, "rank_4x4", 4, [2, 4, 0, 1], 32.0, settings_word(shift=1)),
+        # a zero diagonal takes no a-priori metric and gives zero LLRs, extrinsic too
+        rank_deficient_packet(rng, "rank_prior_4x3", 3, [2, 1, 0], 30.0, settings_word(scale=3)),
+        rank_deficient_packet(rng, "rank_prior_4x4", 4, [1, 3, 0, 2], 32.0,
+                              settings_word(extrinsic=True, scale=1)),
     ]
+    for packet in packets[-2:]:
+        random_priors(rng, packet)
+    return packets
 
 
 # ---------------------------------------------------------------------------
