@@ -215,7 +215,7 @@ function automatic void corner_split(input string line, output string tokens[$])
       if (token.len() > 0) tokens.push_back(token);
       token = "";
     end else begin
-      token = {token, string'(line[n])};
+      token = {token, line.substr(n, n)};
     end
   end
   if (token.len() > 0) tokens.push_back(token);
