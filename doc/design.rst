@@ -265,6 +265,15 @@ model, checks markers against the vectors they account for, checks every
 timestamp against the cycle its vector was accepted and the latency of every
 vector, and checks the event counters.
 
+The corner-case tests read their packets from case files in
+``dv/tests/cases`` (``corner_*.txt``), which ``dv/py/bb_corner_cases.py``
+writes from named seeds and checks against the model's QR as it goes, for
+example that a zero diagonal lands on the sorted position the case names.
+Besides the scoreboard, these tests run the model's lane on every ready
+vector again and take the best path from its final list. Every LLR must carry
+that path's bit as its sign, and an exact key tie with the counter-hypothesis
+must give magnitude 1.
+
 Unit benches cover the hardest units: the QR against a floating-point QR
 (``unit_qr``) and bit-exactly against the model (``unit_qr_exact``), the
 engine against a brute-force search (``unit_kbest``), the lane bit-exactly
@@ -304,4 +313,10 @@ and the front end, output and registers (``unit_front``, ``unit_output``,
    * - survivors exactly the 16 smallest, metrics never decrease, LLR signs
      - ``unit_lane``, ``unit_kbest``, assertions in the level and LLR unit
    * - zero column, rank-deficient and full-scale channels
-     - ``unit_qr``, ``unit_qr_exact``, ``unit_lane``
+     - ``unit_qr``, ``unit_qr_exact``, ``unit_lane``, ``top_rank_deficient``,
+       ``top_saturation``
+   * - exact distance ties in both norms, LLR signs against the best path
+     - ``top_ties``, ``unit_lane``
+   * - 4x2 packet directly followed by a multi-user 4x4 packet with mixed
+       modulations
+     - ``top_shape_switch``

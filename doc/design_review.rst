@@ -87,7 +87,9 @@ Runs that have not been made are said so in their row.
      - medium
      - A-posteriori magnitudes are raised to at least 1.
      - ``unit_lane`` (tie cases in both norms with the sign check);
-       ``unit_kbest`` (exact-lattice ties).
+       ``unit_kbest`` (exact-lattice ties); ``top_ties`` (vectors on
+       midpoints and points in both norms, sign and magnitude checked
+       against the model's best path).
    * - R8
      - With a-priori LLRs at 1024-QAM a point outside a survivor's 16
        nearest can have the smaller total metric.
@@ -152,7 +154,8 @@ Runs that have not been made are said so in their row.
        e = b, no a-priori term), so the healthy streams keep 16 distinct
        paths.
      - ``unit_lane`` and ``unit_kbest`` (zero-diagonal cases);
-       ``unit_qr`` (zero column).
+       ``unit_qr`` (zero column); ``top_rank_deficient`` (zero diagonal at
+       every sorted position in 4x2, 4x3 and 4x4 packets).
    * - S4
      - A second overrun finds the only marker slot still holding the first
        marker, so one of the two markers, with its count, is lost.
