@@ -54,14 +54,9 @@ class Packet:
         self.notes.append(note)
         return len(self.channels) - 1
 
-    def parts(self, sc):
-        h = np.zeros((4, 4, 2), dtype=np.int32)
-        h[:self.n_s, :, 0] = self.channels[sc].real
-        h[:self.n_s, :, 1] = self.channels[sc].imag
-        return h
-
     def row(self, sc):
-        return bb_model_lib.qr(self.parts(sc), self.n_s, self.mods[:self.n_s], self.g)
+        return bb_model_lib.qr(channel_parts(self.channels[sc]), self.n_s, self.mods[:self.n_s],
+                               self.g)
 
     def received(self, rng, sc, points=None):
         """y = H x + noise at the packet's scale, x random unless given."""
@@ -155,7 +150,6 @@ def rank_deficient_packet(rng, name, n_s, mods, snr_db, settings):
         if user_at is not None:
             position, user = user_at
             assert row["perm"][position] == user, f"{name} sc {index}: perm {row['perm']}"
-        return row
 
     add_checked(rayleigh_columns(rng, n_s), "regular channel", [])
 
@@ -174,12 +168,12 @@ def rank_deficient_packet(rng, name, n_s, mods, snr_db, settings):
                     list(range(count)))
 
     # a column equal after scaling to the one sorted just below it, so the
-    # zero diagonal sits at sorted position t
+    # zero diagonal sits at the higher of the two positions
     for position in range(1, n_s):
         for repeat in range(2):
             for attempt in range(2000):
                 columns = rayleigh_columns(rng, n_s, powers=rng.uniform(0.3, 3.0, n_s))
-                base = sorted_qr(bb_model_lib_parts(columns), n_s, mods, g)[0]
+                base = sorted_qr(channel_parts(columns), n_s, mods, g)[0]
                 lower = base[position - 1]
                 higher = [u for u in base[position:] if u > lower]
                 if not higher:
@@ -200,7 +194,7 @@ def rank_deficient_packet(rng, name, n_s, mods, snr_db, settings):
             else:
                 sys.exit(f"{name}: no zero diagonal at sorted position {position}")
 
-    # rank-deficient H with no zero diagonal in fixed point
+    # rank-deficient H, with whatever small diagonal the fixed point leaves
     for repeat in range(2):
         columns = rayleigh_columns(rng, n_s, powers=np.full(n_s, 0.5))
         if n_s == 2:
@@ -221,7 +215,7 @@ def rank_deficient_packet(rng, name, n_s, mods, snr_db, settings):
     return packet
 
 
-def bb_model_lib_parts(columns):
+def channel_parts(columns):
     n_s = len(columns)
     h = np.zeros((4, 4, 2), dtype=np.int32)
     h[:n_s, :, 0] = np.real(columns)
@@ -367,7 +361,7 @@ def aligned_channel(rng, n_s, mods, g):
             # smaller entries for dense constellations keep r * s inside t
             scale = 4000 if mods[j] < 3 else 12000
             columns[j, antennas[j]] = rng.integers(scale // 4, scale)
-        parts = bb_model_lib_parts(columns)
+        parts = channel_parts(columns)
         row = bb_model_lib.qr(parts, n_s, mods, g)
         if np.all(row["r_off"] == 0) and min(row["r_diag"][:n_s]) > 0:
             return columns, row
@@ -396,10 +390,10 @@ def tie_targets(rng, row, n_s, kind):
 def solve_vector(row, targets, n_s, g):
     """A vector whose y~ hits the targets exactly, by a local search from y = 2 t."""
     y = np.zeros(4, dtype=complex)
-    perm_inverse = {}
+    antenna_of = {}
     for k in range(n_s):
         antenna = int(np.argmax(np.abs(row["qh"][k])))
-        perm_inverse[k] = antenna
+        antenna_of[k] = antenna
         y[antenna] = complex(2 * targets[2 * k], 2 * targets[2 * k + 1])
     for sweep in range(40):
         ytil = rotate(row, y, g)
@@ -410,9 +404,9 @@ def solve_vector(row, targets, n_s, g):
             k, axis = divmod(rho, 2)
             step = np.sign(targets[rho] - ytil[rho])
             if axis == 0:
-                y[perm_inverse[k]] += step
+                y[antenna_of[k]] += step
             else:
-                y[perm_inverse[k]] += 1j * step
+                y[antenna_of[k]] += 1j * step
     return None
 
 
