@@ -274,10 +274,9 @@ and counted (FRAMING_DROP). Within an open packet, beats are placed by count,
 and the subcarrier and column fields of beats after the first are not checked.
 
 The sorted QR accepts one matrix every second cycle, so with N_s = 1 the
-channel input is held off to one beat every second cycle. A one-beat buffer
-in front of the QR lets the first two beats of a burst pass in consecutive
-cycles. The last QR row of a
-packet is written within 2 N_sc + 200 cycles of its last channel beat, and
+channel input is held off to one beat every second cycle. The input slice and
+a one-beat buffer in front of the QR let the first three beats of a burst pass
+the port in consecutive cycles. The last QR row of a packet is written within 2 N_sc + 200 cycles of its last channel beat, and
 then the bank is READY.
 
 Length errors raise CHANNEL_LENGTH:
@@ -305,7 +304,7 @@ TREADY low. Within an open packet, symbols are delimited by TLAST, and the
 packet is finished after N_sym TLASTs. TUSER symbol and packet id are carried
 to the output but not checked after the opening vector.
 
-Each vector is checked when it is accepted:
+Each vector is checked when it is joined:
 
 * subcarrier index not below N_sc: zero LLRs, index error flag, INDEX_ERROR;
 * the packet's channel rows for this subcarrier are not written (bank not
@@ -339,7 +338,9 @@ A vector without the flag never waits for the a-priori input. Beats on
 
 While no a-priori beat is at the join, a flagged vector waits, for at most
 PRIOR_WAIT cycles (register 0x00C, W below). The wait is counted in the
-edges at which the vector is at the join and no a-priori beat is. Edges at
+edges at which the vector is at the join and no a-priori beat is, also while
+the vector is held for another reason (an opening vector waiting for its
+descriptor, or enable low). Edges at
 which an older beat is dropped are not counted, and the count starts again
 for every vector. At the edge where the count would exceed W, the vector is
 joined alone with zero a-priori LLRs, the a-priori error flag and
