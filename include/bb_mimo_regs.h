@@ -6,6 +6,7 @@
 #define BB_REG_ID                 0x000u
 #define BB_REG_CTRL               0x004u
 #define BB_REG_SETTINGS           0x008u
+#define BB_REG_PRIOR_WAIT         0x00Cu
 #define BB_REG_TIME_LO            0x010u
 #define BB_REG_TIME_HI            0x014u
 #define BB_REG_TIME_LOAD_LO       0x018u
@@ -51,6 +52,11 @@
 #define BB_NORM_LINF              1u
 #define BB_LLR_APOSTERIORI        0u
 #define BB_LLR_EXTRINSIC          1u
+
+/* PRIOR_WAIT: cycles a flagged vector waits for its a-priori beat */
+#define BB_PRIOR_WAIT_SHIFT       0
+#define BB_PRIOR_WAIT_MASK        0x0000FFFFu
+#define BB_PRIOR_WAIT_RESET       0x00000100u
 
 /* TIME_CMD and DESC_PUSH */
 #define BB_TIME_CMD_LOAD_MASK     0x00000001u

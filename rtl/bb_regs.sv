@@ -1,7 +1,9 @@
 // APB register block
 //
 // Decodes APB4 accesses, which complete in the cycle PENABLE is high, into the
-// control, settings, time and descriptor staging registers. Event pulses set
+// control, settings, time and descriptor staging registers. Read data and
+// PSLVERR are registered in the setup phase, so nothing on the APB outputs
+// depends on the APB inputs of the same cycle. Event pulses set
 // sticky STATUS bits, update LAST_EVENT and feed saturating counters in the
 // cycle they arrive, so a W1C or a counter clear in the same cycle loses to
 // the event. Commands (time load, descriptor push) leave as registered pulses.
@@ -10,32 +12,33 @@ module bb_regs
 #(
     parameter bb_cfg_t CFG = BB_CFG_PRODUCT
 ) (
-    input  logic                                       clk,
+    input  logic                                             clk,
     // the assertions use rst_n in disable iff
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                       rst_n,
+    input  logic                                             rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic         [         11:0]               paddr,
-    input  logic                                       psel,
-    input  logic                                       penable,
-    input  logic                                       pwrite,
-    input  logic         [         31:0]               pwdata,
-    input  logic         [          3:0]               pstrb,
-    input  logic         [          2:0]               pprot,
-    output logic         [         31:0]               prdata,
-    output logic                                       pready,
-    output logic                                       pslverr,
-    output logic                                       irq,
-    output logic                                       enable,
-    output bb_settings_t                               settings,
-    output logic                                       desc_push,
-    output bb_desc_t                                   desc,
-    output logic                                       time_load,
-    output logic         [BB_TIME_W-1:0]               time_load_value,
-    input  logic         [BB_TIME_W-1:0]               time_base,
-    input  logic         [          2:0]               queue_count,
-    input  bb_events_t                                 events,
-    input  logic         [BB_EVENTS-1:0][BB_PKT_W-1:0] event_pkt
+    input  logic         [               11:0]               paddr,
+    input  logic                                             psel,
+    input  logic                                             penable,
+    input  logic                                             pwrite,
+    input  logic         [               31:0]               pwdata,
+    input  logic         [                3:0]               pstrb,
+    input  logic         [                2:0]               pprot,
+    output logic         [               31:0]               prdata,
+    output logic                                             pready,
+    output logic                                             pslverr,
+    output logic                                             irq,
+    output logic                                             enable,
+    output bb_settings_t                                     settings,
+    output logic         [BB_PRIOR_WAIT_W-1:0]               prior_wait,
+    output logic                                             desc_push,
+    output bb_desc_t                                         desc,
+    output logic                                             time_load,
+    output logic         [      BB_TIME_W-1:0]               time_load_value,
+    input  logic         [      BB_TIME_W-1:0]               time_base,
+    input  logic         [                2:0]               queue_count,
+    input  bb_events_t                                       events,
+    input  logic         [      BB_EVENTS-1:0][BB_PKT_W-1:0] event_pkt
 );
 
   localparam int unsigned WORD_ADDR_W = 10;
@@ -46,6 +49,7 @@ module bb_regs
   localparam logic [WORD_ADDR_W-1:0] A_ID = 10'h000;
   localparam logic [WORD_ADDR_W-1:0] A_CTRL = 10'h001;
   localparam logic [WORD_ADDR_W-1:0] A_SETTINGS = 10'h002;
+  localparam logic [WORD_ADDR_W-1:0] A_PRIOR_WAIT = 10'h003;
   localparam logic [WORD_ADDR_W-1:0] A_TIME_LO = 10'h004;
   localparam logic [WORD_ADDR_W-1:0] A_TIME_HI = 10'h005;
   localparam logic [WORD_ADDR_W-1:0] A_TIME_LOAD_LO = 10'h006;
@@ -79,9 +83,10 @@ module bb_regs
   localparam int unsigned LAST_PKT = 8;
 
   logic                                                 unused_byte;
+  logic                                                 setup;
   logic                                                 access;
   logic                                                 write;
-  logic                                                 read;
+  logic                                                 read_setup;
   logic           [      WORD_ADDR_W-1:0]               word;
   logic                                                 mapped;
   logic                                                 count_sel;
@@ -89,6 +94,7 @@ module bb_regs
 
   logic                                                 enable_q;
   bb_settings_t                                         settings_q;
+  logic           [  BB_PRIOR_WAIT_W-1:0]               prior_wait_q;
   logic           [                 31:0]               time_hi_q;
   logic           [                 31:0]               load_lo_q;
   logic           [                 31:0]               load_hi_q;
@@ -111,11 +117,14 @@ module bb_regs
   logic           [                  3:0]               lowest_code;
   logic           [         BB_PKT_W-1:0]               lowest_pkt;
   logic           [                 31:0]               read_data;
+  logic           [                 31:0]               prdata_q;
+  logic                                                 pslverr_q;
 
   // APB decode
+  assign setup = rst_n && psel && !penable;
   assign access = rst_n && psel && penable;
   assign write = access && pwrite;
-  assign read = access && !pwrite;
+  assign read_setup = setup && !pwrite;
   assign word = paddr[11:2];
   assign unused_byte = ^paddr[1:0];
   assign count_sel = (word >= A_COUNT_FIRST) && (word <= A_COUNT_LAST);
@@ -123,7 +132,7 @@ module bb_regs
 
   always_comb begin
     case (word)
-      A_ID, A_CTRL, A_SETTINGS, A_TIME_LO, A_TIME_HI, A_TIME_LOAD_LO, A_TIME_LOAD_HI, A_TIME_CMD,
+      A_ID, A_CTRL, A_SETTINGS, A_PRIOR_WAIT, A_TIME_LO, A_TIME_HI, A_TIME_LOAD_LO, A_TIME_LOAD_HI, A_TIME_CMD,
       A_DESC_ID, A_DESC_NSC, A_DESC_NSYM, A_DESC_STREAMS, A_DESC_G, A_DESC_DEADLINE_LO,
       A_DESC_DEADLINE_HI, A_DESC_PUSH, A_QUEUE_STATUS, A_STATUS, A_IRQ_ENABLE, A_LAST_EVENT:
       mapped = 1'b1;
@@ -131,9 +140,20 @@ module bb_regs
     endcase
   end
 
+  // read data and error, captured in the setup phase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else begin
+      prdata_q  <= read_setup ? read_data : '0;
+      pslverr_q <= setup && !mapped;
+    end
+  end
+
   assign pready  = rst_n;
-  assign pslverr = access && !mapped;
-  assign prdata  = read ? read_data : '0;
+  assign pslverr = pslverr_q;
+  assign prdata  = prdata_q;
 
   // events by code
   always_comb begin
@@ -182,6 +202,7 @@ module bb_regs
         read_data[SET_CLIP+:7] = settings_q.clip;
         read_data[SET_SCALE+:3] = settings_q.apriori_scale;
       end
+      A_PRIOR_WAIT: read_data[BB_PRIOR_WAIT_W-1:0] = prior_wait_q;
       A_TIME_LO: read_data = time_base[31:0];
       A_TIME_HI: read_data = time_hi_q;
       A_TIME_LOAD_LO: read_data = load_lo_q;
@@ -220,6 +241,7 @@ module bb_regs
     if (!rst_n) begin
       enable_q <= 1'b1;
       settings_q <= BB_SETTINGS_RESET;
+      prior_wait_q <= BB_PRIOR_WAIT_RESET;
       time_hi_q <= '0;
       load_lo_q <= '0;
       load_hi_q <= '0;
@@ -238,7 +260,7 @@ module bb_regs
       time_load <= write && (word == A_TIME_CMD) && pwdata[0];
       desc_push <= write && (word == A_DESC_PUSH) && pwdata[0];
 
-      if (read && (word == A_TIME_LO)) begin
+      if (read_setup && (word == A_TIME_LO)) begin
         time_hi_q <= time_base[63:32];
       end
 
@@ -252,6 +274,7 @@ module bb_regs
             settings_q.clip <= pwdata[SET_CLIP+:7];
             settings_q.apriori_scale <= pwdata[SET_SCALE+:3];
           end
+          A_PRIOR_WAIT: prior_wait_q <= pwdata[BB_PRIOR_WAIT_W-1:0];
           A_TIME_LOAD_LO: load_lo_q <= pwdata;
           A_TIME_LOAD_HI: load_hi_q <= pwdata;
           A_DESC_ID: desc_id_q <= pwdata[BB_PKT_W-1:0];
@@ -313,6 +336,7 @@ module bb_regs
   // outputs
   assign enable = enable_q;
   assign settings = settings_q;
+  assign prior_wait = prior_wait_q;
   assign time_load_value = {load_hi_q, load_lo_q};
   assign desc = '{
           deadline: {desc_deadline_hi_q, desc_deadline_lo_q},
@@ -344,6 +368,17 @@ module bb_regs
   assert property (@(posedge clk) rst_n |-> pready);
   a_error_only_on_access :
   assert property (@(posedge clk) disable iff (!assert_armed[1]) pslverr |-> psel && penable);
+  a_data_only_on_read :
+  assert property (@(posedge clk) disable iff (!assert_armed[1])
+      prdata != '0 |-> psel && penable && !pwrite);
+  // the host holds the address and direction from setup to access
+  a_apb_stable :
+  assert property (@(posedge clk) disable iff (!assert_armed[1])
+      setup |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ));
   a_push_pulse :
   assert property (@(posedge clk) disable iff (!assert_armed[1]) desc_push |=> !desc_push);
   a_load_pulse :

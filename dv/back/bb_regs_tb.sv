@@ -12,27 +12,28 @@ module bb_regs_tb;
     bit [10:0] events_on_access;  // event codes raised in the access cycle
   } op_t;
 
-  logic                                       clk;
-  logic                                       rst_n;
-  logic         [         11:0]               paddr;
-  logic                                       psel;
-  logic                                       penable;
-  logic                                       pwrite;
-  logic         [         31:0]               pwdata;
-  logic         [         31:0]               prdata;
-  logic                                       pready;
-  logic                                       pslverr;
-  logic                                       irq;
-  logic                                       enable;
-  bb_settings_t                               settings;
-  logic                                       desc_push;
-  bb_desc_t                                   desc;
-  logic                                       time_load;
-  logic         [BB_TIME_W-1:0]               time_load_value;
-  logic         [BB_TIME_W-1:0]               time_base;
-  logic         [          2:0]               queue_count;
-  bb_events_t                                 events;
-  logic         [BB_EVENTS-1:0][BB_PKT_W-1:0] event_pkt;
+  logic                                             clk;
+  logic                                             rst_n;
+  logic         [               11:0]               paddr;
+  logic                                             psel;
+  logic                                             penable;
+  logic                                             pwrite;
+  logic         [               31:0]               pwdata;
+  logic         [               31:0]               prdata;
+  logic                                             pready;
+  logic                                             pslverr;
+  logic                                             irq;
+  logic                                             enable;
+  bb_settings_t                                     settings;
+  logic         [BB_PRIOR_WAIT_W-1:0]               prior_wait;
+  logic                                             desc_push;
+  bb_desc_t                                         desc;
+  logic                                             time_load;
+  logic         [      BB_TIME_W-1:0]               time_load_value;
+  logic         [      BB_TIME_W-1:0]               time_base;
+  logic         [                2:0]               queue_count;
+  bb_events_t                                       events;
+  logic         [      BB_EVENTS-1:0][BB_PKT_W-1:0] event_pkt;
 
   bb_regs #(
       .CFG(BB_CFG_PRODUCT)
@@ -52,6 +53,7 @@ module bb_regs_tb;
       .irq            (irq),
       .enable         (enable),
       .settings       (settings),
+      .prior_wait     (prior_wait),
       .desc_push      (desc_push),
       .desc           (desc),
       .time_load      (time_load),
@@ -83,13 +85,14 @@ module bb_regs_tb;
   // model
   bit  [31:0] m_ctrl;
   bit  [31:0] m_settings;
+  bit  [31:0] m_prior_wait;
   bit  [31:0] m_time_hi;
-  bit  [31:0] m_stage                             [12'h018 : 12'h01C];
-  bit  [31:0] m_desc                              [12'h040 : 12'h058];
+  bit  [31:0] m_stage                                                  [12'h018 : 12'h01C];
+  bit  [31:0] m_desc                                                   [12'h040 : 12'h058];
   bit  [10:0] m_status;
   bit  [10:0] m_irq_enable;
   bit  [31:0] m_last_event;
-  bit  [31:0] m_count                             [           EVENTS];
+  bit  [31:0] m_count                                                  [           EVENTS];
   bit         m_irq;
   bit  [63:0] m_time;
   bit         m_load_next;
@@ -98,11 +101,13 @@ module bb_regs_tb;
   int         cycle;
 
   // APB driver
-  op_t        ops                                 [                $];
+  op_t        ops                                                      [                $];
   op_t        current;
   int         phase;  // 0 idle, 1 setup, 2 access
   bit  [31:0] last_read;
   bit         last_error;
+  bit  [31:0] setup_read;  // read data and error as of the setup cycle
+  bit         setup_error;
 
   // event stimulus of the next cycle
   bit  [10:0] event_codes;
@@ -112,7 +117,7 @@ module bb_regs_tb;
   function automatic bit mapped(input bit [11:0] addr);
     bit [11:0] a = {addr[11:2], 2'b00};
     case (a)
-      12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h040, 12'h044,
+      12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h040, 12'h044,
       12'h048, 12'h04C, 12'h050, 12'h054, 12'h058, 12'h060, 12'h064, 12'h080, 12'h084, 12'h090:
       return 1'b1;
       default: return a >= 12'h0A0 && a <= 12'h0C8;
@@ -126,6 +131,7 @@ module bb_regs_tb;
       12'h000: return ID_VALUE;
       12'h004: return m_ctrl;
       12'h008: return m_settings;
+      12'h00C: return m_prior_wait;
       12'h010: return m_time[31:0];
       12'h014: return m_time_hi;
       12'h018, 12'h01C: return m_stage[a];
@@ -142,6 +148,7 @@ module bb_regs_tb;
     case (a)
       12'h004: return 32'h0000_0001;
       12'h008: return 32'h0007_7FF3;
+      12'h00C: return 32'h0000_FFFF;
       12'h040: return 32'h0000_00FF;
       12'h044: return 32'h0000_1FFF;
       12'h048: return 32'h0000_FFFF;
@@ -154,6 +161,7 @@ module bb_regs_tb;
   task automatic model_reset();
     m_ctrl = 32'h1;
     m_settings = 32'h0002_7F20;
+    m_prior_wait = 32'h0000_0100;
     m_time_hi = '0;
     foreach (m_stage[a]) m_stage[a] = '0;
     foreach (m_desc[a]) m_desc[a] = '0;
@@ -180,6 +188,8 @@ module bb_regs_tb;
         || settings.llr_shift !== m_settings[7:4] || settings.clip !== m_settings[14:8]
         || settings.apriori_scale !== m_settings[18:16])
       fail($sformatf("cycle %0d: settings %p", cycle, settings));
+    if (32'(prior_wait) !== m_prior_wait)
+      fail($sformatf("cycle %0d: prior_wait %h, expected %h", cycle, prior_wait, m_prior_wait));
     if (desc_push !== m_push) fail($sformatf("cycle %0d: desc_push %b", cycle, desc_push));
     if (desc_push) begin
       d = desc;
@@ -191,6 +201,41 @@ module bb_regs_tb;
           || d.deadline !== {m_desc[12'h058], m_desc[12'h054]})
         fail($sformatf("cycle %0d: pushed descriptor %p", cycle, d));
     end
+  endtask
+
+  // No APB output may follow an APB input of the same cycle: flip the inputs
+  // between the edges, look again, and put them back before the next edge.
+  task automatic check_registered_outputs();
+    logic [31:0] data_seen;
+    logic        error_seen;
+    logic        ready_seen;
+    logic [11:0] saved_addr;
+    logic        saved_sel;
+    logic        saved_enable;
+    logic        saved_write;
+    logic [31:0] saved_wdata;
+    data_seen = prdata;
+    error_seen = pslverr;
+    ready_seen = pready;
+    saved_addr = paddr;
+    saved_sel = psel;
+    saved_enable = penable;
+    saved_write = pwrite;
+    saved_wdata = pwdata;
+    paddr = ~saved_addr;
+    psel = !saved_sel;
+    penable = !saved_enable;
+    pwrite = !saved_write;
+    pwdata = ~saved_wdata;
+    #1;
+    if (prdata !== data_seen || pslverr !== error_seen || pready !== ready_seen)
+      fail($sformatf("cycle %0d: APB outputs follow same-cycle inputs", cycle));
+    paddr = saved_addr;
+    psel = saved_sel;
+    penable = saved_enable;
+    pwrite = saved_write;
+    pwdata = saved_wdata;
+    #1;
   endtask
 
   // one cycle: drive at the falling edge, check, advance the model
@@ -249,24 +294,27 @@ module bb_regs_tb;
     #1;
     check_outputs();
     if (access) begin
-      if (pslverr !== !mapped(current.addr))
+      if (pslverr !== setup_error)
         fail($sformatf("cycle %0d: PSLVERR %b at %h", cycle, pslverr, current.addr));
       if (!current.write) begin
         last_read  = prdata;
         last_error = pslverr;
-        if (prdata !== model_read(current.addr))
+        if (prdata !== setup_read)
           fail($sformatf(
-               "cycle %0d: read %h gave %h, expected %h",
-               cycle,
-               current.addr,
-               prdata,
-               model_read(
-                   current.addr
-               )
-               ));
+               "cycle %0d: read %h gave %h, expected %h", cycle, current.addr, prdata, setup_read));
+      end else if (prdata !== '0) begin
+        fail($sformatf("cycle %0d: PRDATA %h in a write", cycle, prdata));
       end
-    end else if (pslverr !== 1'b0) begin
-      fail($sformatf("cycle %0d: PSLVERR outside an access", cycle));
+    end else begin
+      if (pslverr !== 1'b0) fail($sformatf("cycle %0d: PSLVERR outside an access", cycle));
+      if (prdata !== '0) fail($sformatf("cycle %0d: PRDATA %h outside an access", cycle, prdata));
+    end
+    check_registered_outputs();
+
+    // the read data is taken from the model as of the setup cycle
+    if (phase == 1) begin
+      setup_read  = current.write ? '0 : model_read(current.addr);
+      setup_error = !mapped(current.addr);
     end
 
     // model: next state
@@ -287,11 +335,12 @@ module bb_regs_tb;
     m_load_next = 0;
     m_push = m_push_next;
     m_push_next = 0;
-    if (access && !current.write && a == 12'h010) m_time_hi = m_time[63:32];
+    if (phase == 1 && !current.write && a == 12'h010) m_time_hi = m_time[63:32];
     if (access && current.write && mapped(current.addr)) begin
       case (a)
         12'h004: m_ctrl = current.data & write_mask(a);
         12'h008: m_settings = current.data & write_mask(a);
+        12'h00C: m_prior_wait = current.data & write_mask(a);
         12'h018, 12'h01C: m_stage[a] = current.data;
         12'h020: m_load_next = current.data[0];
         12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054, 12'h058:
