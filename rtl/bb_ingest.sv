@@ -1,7 +1,9 @@
 // Ingest: channel input, data input and descriptor queue
 //
-// Ties the channel side and the data side to the descriptor queue and merges
-// their events into one event word for the register block.
+// Each stream input passes a two-entry register slice, so every TREADY at the
+// ports is a flop. The channel side and the data side take beats from the
+// slice heads and share the descriptor queue, and their events are merged
+// into one event word for the register block.
 module bb_ingest #(
     parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
     parameter type req_t = bb_pkg::bb_qr_req_t,
@@ -15,15 +17,16 @@ module bb_ingest #(
     input logic rst_n,
 
     // register block and time base
-    input  logic                                                    enable,
-    input  bb_pkg::bb_settings_t                                    settings,
-    input  logic                                                    desc_push,
-    input  desc_t                                                   desc,
-    output logic                 [          COUNT_W-1:0]            queue_count,
-    input  logic                 [bb_pkg::BB_TIME_W-1:0]            time_base,
-    input  logic                                                    cycle_parity,
-    output bb_pkg::bb_events_t                                      events,
-    output logic                 [bb_pkg::BB_EVENTS-1:0][PKT_W-1:0] event_pkt,
+    input  logic                                                          enable,
+    input  bb_pkg::bb_settings_t                                          settings,
+    input  logic                                                          desc_push,
+    input  desc_t                                                         desc,
+    output logic                 [                COUNT_W-1:0]            queue_count,
+    input  logic                 [      bb_pkg::BB_TIME_W-1:0]            time_base,
+    input  logic                                                          cycle_parity,
+    input  logic                 [bb_pkg::BB_PRIOR_WAIT_W-1:0]            prior_wait,
+    output bb_pkg::bb_events_t                                            events,
+    output logic                 [      bb_pkg::BB_EVENTS-1:0][PKT_W-1:0] event_pkt,
 
     // channel stream
     input  logic                          s_axis_chan_tvalid,
@@ -72,6 +75,80 @@ module bb_ingest #(
   import bb_pkg::*;
 
   localparam int unsigned TAG_W = $clog2(2 * CFG.desc_depth);
+
+  // input slices
+  typedef struct packed {
+    logic [127:0]  data;
+    bb_chan_user_t user;
+    logic          last;
+  } chan_beat_t;
+
+  typedef struct packed {
+    logic [127:0] data;
+    bb_rx_user_t  user;
+    logic         last;
+  } rx_beat_t;
+
+  typedef struct packed {
+    logic [BB_LLR_BITS-1:0] data;
+    bb_prior_user_t         user;
+  } prior_beat_t;
+
+  chan_beat_t  chan_in;
+  chan_beat_t  chan_head;
+  logic        chan_valid;
+  logic        chan_ready;
+  rx_beat_t    rx_in;
+  rx_beat_t    rx_head;
+  logic        rx_valid;
+  logic        rx_ready;
+  prior_beat_t prior_in;
+  prior_beat_t prior_head;
+  logic        prior_valid;
+  logic        prior_ready;
+
+  assign chan_in  = '{data: s_axis_chan_tdata, user: s_axis_chan_tuser, last: s_axis_chan_tlast};
+  assign rx_in    = '{data: s_axis_rx_tdata, user: s_axis_rx_tuser, last: s_axis_rx_tlast};
+  assign prior_in = '{data: s_axis_prior_tdata, user: s_axis_prior_tuser};
+
+  bb_axis_slice #(
+      .payload_t(chan_beat_t)
+  ) u_chan_slice (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (s_axis_chan_tvalid),
+      .in_ready   (s_axis_chan_tready),
+      .in_payload (chan_in),
+      .out_valid  (chan_valid),
+      .out_ready  (chan_ready),
+      .out_payload(chan_head)
+  );
+
+  bb_axis_slice #(
+      .payload_t(rx_beat_t)
+  ) u_rx_slice (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (s_axis_rx_tvalid),
+      .in_ready   (s_axis_rx_tready),
+      .in_payload (rx_in),
+      .out_valid  (rx_valid),
+      .out_ready  (rx_ready),
+      .out_payload(rx_head)
+  );
+
+  bb_axis_slice #(
+      .payload_t(prior_beat_t)
+  ) u_prior_slice (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (s_axis_prior_tvalid),
+      .in_ready   (s_axis_prior_tready),
+      .in_payload (prior_in),
+      .out_valid  (prior_valid),
+      .out_ready  (prior_ready),
+      .out_payload(prior_head)
+  );
 
   // queue links
   logic  [PKT_W-1:0] chan_probe_id;
@@ -172,11 +249,11 @@ module bb_ingest #(
       .rst_n              (rst_n),
       .enable             (enable),
       .settings           (settings),
-      .s_axis_chan_tvalid (s_axis_chan_tvalid),
-      .s_axis_chan_tready (s_axis_chan_tready),
-      .s_axis_chan_tdata  (s_axis_chan_tdata),
-      .s_axis_chan_tuser  (s_axis_chan_tuser),
-      .s_axis_chan_tlast  (s_axis_chan_tlast),
+      .chan_valid         (chan_valid),
+      .chan_ready         (chan_ready),
+      .chan_data          (chan_head.data),
+      .chan_user          (chan_head.user),
+      .chan_last          (chan_head.last),
       .probe_id           (chan_probe_id),
       .queue_ahead        (chan_ahead),
       .queue_hit          (chan_hit),
@@ -211,15 +288,16 @@ module bb_ingest #(
       .rst_n              (rst_n),
       .enable             (enable),
       .cycle_parity       (cycle_parity),
-      .s_axis_rx_tvalid   (s_axis_rx_tvalid),
-      .s_axis_rx_tready   (s_axis_rx_tready),
-      .s_axis_rx_tdata    (s_axis_rx_tdata),
-      .s_axis_rx_tuser    (s_axis_rx_tuser),
-      .s_axis_rx_tlast    (s_axis_rx_tlast),
-      .s_axis_prior_tvalid(s_axis_prior_tvalid),
-      .s_axis_prior_tready(s_axis_prior_tready),
-      .s_axis_prior_tdata (s_axis_prior_tdata),
-      .s_axis_prior_tuser (s_axis_prior_tuser),
+      .prior_wait         (prior_wait),
+      .rx_valid           (rx_valid),
+      .rx_ready           (rx_ready),
+      .rx_data            (rx_head.data),
+      .rx_user            (rx_head.user),
+      .rx_last            (rx_head.last),
+      .prior_valid        (prior_valid),
+      .prior_ready        (prior_ready),
+      .prior_data         (prior_head.data),
+      .prior_user         (prior_head.user),
       .probe_id           (data_probe_id),
       .queue_ahead        (data_ahead),
       .queue_hit          (data_hit),

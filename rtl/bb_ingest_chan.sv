@@ -1,11 +1,11 @@
 // Channel input
 //
-// Frames the channel stream by packet id against the descriptor queue, claims
-// a free bank at the start beat and gathers the N_s column beats of each
-// subcarrier into one request for the sorted QR. The QR request is a single
-// register, and the beat that completes a subcarrier waits until it is empty,
-// which paces the input to the QR rate. Length errors end the packet early or
-// discard the beats past its end.
+// Takes channel beats from the head of the input slice, frames them by packet
+// id against the descriptor queue, claims a free bank at the start beat and
+// gathers the N_s column beats of each subcarrier into one request for the
+// sorted QR. The QR request is a single register, and the beat that completes
+// a subcarrier waits until it is empty, which paces the input to the QR rate.
+// Length errors end the packet early or discard the beats past its end.
 module bb_ingest_chan #(
     parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
     parameter type req_t = bb_pkg::bb_qr_req_t,
@@ -22,12 +22,12 @@ module bb_ingest_chan #(
     input logic                 enable,
     input bb_pkg::bb_settings_t settings,
 
-    // channel stream
-    input  logic                          s_axis_chan_tvalid,
-    output logic                          s_axis_chan_tready,
-    input  logic                  [127:0] s_axis_chan_tdata,
-    input  bb_pkg::bb_chan_user_t         s_axis_chan_tuser,
-    input  logic                          s_axis_chan_tlast,
+    // channel stream, head of the input slice
+    input  logic                          chan_valid,
+    output logic                          chan_ready,
+    input  logic                  [127:0] chan_data,
+    input  bb_pkg::bb_chan_user_t         chan_user,
+    input  logic                          chan_last,
 
     // descriptor queue
     output logic  [PKT_W-1:0] probe_id,
@@ -110,10 +110,10 @@ module bb_ingest_chan #(
   req_t                                       req_q;
   logic                                       issue;
 
-  assign beat = s_axis_chan_tvalid && s_axis_chan_tready;
-  assign start_beat = (s_axis_chan_tuser.subcarrier == '0) && (s_axis_chan_tuser.column == '0);
+  assign beat = chan_valid && chan_ready;
+  assign start_beat = (chan_user.subcarrier == '0) && (chan_user.column == '0);
   assign first_free = !bank_free[0];
-  assign probe_id = s_axis_chan_tuser.pkt_id;
+  assign probe_id = chan_user.pkt_id;
 
   // a start beat takes the packet context from the queue
   always_comb begin
@@ -147,7 +147,7 @@ module bb_ingest_chan #(
   assign can_open = enable && queue_ahead;
 
   always_comb begin
-    s_axis_chan_tready = 1'b1;
+    chan_ready = 1'b1;
     open_now = 1'b0;
     take = 1'b0;
     take_drop = 1'b0;
@@ -156,26 +156,23 @@ module bb_ingest_chan #(
     unique case (state_q)
       CHAN_IDLE: begin
         if (start_beat && !can_open) begin
-          s_axis_chan_tready = 1'b0;
+          chan_ready = 1'b0;
         end else if (start_beat && queue_hit && queue_hit_data_done) begin
           take = beat;
           take_drop = 1'b1;
           ev_channel_drop = beat;
         end else if (start_beat && queue_hit) begin
-          s_axis_chan_tready = (|bank_free) && !(last_column && req_valid_q);
+          chan_ready = (|bank_free) && !(last_column && req_valid_q);
           open_now = beat;
           take = beat;
         end else begin
           ev_framing_drop = beat;
         end
       end
-      CHAN_OPEN: s_axis_chan_tready = !(last_column && req_valid_q);
+      CHAN_OPEN: chan_ready = !(last_column && req_valid_q);
       CHAN_REJECT: ev_framing_drop = beat;
       default: ;
     endcase
-    if (!rst_n) begin
-      s_axis_chan_tready = 1'b0;
-    end
   end
 
   assign in_packet = open_now || ((state_q == CHAN_OPEN) && beat);
@@ -194,7 +191,7 @@ module bb_ingest_chan #(
     if (in_packet) begin
       issue = last_column;
       state_next = CHAN_OPEN;
-      if (s_axis_chan_tlast) begin
+      if (chan_last) begin
         chan_end = 1'b1;
         chan_end_rows = last_column ? cur_index + 1'b1 : cur_index;
         ev_channel_length = !last_beat;
@@ -208,14 +205,14 @@ module bb_ingest_chan #(
     end else if (beat) begin
       unique case (state_q)
         CHAN_IDLE: begin
-          if (start_beat && queue_hit && !s_axis_chan_tlast) begin
+          if (start_beat && queue_hit && !chan_last) begin
             state_next = CHAN_DISCARD;
-          end else if (start_beat && !s_axis_chan_tlast) begin
+          end else if (start_beat && !chan_last) begin
             state_next = CHAN_REJECT;
           end
         end
         CHAN_DISCARD, CHAN_REJECT: begin
-          if (s_axis_chan_tlast) begin
+          if (chan_last) begin
             state_next = CHAN_IDLE;
           end
         end
@@ -225,8 +222,8 @@ module bb_ingest_chan #(
   end
 
   assign chan_end_bank  = cur_bank;
-  assign ev_framing_pkt = s_axis_chan_tuser.pkt_id;
-  assign ev_channel_pkt = ev_channel_drop ? s_axis_chan_tuser.pkt_id : cur_pkt;
+  assign ev_framing_pkt = chan_user.pkt_id;
+  assign ev_channel_pkt = ev_channel_drop ? chan_user.pkt_id : cur_pkt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,7 +256,7 @@ module bb_ingest_chan #(
   // column buffer, data only
   always_ff @(posedge clk) begin
     if (in_packet && !last_column) begin
-      columns_q[cur_column] <= s_axis_chan_tdata;
+      columns_q[cur_column] <= chan_data;
     end
   end
 
@@ -270,7 +267,7 @@ module bb_ingest_chan #(
     req_next = '0;
     for (int j = 0; j < BB_STREAMS; j++) begin
       if (2'(j) == cur_column) begin
-        req_next.h[j] = s_axis_chan_tdata;
+        req_next.h[j] = chan_data;
       end else if (2'(j) < cur_column) begin
         req_next.h[j] = columns_q[j];
       end
@@ -313,20 +310,17 @@ module bb_ingest_chan #(
       assert_armed <= {assert_armed[0], 1'b1};
     end
   end
-  // the source keeps a beat until it is taken
+  // slice head holds until taken
   a_chan_stable :
   assert property (@(posedge clk) disable iff (!assert_armed[1])
-      s_axis_chan_tvalid && !s_axis_chan_tready |=> s_axis_chan_tvalid &&
+      chan_valid && !chan_ready |=> chan_valid &&
       $stable(
-      s_axis_chan_tdata
+      chan_data
   ) && $stable(
-      s_axis_chan_tuser
+      chan_user
   ) && $stable(
-      s_axis_chan_tlast
+      chan_last
   ));
-
-  a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_chan_tready);
 
   a_issue_empty :
   assert property (@(posedge clk) disable iff (!assert_armed[1]) issue |-> !req_valid_q);

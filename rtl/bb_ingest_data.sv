@@ -1,11 +1,12 @@
 // Data input
 //
-// Frames the received vectors by packet id against the descriptor queue, joins
-// a flagged vector with its a-priori beat in (symbol, subcarrier) order and
-// checks each accepted vector against N_sc and the state of its bank. Every
-// accepted vector leaves two cycles later as a bb_vec_t, in the lane given by
-// the cycle parity. The bank state is sampled in the accept cycle, so the
-// check sees exactly what the bank was when the vector came in.
+// Takes vectors and a-priori beats from the heads of their input slices. It
+// frames the vectors by packet id against the descriptor queue, joins a
+// flagged vector with its a-priori beat in (symbol, subcarrier) order, or
+// alone once it has waited PRIOR_WAIT cycles with no beat, and checks each
+// joined vector against N_sc and the state of its bank in the join cycle.
+// Every joined vector leaves two cycles later as a bb_vec_t, in the lane
+// given by the cycle parity.
 module bb_ingest_data #(
     parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
     parameter type vec_t = bb_pkg::bb_vec_t,
@@ -20,21 +21,22 @@ module bb_ingest_data #(
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic enable,
-    input logic cycle_parity,
+    input logic                               enable,
+    input logic                               cycle_parity,
+    input logic [bb_pkg::BB_PRIOR_WAIT_W-1:0] prior_wait,
 
-    // received vectors
-    input  logic                        s_axis_rx_tvalid,
-    output logic                        s_axis_rx_tready,
-    input  logic                [127:0] s_axis_rx_tdata,
-    input  bb_pkg::bb_rx_user_t         s_axis_rx_tuser,
-    input  logic                        s_axis_rx_tlast,
+    // received vectors, head of the input slice
+    input  logic                        rx_valid,
+    output logic                        rx_ready,
+    input  logic                [127:0] rx_data,
+    input  bb_pkg::bb_rx_user_t         rx_user,
+    input  logic                        rx_last,
 
-    // a-priori LLRs
-    input  logic                                             s_axis_prior_tvalid,
-    output logic                                             s_axis_prior_tready,
-    input  logic                   [bb_pkg::BB_LLR_BITS-1:0] s_axis_prior_tdata,
-    input  bb_pkg::bb_prior_user_t                           s_axis_prior_tuser,
+    // a-priori LLRs, head of the input slice
+    input  logic                                             prior_valid,
+    output logic                                             prior_ready,
+    input  logic                   [bb_pkg::BB_LLR_BITS-1:0] prior_data,
+    input  bb_pkg::bb_prior_user_t                           prior_user,
 
     // descriptor queue
     output logic  [PKT_W-1:0] probe_id,
@@ -95,8 +97,8 @@ module bb_ingest_data #(
   logic                 accept;
   logic                 beat;
 
-  assign probe_id = s_axis_rx_tuser.pkt_id;
-  assign start_vec = (s_axis_rx_tuser.symbol == '0) && (s_axis_rx_tuser.subcarrier == '0);
+  assign probe_id = rx_user.pkt_id;
+  assign start_vec = (rx_user.symbol == '0) && (rx_user.subcarrier == '0);
   assign opening = !open_q && start_vec && enable && queue_ahead && queue_hit;
   assign in_packet = open_q || opening;
   assign drop = !open_q && (!start_vec || (enable && queue_ahead && !queue_hit));
@@ -108,30 +110,52 @@ module bb_ingest_data #(
   logic                prior_older;
   logic                vector_go;
 
-  assign flagged = s_axis_rx_tuser.apriori;
-  assign symbol_diff = s_axis_prior_tuser.symbol - s_axis_rx_tuser.symbol;
-  assign prior_equal = (symbol_diff == '0) &&
-      (s_axis_prior_tuser.subcarrier == s_axis_rx_tuser.subcarrier);
+  assign flagged = rx_user.apriori;
+  assign symbol_diff = prior_user.symbol - rx_user.symbol;
+  assign prior_equal = (symbol_diff == '0) && (prior_user.subcarrier == rx_user.subcarrier);
   assign prior_older = symbol_diff[BB_SYM_W-1] ||
-      ((symbol_diff == '0) && (s_axis_prior_tuser.subcarrier < s_axis_rx_tuser.subcarrier));
+      ((symbol_diff == '0) && (prior_user.subcarrier < rx_user.subcarrier));
 
-  assign vector_go = in_packet && (!flagged || (s_axis_prior_tvalid && !prior_older));
+  // bounded wait for the a-priori beat
+  // The count runs at every edge where the flagged vector is at the join and
+  // no beat is, also while it waits for its descriptor, and stops at W. We
+  // compare with >= so that lowering W below a running count still ends the
+  // wait at the next edge.
+  logic                       prior_waiting;
+  logic                       wait_over;
+  logic [BB_PRIOR_WAIT_W-1:0] wait_q;
 
-  assign s_axis_rx_tready = rst_n && (drop || vector_go);
-  assign s_axis_prior_tready = rst_n && s_axis_rx_tvalid && in_packet && flagged &&
-      (prior_equal || prior_older);
+  assign prior_waiting = rx_valid && flagged && !prior_valid;
+  assign wait_over = (wait_q >= prior_wait);
 
-  assign beat = s_axis_rx_tvalid && s_axis_rx_tready;
+  assign vector_go = in_packet && (!flagged || (prior_valid && !prior_older) || wait_over);
+
+  assign rx_ready = drop || vector_go;
+  assign prior_ready = rx_valid && in_packet && flagged && (prior_equal || prior_older);
+
+  assign beat = rx_valid && rx_ready;
   assign accept = beat && in_packet;
   assign take = accept && opening;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else if (beat) begin
+      wait_q <= '0;
+    end else if (prior_waiting && !wait_over) begin
+      wait_q <= wait_q + 1'b1;
+    end
+  end
 
   logic joined;
   logic prior_missed;
   logic prior_dropped;
+  logic prior_timeout;
 
-  assign joined = accept && flagged && s_axis_prior_tvalid && prior_equal;
-  assign prior_missed = accept && flagged && !prior_equal;
-  assign prior_dropped = s_axis_prior_tvalid && s_axis_prior_tready && prior_older;
+  assign joined = accept && flagged && prior_valid && prior_equal;
+  assign prior_missed = accept && flagged && !joined;
+  assign prior_dropped = prior_valid && prior_ready && prior_older;
+  assign prior_timeout = accept && flagged && !prior_valid;
 
   // packet context for this vector
   logic [ NSC_W-1:0] cur_subcarriers;
@@ -165,7 +189,7 @@ module bb_ingest_data #(
     end
   end
 
-  assign finish = accept && s_axis_rx_tlast && cur_last_symbol;
+  assign finish = accept && rx_last && cur_last_symbol;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,7 +210,7 @@ module bb_ingest_data #(
         g_q           <= queue_hit_desc.g;
         pkt_q         <= queue_hit_desc.pkt_id;
       end
-      if (accept && s_axis_rx_tlast) begin
+      if (accept && rx_last) begin
         symbols_q <= take ? BB_NSYM_W'(1) : symbols_q + 1'b1;
       end
       if (finish) begin
@@ -206,15 +230,15 @@ module bb_ingest_data #(
 
   always_comb begin
     vec_in = '0;
-    vec_in.y = s_axis_rx_tdata[Y_W-1:0];
-    vec_in.prior = joined ? s_axis_prior_tdata : '0;
-    vec_in.meta.subcarrier = s_axis_rx_tuser.subcarrier;
-    vec_in.meta.symbol = s_axis_rx_tuser.symbol;
-    vec_in.meta.pkt_id = s_axis_rx_tuser.pkt_id;
-    vec_in.meta.last = s_axis_rx_tlast;
+    vec_in.y = rx_data[Y_W-1:0];
+    vec_in.prior = joined ? prior_data : '0;
+    vec_in.meta.subcarrier = rx_user.subcarrier;
+    vec_in.meta.symbol = rx_user.symbol;
+    vec_in.meta.pkt_id = rx_user.pkt_id;
+    vec_in.meta.last = rx_last;
     vec_in.meta.flags.apriori_err = prior_missed;
     vec_in.meta.flags.apriori_used = joined;
-    vec_in.meta.flags.index_err = ({1'b0, s_axis_rx_tuser.subcarrier} >= cur_subcarriers);
+    vec_in.meta.flags.index_err = ({1'b0, rx_user.subcarrier} >= cur_subcarriers);
     vec_in.settings = bank_settings[cur_bank];
     vec_in.n_streams = cur_streams;
     vec_in.g = cur_g;
@@ -275,7 +299,7 @@ module bb_ingest_data #(
       ev_apriori_pkt   <= '0;
     end else begin
       ev_framing_drop  <= beat && drop;
-      ev_framing_pkt   <= s_axis_rx_tuser.pkt_id;
+      ev_framing_pkt   <= rx_user.pkt_id;
       ev_apriori_error <= prior_missed || prior_dropped;
       ev_apriori_pkt   <= cur_pkt;
     end
@@ -297,29 +321,38 @@ module bb_ingest_data #(
       assert_armed <= {assert_armed[0], 1'b1};
     end
   end
-  // the sources keep a beat until it is taken
+  // slice heads hold until taken
   a_rx_stable :
   assert property (@(posedge clk) disable iff (!assert_armed[1])
-      s_axis_rx_tvalid && !s_axis_rx_tready |=> s_axis_rx_tvalid &&
+      rx_valid && !rx_ready |=> rx_valid &&
       $stable(
-      s_axis_rx_tdata
+      rx_data
   ) && $stable(
-      s_axis_rx_tuser
+      rx_user
   ) && $stable(
-      s_axis_rx_tlast
+      rx_last
   ));
 
   a_prior_stable :
   assert property (@(posedge clk) disable iff (!assert_armed[1])
-      s_axis_prior_tvalid && !s_axis_prior_tready |=> s_axis_prior_tvalid &&
+      prior_valid && !prior_ready |=> prior_valid &&
       $stable(
-      s_axis_prior_tdata
+      prior_data
   ) && $stable(
-      s_axis_prior_tuser
+      prior_user
   ));
 
-  a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_rx_tready && !s_axis_prior_tready);
+  a_wait_bounded :
+  assert property (@(posedge clk) disable iff (!assert_armed[1])
+      prior_waiting && in_packet && !wait_over |-> !beat);
+
+  a_timeout_at_limit :
+  assert property (@(posedge clk) disable iff (!assert_armed[1])
+      prior_timeout |-> wait_q >= prior_wait);
+
+  a_unflagged_never_waits :
+  assert property (@(posedge clk) disable iff (!assert_armed[1])
+      rx_valid && in_packet && !flagged |-> accept);
 
   a_fixed_latency :
   assert property (@(posedge clk) disable iff (!assert_armed[1]) accept |-> ##2 vec_valid);
@@ -334,7 +367,7 @@ module bb_ingest_data #(
 
   a_join_both :
   assert property (@(posedge clk) disable iff (!assert_armed[1])
-      s_axis_prior_tvalid && s_axis_prior_tready && !prior_older |-> accept && joined);
+      prior_valid && prior_ready && !prior_older |-> accept && joined);
 
   a_read_clean :
   assert property (@(posedge clk) disable iff (!assert_armed[1])

@@ -6,6 +6,7 @@ rtl/bb_ram_1p.sv
 rtl/bb_ram_1r1w.sv
 rtl/bb_regs.sv
 rtl/bb_timebase.sv
+rtl/bb_axis_slice.sv
 rtl/bb_desc_queue.sv
 rtl/bb_ingest_chan.sv
 rtl/bb_ingest_data.sv

@@ -69,7 +69,7 @@ module bb_mimo_top
       .rst_n_out(rst_n_sync)
   );
 
-  // lane parity
+  // lane parity, sampled at the join
   logic cycle_parity;
 
   always_ff @(posedge clk or negedge rst_n_sync) begin
@@ -81,20 +81,21 @@ module bb_mimo_top
   end
 
   // registers and time base
-  logic                                       enable;
-  bb_settings_t                               settings;
-  logic                                       desc_push;
-  bb_desc_t                                   desc;
-  logic                                       time_load;
-  logic         [BB_TIME_W-1:0]               time_load_value;
-  logic         [BB_TIME_W-1:0]               time_base;
-  logic         [  COUNT_W-1:0]               queue_count;
-  bb_events_t                                 events;
-  bb_events_t                                 front_events;
-  logic         [BB_EVENTS-1:0][BB_PKT_W-1:0] event_pkt;
-  logic         [BB_EVENTS-1:0][BB_PKT_W-1:0] front_event_pkt;
-  logic                                       overrun_event;
-  logic         [ BB_PKT_W-1:0]               overrun_pkt;
+  logic                                             enable;
+  bb_settings_t                                     settings;
+  logic         [BB_PRIOR_WAIT_W-1:0]               prior_wait;
+  logic                                             desc_push;
+  bb_desc_t                                         desc;
+  logic                                             time_load;
+  logic         [      BB_TIME_W-1:0]               time_load_value;
+  logic         [      BB_TIME_W-1:0]               time_base;
+  logic         [        COUNT_W-1:0]               queue_count;
+  bb_events_t                                       events;
+  bb_events_t                                       front_events;
+  logic         [      BB_EVENTS-1:0][BB_PKT_W-1:0] event_pkt;
+  logic         [      BB_EVENTS-1:0][BB_PKT_W-1:0] front_event_pkt;
+  logic                                             overrun_event;
+  logic         [       BB_PKT_W-1:0]               overrun_pkt;
 
   bb_regs #(
       .CFG(CFG)
@@ -114,6 +115,7 @@ module bb_mimo_top
       .irq            (irq),
       .enable         (enable),
       .settings       (settings),
+      .prior_wait     (prior_wait),
       .desc_push      (desc_push),
       .desc           (desc),
       .time_load      (time_load),
@@ -176,6 +178,7 @@ module bb_mimo_top
       .queue_count        (queue_count),
       .time_base          (time_base),
       .cycle_parity       (cycle_parity),
+      .prior_wait         (prior_wait),
       .events             (front_events),
       .event_pkt          (front_event_pkt),
       .s_axis_chan_tvalid (s_axis_chan_tvalid),

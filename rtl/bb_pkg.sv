@@ -79,19 +79,24 @@ package bb_pkg;
   localparam logic [15:0] BB_NORM_QAM1024 = 16'd2510;
 
   // latency budget, cycles
-  localparam int unsigned BB_INGEST_LAT = 2;
+  localparam int unsigned BB_SLICE_LAT  = 1;  // port transfer to join
+  localparam int unsigned BB_INGEST_LAT = 2;  // join to channel-memory read
   localparam int unsigned BB_MEM_LAT    = 2;
   localparam int unsigned BB_ROT_LAT    = 6;
   localparam int unsigned BB_ENGINE_LAT = BB_CFG_PRODUCT.levels * BB_CFG_PRODUCT.level_latency;
   localparam int unsigned BB_LLR_LAT    = 8;
   localparam int unsigned BB_LANE_LAT   = BB_ENGINE_LAT + BB_LLR_LAT;
   localparam int unsigned BB_OUT_LAT    = 3;
-  localparam int unsigned BB_LATENCY    = BB_INGEST_LAT + BB_MEM_LAT + BB_ROT_LAT
-                                        + BB_LANE_LAT + BB_OUT_LAT;
-  // input beat to skid-buffer write
+  localparam int unsigned BB_LATENCY    = BB_SLICE_LAT + BB_INGEST_LAT + BB_MEM_LAT
+                                        + BB_ROT_LAT + BB_LANE_LAT + BB_OUT_LAT;
+  // input cycle to skid-buffer write
   localparam int unsigned BB_TS_DELAY   = BB_LATENCY - BB_OUT_LAT + 1;
 
   localparam int unsigned BB_QR_MAX_LAT = 150;
+
+  // a-priori wait limit, register PRIOR_WAIT
+  localparam int unsigned BB_PRIOR_WAIT_W = 16;
+  localparam logic [BB_PRIOR_WAIT_W-1:0] BB_PRIOR_WAIT_RESET = 16'h0100;
 
   // modulation
   typedef enum logic [BB_MOD_W-1:0] {

@@ -4,8 +4,10 @@ module bb_front_tb;
   import bb_pkg::*;
   import bb_front_tb_pkg::*;
 
-  localparam int unsigned VEC_LAT = BB_INGEST_LAT + BB_MEM_LAT + BB_ROT_LAT;
+  // input cycle to lane
+  localparam int unsigned VEC_LAT = BB_SLICE_LAT + BB_INGEST_LAT + BB_MEM_LAT + BB_ROT_LAT;
   localparam int unsigned QR_LAT = 40;
+  localparam int unsigned SLICE_DEPTH = 2;
 
   // clock, reset, time base
   logic clk = 1'b0;
@@ -27,55 +29,56 @@ module bb_front_tb;
   end
 
   // register block side
-  logic                                           enable;
-  bb_settings_t                                   settings;
-  logic                                           desc_push;
-  bb_desc_t                                       desc;
-  logic           [            2:0]               queue_count;
-  bb_events_t                                     events;
-  logic           [  BB_EVENTS-1:0][BB_PKT_W-1:0] event_pkt;
+  logic                                               enable;
+  bb_settings_t                                       settings;
+  logic           [BB_PRIOR_WAIT_W-1:0]               prior_wait;
+  logic                                               desc_push;
+  bb_desc_t                                           desc;
+  logic           [                2:0]               queue_count;
+  bb_events_t                                         events;
+  logic           [      BB_EVENTS-1:0][BB_PKT_W-1:0] event_pkt;
 
   // streams
-  logic                                           chan_tvalid;
-  logic                                           chan_tready;
-  logic           [          127:0]               chan_tdata;
-  bb_chan_user_t                                  chan_tuser;
-  logic                                           chan_tlast;
-  logic                                           rx_tvalid;
-  logic                                           rx_tready;
-  logic           [          127:0]               rx_tdata;
-  bb_rx_user_t                                    rx_tuser;
-  logic                                           rx_tlast;
-  logic                                           prior_tvalid;
-  logic                                           prior_tready;
-  logic           [BB_LLR_BITS-1:0]               prior_tdata;
-  bb_prior_user_t                                 prior_tuser;
+  logic                                               chan_tvalid;
+  logic                                               chan_tready;
+  logic           [              127:0]               chan_tdata;
+  bb_chan_user_t                                      chan_tuser;
+  logic                                               chan_tlast;
+  logic                                               rx_tvalid;
+  logic                                               rx_tready;
+  logic           [              127:0]               rx_tdata;
+  bb_rx_user_t                                        rx_tuser;
+  logic                                               rx_tlast;
+  logic                                               prior_tvalid;
+  logic                                               prior_tready;
+  logic           [    BB_LLR_BITS-1:0]               prior_tdata;
+  bb_prior_user_t                                     prior_tuser;
 
   // internal links
-  logic                                           qr_in_valid;
-  logic                                           qr_in_ready;
-  bb_qr_req_t                                     qr_in_req;
-  logic                                           qr_out_valid;
-  bb_qr_rsp_t                                     qr_out_rsp;
-  logic                                           claim;
-  logic                                           claim_bank;
-  bb_settings_t                                   claim_settings;
-  logic                                           chan_end;
-  logic                                           chan_end_bank;
-  logic           [   BB_NSC_W-1:0]               chan_end_rows;
-  logic           [            1:0]               bank_free;
-  logic           [            1:0]               bank_ready;
-  logic           [            1:0][BB_NSC_W-1:0] bank_rows;
-  bb_settings_t   [            1:0]               bank_settings;
-  logic           [            1:0]               bank_release;
-  logic           [            1:0]               bank_data_done;
-  logic                                           vec_valid;
-  bb_vec_t                                        vec;
-  logic                                           mem_valid;
-  bb_vec_t                                        mem_vec;
-  bb_chan_row_t                                   mem_row;
-  logic           [            1:0]               lane_valid;
-  bb_lane_req_t                                   lane_req;
+  logic                                               qr_in_valid;
+  logic                                               qr_in_ready;
+  bb_qr_req_t                                         qr_in_req;
+  logic                                               qr_out_valid;
+  bb_qr_rsp_t                                         qr_out_rsp;
+  logic                                               claim;
+  logic                                               claim_bank;
+  bb_settings_t                                       claim_settings;
+  logic                                               chan_end;
+  logic                                               chan_end_bank;
+  logic           [       BB_NSC_W-1:0]               chan_end_rows;
+  logic           [                1:0]               bank_free;
+  logic           [                1:0]               bank_ready;
+  logic           [                1:0][BB_NSC_W-1:0] bank_rows;
+  bb_settings_t   [                1:0]               bank_settings;
+  logic           [                1:0]               bank_release;
+  logic           [                1:0]               bank_data_done;
+  logic                                               vec_valid;
+  bb_vec_t                                            vec;
+  logic                                               mem_valid;
+  bb_vec_t                                            mem_vec;
+  bb_chan_row_t                                       mem_row;
+  logic           [                1:0]               lane_valid;
+  bb_lane_req_t                                       lane_req;
 
   bb_ingest u_ingest (
       .clk                (clk),
@@ -87,6 +90,7 @@ module bb_front_tb;
       .queue_count        (queue_count),
       .time_base          (time_base),
       .cycle_parity       (parity),
+      .prior_wait         (prior_wait),
       .events             (events),
       .event_pkt          (event_pkt),
       .s_axis_chan_tvalid (chan_tvalid),
@@ -210,6 +214,8 @@ module bb_front_tb;
     logic                   lane;
     bit                     race;          // readiness follows the last QR row
     bit                     race_either;
+    int                     wait_cycles;   // expected wait at the join, -1 unchecked
+    longint                 port_edge;
     packet_c                pkt;
   } rx_beat_t;
 
@@ -266,16 +272,19 @@ module bb_front_tb;
     endfunction
   endclass
 
-  chan_beat_t  chan_q          [$];
-  rx_beat_t    rx_q            [$];
-  prior_beat_t prior_q         [$];
-  rx_beat_t    expect_at       [longint];
+  chan_beat_t  chan_q           [$];
+  rx_beat_t    rx_q             [$];
+  rx_beat_t    rx_held          [$];  // accepted at the port, not yet joined
+  prior_beat_t prior_q          [$];
+  rx_beat_t    expect_at        [longint];
   int          errors = 0;
   int          checked = 0;
   int          rx_gap_pct = 0;
   int          rx_stalls = 0;
   int          chan_stalls = 0;
   bit          rx_taken = 0;
+  int          rx_waits = 0;
+  longint      last_rx_edge = 0;
 
   // drivers, on the falling edge
   always @(negedge clk) begin
@@ -389,9 +398,33 @@ module bb_front_tb;
       if (rx_tvalid && rx_tready) begin
         rx_beat_t beat;
         beat = rx_q.pop_front();
-        beat.lane = parity;
-        if (beat.race) resolve_race(beat);
-        expect_at[cycle+VEC_LAT] = beat;
+        beat.port_edge = cycle;
+        last_rx_edge = cycle;
+        rx_held.push_back(beat);
+      end
+      // the join, where the input cycle is the edge before
+      if (u_ingest.u_data.rx_valid && u_ingest.u_data.rx_ready) begin
+        rx_beat_t beat;
+        longint   input_cycle;
+        if (rx_held.size() == 0) begin
+          fail("vector joined that was never accepted at the port");
+        end else begin
+          beat = rx_held.pop_front();
+          input_cycle = cycle - 1;
+          beat.lane = parity;
+          if (beat.race) resolve_race(beat);
+          if (input_cycle < beat.port_edge) fail("vector joined in its port transfer cycle");
+          if (input_cycle > beat.port_edge) rx_waits++;
+          if (beat.wait_cycles >= 0 && input_cycle - beat.port_edge != beat.wait_cycles)
+            fail($sformatf(
+                 "vector sym %0d sc %0d waited %0d cycles at the join, expected %0d",
+                 beat.user.symbol,
+                 beat.user.subcarrier,
+                 input_cycle - beat.port_edge,
+                 beat.wait_cycles
+                 ));
+          expect_at[input_cycle+VEC_LAT] = beat;
+        end
       end
       if (events.not_ready) count_ev["not_ready"]++;
       if (events.framing_drop_vec) count_ev["framing_vec"]++;
@@ -517,7 +550,8 @@ module bb_front_tb;
 
   // one vector; rows: subcarriers with a written row, -1 when the bank is not ready
   task automatic send_vec(packet_c p, int sym, int sc, bit last, int rows, bit flag = 0,
-                          bit used = 0, bit err = 0, logic [BB_LLR_BITS-1:0] prior = '0);
+                          bit used = 0, bit err = 0, logic [BB_LLR_BITS-1:0] prior = '0,
+                          int wait_cycles = -1);
     rx_beat_t beat;
     beat.data = random_beat(16);
     beat.user.subcarrier = BB_SC_W'(sc);
@@ -535,6 +569,7 @@ module bb_front_tb;
     beat.g = p.g;
     beat.settings = p.settings;
     beat.race = (rows == -2);
+    beat.wait_cycles = wait_cycles;
     beat.pkt = p;
     rx_q.push_back(beat);
   endtask
@@ -547,6 +582,7 @@ module bb_front_tb;
     beat.user.pkt_id = BB_PKT_W'(id);
     beat.last = last;
     beat.out = 0;
+    beat.wait_cycles = -1;
     rx_q.push_back(beat);
   endtask
 
@@ -575,7 +611,8 @@ module bb_front_tb;
   task automatic drain(int extra = 40);
     int guard;
     guard = 0;
-    while ((chan_q.size() || rx_q.size() || prior_q.size()) && guard < 100000) begin
+    while ((chan_q.size() || rx_q.size() || rx_held.size() || prior_q.size()) && guard < 100000)
+    begin
       @(posedge clk);
       guard++;
     end
@@ -621,9 +658,11 @@ module bb_front_tb;
     drain(2 * p.n_sc + 200);
     if (chan_stalls != 0) fail($sformatf("two-stream channel stalled %0d cycles", chan_stalls));
     rx_stalls = 0;
+    rx_waits  = 0;
     send_data(p, p.n_sc);
     drain();
     if (rx_stalls != 0) fail($sformatf("data input stalled %0d cycles", rx_stalls));
+    if (rx_waits != 0) fail($sformatf("%0d vectors waited at the join", rx_waits));
     wait_idle_queue();
 
     // one stream: one beat every second cycle
@@ -632,8 +671,12 @@ module bb_front_tb;
     chan_stalls = 0;
     send_chan(q);
     drain(2 * q.n_sc + 200);
-    if (chan_stalls != q.n_sc - 1)
-      fail($sformatf("one-stream channel stalled %0d cycles, expected %0d", chan_stalls, q.n_sc - 1
+    // one stall per beat after the first, less one for each slice entry
+    if (chan_stalls != q.n_sc - 1 - SLICE_DEPTH)
+      fail($sformatf(
+           "one-stream channel stalled %0d cycles, expected %0d",
+           chan_stalls,
+           q.n_sc - 1 - SLICE_DEPTH
            ));
     send_data(q, q.n_sc);
     drain();
@@ -650,16 +693,19 @@ module bb_front_tb;
     send_chan(q);
     send_chan(p);
     send_chan(r);
-    while (chan_q.size() > r.n_s * r.n_sc) @(posedge clk);
+    // its start beat waits at the slice head with the next beat behind it
+    while (chan_q.size() > r.n_s * r.n_sc - SLICE_DEPTH) @(posedge clk);
     repeat (2 * p.n_sc + 200) @(posedge clk);
-    if (chan_q.size() != r.n_s * r.n_sc || bank_free != 2'b00)
+    if (chan_q.size() != r.n_s * r.n_sc - SLICE_DEPTH || bank_free != 2'b00 || claim)
       fail("third channel did not wait for a bank");
     rx_stalls = 0;
+    rx_waits  = 0;
     send_data(q, q.n_sc);
     send_data(p, p.n_sc);
     send_data(r, -2);
     drain();
     if (rx_stalls != 0) fail($sformatf("data input stalled %0d cycles", rx_stalls));
+    if (rx_waits != 0) fail($sformatf("%0d vectors waited at the join", rx_waits));
     wait_idle_queue();
     expect_events("not_ready", race_unready);
     expect_no_other({"not_ready"});
@@ -757,6 +803,93 @@ module bb_front_tb;
     drain();
     wait_idle_queue();
     expect_events("apriori", 4);
+    expect_no_other({"apriori"});
+  endtask
+
+  // vector handed to the port alone; returns its transfer taken_at
+  task automatic send_vec_alone(packet_c p, int sym, int sc, bit last, bit flag, bit used, bit err,
+                                logic [BB_LLR_BITS-1:0] prior, int wait_cycles,
+                                output longint taken_at);
+    send_vec(p, sym, sc, last, p.n_sc, flag, used, err, prior, wait_cycles);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (rx_q.size() != 0);
+    taken_at = last_rx_edge;
+  endtask
+
+  // a-priori beat offered so that the port takes it at the given taken_at
+  task automatic send_prior_at(longint taken_at, int sym, int sc, logic [BB_LLR_BITS-1:0] data);
+    if (cycle >= taken_at)
+      fail($sformatf("a-priori beat due at edge %0d, now %0d", taken_at, cycle));
+    while (cycle < taken_at - 1) begin
+      @(posedge clk);
+      #1;
+    end
+    send_prior(sym, sc, data);
+  endtask
+
+  task automatic wait_joined();
+    while (rx_q.size() != 0 || rx_held.size() != 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic test_prior_wait();
+    localparam int unsigned W = 3;
+    packet_c p;
+    longint taken_at;
+    logic [BB_LLR_BITS-1:0] a;
+    logic [BB_LLR_BITS-1:0] b;
+    logic [BB_LLR_BITS-1:0] c;
+    logic [BB_LLR_BITS-1:0] d;
+    logic [BB_LLR_BITS-1:0] e;
+    $display("prior wait: W = 0, W = 3 with the beat just inside and just past, no flag");
+    clear_events();
+    p = new(15, 2, 8, 1, '0, 16'h0100, 12);
+    push(p);
+    send_chan(p);
+    drain(2 * p.n_sc + 200);
+    a = random_prior();
+    b = random_prior();
+    c = random_prior();
+    d = random_prior();
+    e = random_prior();
+
+    // W = 0: no beat, the vector goes alone at once
+    prior_wait = '0;
+    send_vec_alone(p, 0, 0, 0, 1, 0, 1, '0, 0, taken_at);
+    wait_joined();
+    // W = 0: a beat that comes with the vector is joined
+    send_prior(0, 1, a);
+    send_vec_alone(p, 0, 1, 0, 1, 1, 0, a, 0, taken_at);
+    wait_joined();
+
+    // W = 3: beat taken one cycle before the limit, then at the limit
+    prior_wait = 16'(W);
+    send_vec_alone(p, 0, 2, 0, 1, 1, 0, b, W - 1, taken_at);
+    send_prior_at(taken_at + W - 1, 0, 2, b);
+    wait_joined();
+    send_vec_alone(p, 0, 3, 0, 1, 1, 0, c, W, taken_at);
+    send_prior_at(taken_at + W, 0, 3, c);
+    wait_joined();
+    // one cycle past the limit: the vector goes alone, the late beat is
+    // older than the next flagged vector and is dropped
+    send_vec_alone(p, 0, 4, 0, 1, 0, 1, '0, W, taken_at);
+    send_prior_at(taken_at + W + 1, 0, 4, d);
+    wait_joined();
+    repeat (4) @(posedge clk);
+    send_prior(0, 5, e);
+    send_vec(p, 0, 5, 0, p.n_sc, 1, 1, 0, e);
+    wait_joined();
+
+    // no flag: never waits, whatever W
+    prior_wait = '1;
+    send_vec_alone(p, 0, 6, 0, 0, 0, 0, '0, 0, taken_at);
+    send_vec_alone(p, 0, 7, 1, 0, 0, 0, '0, 0, taken_at);
+    drain();
+    wait_idle_queue();
+    prior_wait = BB_PRIOR_WAIT_RESET;
+    expect_events("apriori", 3);
     expect_no_other({"apriori"});
   endtask
 
@@ -869,6 +1002,7 @@ module bb_front_tb;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     expect_at.delete();
+    rx_held.delete();
     clear_events();
     remaining = chan_q.size() + rx_q.size();
     rx_q.delete();
@@ -886,6 +1020,7 @@ module bb_front_tb;
     rst_n = 1'b0;
     enable = 1'b1;
     settings = BB_SETTINGS_RESET;
+    prior_wait = BB_PRIOR_WAIT_RESET;
     desc_push = 1'b0;
     desc = '0;
     chan_tvalid = 1'b0;
@@ -909,6 +1044,7 @@ module bb_front_tb;
     test_skip();
     settings = BB_SETTINGS_RESET;
     test_apriori();
+    test_prior_wait();
     test_length();
     test_channel_drop();
     test_early_data();

@@ -3,6 +3,7 @@ rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_64x256.sv
 rtl/bb_ram_1p.sv
+rtl/bb_axis_slice.sv
 rtl/bb_desc_queue.sv
 rtl/bb_ingest_chan.sv
 rtl/bb_ingest_data.sv
