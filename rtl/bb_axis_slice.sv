@@ -52,11 +52,13 @@ module bb_axis_slice #(
   end
 
   // payload, data only
+  // The skid register takes the input whenever it is empty, so its enable
+  // does not wait for the sink's ready, which arrives late.
   always_ff @(posedge clk) begin
     if (head_load) begin
       head_q <= skid_valid_q ? skid_q : in_payload;
     end
-    if (!head_load && push) begin
+    if (!skid_valid_q) begin
       skid_q <= in_payload;
     end
   end
