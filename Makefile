@@ -13,7 +13,7 @@ LINT_CFG := rtl/bb_lint.vlt
 MODEL    := dv/model/bb_model.cpp dv/model/bb_model_dpi.cpp
 MACROS   := $(shell sed -n 's/^\(rtl\/macros\/.*\.sv\)$$/\1/p' $(MACRO_F))
 
-.PHONY: all lint test elab synth synth-level test-model clean
+.PHONY: all lint test elab synth synth-level synth-ingest synth-regs test-model clean
 all: lint test elab
 
 # ---------------------------------------------------------------------------
@@ -114,6 +114,13 @@ synth:
 
 synth-level:
 	$(call synth_cmd,bb_kbest_level,rtl/bb_kbest_level.f,syn/bb_mimo_top.sdc,$(BUILD)/synth_level)
+
+# ingest with its slices and queue, and the register block, each on its own
+synth-ingest:
+	$(call synth_cmd,bb_ingest,rtl/bb_ingest.f,syn/bb_mimo_top.sdc,$(BUILD)/synth_ingest)
+
+synth-regs:
+	$(call synth_cmd,bb_regs,rtl/bb_regs.f,syn/bb_mimo_top.sdc,$(BUILD)/synth_regs)
 
 # ---------------------------------------------------------------------------
 # accuracy: RTL bit error rate against the float K-best (outside CI)

@@ -1,0 +1,2 @@
+rtl/bb_pkg.sv
+rtl/bb_regs.sv
