@@ -25,13 +25,13 @@ Overview
                                                                    |
                                                               m_axis_llr
 
-Every vector takes the same path. A vector accepted in cycle c leaves the
-ingest in c + 2, has its channel-memory row in c + 4, leaves the rotation in
-c + 10, leaves its lane in c + 130 and is presented on ``m_axis_llr`` in
-c + 133. Nothing in that path waits on data, so the latency is the same for
-every channel, modulation, stream count and norm. The lanes alternate by the
-parity of the input cycle, and since both have the same latency the output
-never sees two lanes in one cycle.
+Every vector takes the same path. A vector whose input cycle is c is joined
+at c + 1, leaves the ingest in c + 3, has its channel-memory row in c + 5,
+leaves the rotation in c + 11, leaves its lane in c + 131 and is presented on
+``m_axis_llr`` in c + 134. Nothing after the join waits on data, so the
+latency is the same for every channel, modulation, stream count and norm. The
+lanes alternate by the parity of the join cycle, and since both have the same
+latency the output never sees two lanes in one cycle.
 
 .. list-table:: Latency budget, cycles
    :header-rows: 1
@@ -39,6 +39,9 @@ never sees two lanes in one cycle.
    * - Part
      - Plan
      - Built
+   * - input slice
+     - 1
+     - 1
    * - ingest and context
      - 2
      - 2
@@ -58,8 +61,8 @@ never sees two lanes in one cycle.
      - 3
      - 3
    * - total (limit 160)
-     - 133
-     - 133
+     - 134
+     - 134
 
 All units live in ``rtl/`` and share ``rtl/bb_pkg.sv``. The configuration
 struct ``bb_cfg_t`` holds K, the Schnorr-Euchner window, the level count, the
@@ -67,6 +70,40 @@ buffer depths and the level latency. The product configuration is
 ``BB_CFG_PRODUCT``. ``BB_CFG_REDUCED`` keeps the control paths at K = 2 and
 two levels for proofs, but the K-best level is only built for K = 16 today
 (see the README's known issues).
+
+Input slices and the join
+-------------------------
+
+Each stream input enters through ``bb_axis_slice``, a two-entry register
+slice with the struct of the beat as a type parameter. The head register
+feeds the ingest and the skid register catches the beat that arrives in the
+cycle the ingest does not take the head. TREADY at the port is the inverted
+skid-full flop, gated only by the synchronized reset, so it is low in reset,
+high in the first cycle after reset, and depends on nothing that enters in
+the same cycle. The skid register loads whenever it is empty, which keeps
+the ingest's late take signal off its enables. At full rate the skid stays
+empty and a beat passes in one cycle.
+
+All framing, lookup and join decisions are taken on the slice heads, so the
+paths from the queue compare to the take signals start at flops. A vector is
+joined at the edge where it leaves its slice, and its input cycle is the edge
+before. For a vector that did not wait that is the edge of its port
+transfer. Latency, timestamps and the lane parity all count from the join,
+and every event of a vector is raised there.
+
+The data side joins a flagged vector with the a-priori beat at the head of
+its slice in (symbol, subcarrier) order. An older beat is dropped, and a newer
+one stays for a later vector while this one goes alone. With no beat at the
+head, a 16-bit count runs while the flagged vector sits at the join and stops
+at W (PRIOR_WAIT). At the edge where the count has reached W and there is
+still no beat, the vector is joined alone with zero a-priori LLRs and the
+a-priori error flag. The count starts again with every vector. We compare
+the count with ``>=`` rather than ``==`` so that a write that lowers W below
+a running count ends the wait at the next edge instead of letting the count
+wrap. For example, with W = 3 and both slices empty, a flagged vector taken
+at edge t is joined with a beat taken at t + 3 at edge t + 4, and is joined
+alone at t + 4 if the beat comes at t + 4 or later. That late beat is then
+older than the next flagged vector and is dropped with APRIORI_ERROR.
 
 Packets and banks
 -----------------
@@ -94,9 +131,8 @@ enough. A bank returns to FREE when all its rows are written and the data side
 has finished its packet, which covers a packet whose channel came late: its
 vectors are all not ready, and its channel is dropped when it finally comes.
 
-The data side (``bb_ingest_data``) checks each accepted vector against N_sc
-and the state of its bank in the accept cycle, joins a flagged vector with its
-a-priori beat in (symbol, subcarrier) order, and tags the vector with its
+The data side (``bb_ingest_data``) checks each joined vector against N_sc
+and the state of its bank in the join cycle, and tags the vector with its
 bank and lane.
 
 Sorted QR
@@ -214,9 +250,16 @@ Registers and time base
 -----------------------
 
 ``bb_regs`` decodes APB4 accesses, which complete in the cycle PENABLE is high.
-Events set sticky STATUS bits, update LAST_EVENT and count in the cycle they
-arrive, so a W1C or a counter clear in the same cycle loses to the event. The
-time load and the descriptor push leave as registered pulses. ``bb_timebase``
+Read data and PSLVERR are registered in the setup phase and are zero outside
+the access cycle, so PRDATA, PSLVERR and PREADY are all flops. A read
+therefore returns the value of the setup cycle, and a TIME_LO read captures
+the upper half at the end of the setup cycle. Writes still take effect at the
+end of the access cycle. Events set sticky STATUS bits, update LAST_EVENT and
+count in the cycle they arrive, so a W1C or a counter clear in the same cycle
+loses to the event. The time load and the descriptor push leave as registered
+pulses. PRIOR_WAIT goes straight to the data side without a shadow copy, so
+a new value applies to the vector that is waiting from the edge after the
+write. ``bb_timebase``
 passes a load straight through, so the loaded value is seen in the cycle after
 the APB write. ``include/bb_mimo_regs.h`` is the register map for software.
 
@@ -262,10 +305,11 @@ The top-level testbench (``dv/tb``) has line-paced sources with gaps for the
 channel estimator and the FFT, a decoder sink with stalls and a-priori return,
 and an APB host. Its scoreboard compares every output beat in order with the
 model, checks markers against the vectors they account for, checks every
-timestamp against the cycle its vector was accepted and the latency of every
-vector, and checks the event counters.
+timestamp against its vector's input cycle and the latency of every vector,
+and checks the event counters.
 
-Unit benches cover the hardest units: the QR against a floating-point QR
+Unit benches cover the hardest units: the input slice with random valid and
+ready on both sides (``unit_slice``), the QR against a floating-point QR
 (``unit_qr``) and bit-exactly against the model (``unit_qr_exact``), the
 engine against a brute-force search (``unit_kbest``), the lane bit-exactly
 against the model with the survivor lists of every level (``unit_lane``), the
@@ -297,6 +341,12 @@ and the front end, output and registers (``unit_front``, ``unit_output``,
      - ``top_stall_tolerance``, ``unit_output``
    * - two-pass iterative packet, missing and stale a-priori beats
      - ``top_apriori``
+   * - bounded a-priori wait: W = 0, a beat one cycle inside and one cycle
+       past the limit, unflagged vectors never wait
+     - ``unit_front``
+   * - no combinational path from an input port to an output port: TREADY
+       and the APB outputs unchanged when the inputs move within a cycle
+     - ``unit_slice``, ``unit_regs``
    * - error outcomes and event counters
      - ``top_errors``, ``unit_regs``
    * - every modulation, 1 to 4 streams, both norms, both LLR modes

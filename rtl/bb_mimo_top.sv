@@ -2,7 +2,7 @@
 //
 // Channel estimates pass ingest and the sorted QR into one of two channel-memory
 // banks. Received vectors pass ingest, read their row, are rotated and go to
-// the lane given by the parity of their input cycle. Both lanes have the same
+// the lane given by the parity of their join cycle. Both lanes have the same
 // latency, so the output merge needs no arbitration and order is kept.
 module bb_mimo_top
   import bb_pkg::*;
