@@ -5,14 +5,14 @@
 # are left unmatched, and property-directed reachability must find that the
 # mutant holds each tag less one, starting from reset.
 [gold]
-read_slang -D SYNTHESIS --unroll-limit=100000 --top bb_ingest rtl/bb_pkg.sv rtl/bb_desc_queue.sv rtl/bb_ingest_chan.sv rtl/bb_ingest_data.sv rtl/bb_ingest.sv
+read_slang -D SYNTHESIS --unroll-limit=100000 --top bb_ingest rtl/bb_pkg.sv rtl/bb_axis_slice.sv rtl/bb_desc_queue.sv rtl/bb_ingest_chan.sv rtl/bb_ingest_data.sv rtl/bb_ingest.sv
 prep -top bb_ingest
 flatten
 splitnets -format _ w:u_queue.entry_q w:u_queue.entry_upd w:u_queue.entry_next w:u_queue.pushed
 splitcells
 
 [gate]
-read_slang -D SYNTHESIS --unroll-limit=100000 --top bb_ingest rtl/bb_pkg.sv build/eqy/M02/rtl/bb_desc_queue.sv rtl/bb_ingest_chan.sv rtl/bb_ingest_data.sv rtl/bb_ingest.sv
+read_slang -D SYNTHESIS --unroll-limit=100000 --top bb_ingest rtl/bb_pkg.sv rtl/bb_axis_slice.sv build/eqy/M02/rtl/bb_desc_queue.sv rtl/bb_ingest_chan.sv rtl/bb_ingest_data.sv rtl/bb_ingest.sv
 prep -top bb_ingest
 flatten
 splitnets -format _ w:u_queue.entry_q w:u_queue.entry_upd w:u_queue.entry_next w:u_queue.pushed
