@@ -83,6 +83,7 @@ module bb_regs
   localparam int unsigned LAST_PKT = 8;
 
   logic                                                 unused_byte;
+  logic                                                 setup_any;
   logic                                                 setup;
   logic                                                 access;
   logic                                                 write;
@@ -121,7 +122,8 @@ module bb_regs
   logic                                                 pslverr_q;
 
   // APB decode
-  assign setup = rst_n && psel && !penable;
+  assign setup_any = psel && !penable;
+  assign setup = rst_n && setup_any;
   assign access = rst_n && psel && penable;
   assign write = access && pwrite;
   assign read_setup = setup && !pwrite;
@@ -141,14 +143,13 @@ module bb_regs
   end
 
   // read data and error, captured in the setup phase
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prdata_q  <= '0;
-      pslverr_q <= 1'b0;
-    end else begin
-      prdata_q  <= read_setup ? read_data : '0;
-      pslverr_q <= setup && !mapped;
-    end
+  // These two flops have no reset on purpose. A host may place the setup
+  // phase in the last cycle of reset, and the access then completes in the
+  // first cycle after reset, so the capture has to run in reset as well. The
+  // registers read there hold their reset values.
+  always_ff @(posedge clk) begin
+    prdata_q  <= (setup_any && !pwrite) ? read_data : '0;
+    pslverr_q <= setup_any && !mapped;
   end
 
   assign pready  = rst_n;

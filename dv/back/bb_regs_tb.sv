@@ -552,6 +552,29 @@ module bb_regs_tb;
     read_all();
     wait_idle();
 
+    // a transfer whose setup phase is the last cycle of reset completes in
+    // the first cycle after reset with the reset values
+    for (int unmapped = 0; unmapped < 2; unmapped++) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      psel = 1'b0;
+      penable = 1'b0;
+      repeat (2) @(negedge clk);
+      psel   = 1'b1;
+      pwrite = 1'b0;
+      paddr  = unmapped ? 12'h0FC : 12'h000;
+      @(negedge clk);
+      rst_n   = 1'b1;
+      penable = 1'b1;
+      #1;
+      if (pready !== 1'b1) fail("PREADY low in the first cycle after reset");
+      if (prdata !== (unmapped ? 32'h0 : ID_VALUE) || pslverr !== 1'(unmapped))
+        fail($sformatf("read of %h across the reset gave %h, PSLVERR %b", paddr, prdata, pslverr));
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+    end
+
     if (errors == 0) $display("bb_regs_tb: PASS after %0d cycles", cycle);
     else $error("bb_regs_tb: %0d errors", errors);
     $finish;
