@@ -253,7 +253,10 @@ Registers and time base
 Read data and PSLVERR are registered in the setup phase and are zero outside
 the access cycle, so PRDATA, PSLVERR and PREADY are all flops. A read
 therefore returns the value of the setup cycle, and a TIME_LO read captures
-the upper half at the end of the setup cycle. Writes still take effect at the
+the upper half at the end of the setup cycle. The two capture flops have no
+reset, because a host may place the setup phase in the last cycle of reset
+and complete the access in the first cycle after it, and that read must
+return the reset value. Writes still take effect at the
 end of the access cycle. Events set sticky STATUS bits, update LAST_EVENT and
 count in the cycle they arrive, so a W1C or a counter clear in the same cycle
 loses to the event. The time load and the descriptor push leave as registered
