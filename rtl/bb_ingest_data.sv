@@ -128,7 +128,8 @@ module bb_ingest_data #(
   assign prior_waiting = rx_valid && flagged && !prior_valid;
   assign wait_over = (wait_q >= prior_wait);
 
-  assign vector_go = in_packet && (!flagged || (prior_valid && !prior_older) || wait_over);
+  assign vector_go = in_packet && (!flagged || (prior_valid && !prior_older) ||
+                                   (!prior_valid && wait_over));
 
   assign rx_ready = drop || vector_go;
   assign prior_ready = rx_valid && in_packet && flagged && (prior_equal || prior_older);
@@ -349,6 +350,9 @@ module bb_ingest_data #(
   a_timeout_at_limit :
   assert property (@(posedge clk) disable iff (!assert_armed[1])
       prior_timeout |-> wait_q >= prior_wait);
+
+  a_drop_is_no_timeout :
+  assert property (@(posedge clk) disable iff (!assert_armed[1]) prior_dropped |-> !accept);
 
   a_unflagged_never_waits :
   assert property (@(posedge clk) disable iff (!assert_armed[1])

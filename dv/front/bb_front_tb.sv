@@ -843,9 +843,11 @@ module bb_front_tb;
     logic [BB_LLR_BITS-1:0] c;
     logic [BB_LLR_BITS-1:0] d;
     logic [BB_LLR_BITS-1:0] e;
+    logic [BB_LLR_BITS-1:0] f;
+    logic [BB_LLR_BITS-1:0] g;
     $display("prior wait: W = 0, W = 3 with the beat just inside and just past, no flag");
     clear_events();
-    p = new(15, 2, 8, 1, '0, 16'h0100, 12);
+    p = new(15, 2, 10, 1, '0, 16'h0100, 12);
     push(p);
     send_chan(p);
     drain(2 * p.n_sc + 200);
@@ -854,6 +856,8 @@ module bb_front_tb;
     c = random_prior();
     d = random_prior();
     e = random_prior();
+    f = random_prior();
+    g = random_prior();
 
     // W = 0: no beat, the vector goes alone at once
     prior_wait = '0;
@@ -863,33 +867,45 @@ module bb_front_tb;
     send_prior(0, 1, a);
     send_vec_alone(p, 0, 1, 0, 1, 1, 0, a, 0, taken_at);
     wait_joined();
+    // W = 0: the edge that drops an older beat is no wait, so the vector
+    // is joined with its own beat at the next edge
+    send_prior(0, 1, random_prior());
+    send_prior(0, 2, b);
+    send_vec_alone(p, 0, 2, 0, 1, 1, 0, b, 1, taken_at);
+    wait_joined();
 
     // W = 3: beat taken one cycle before the limit, then at the limit
     prior_wait = 16'(W);
-    send_vec_alone(p, 0, 2, 0, 1, 1, 0, b, W - 1, taken_at);
-    send_prior_at(taken_at + W - 1, 0, 2, b);
+    send_vec_alone(p, 0, 3, 0, 1, 1, 0, c, W - 1, taken_at);
+    send_prior_at(taken_at + W - 1, 0, 3, c);
     wait_joined();
-    send_vec_alone(p, 0, 3, 0, 1, 1, 0, c, W, taken_at);
-    send_prior_at(taken_at + W, 0, 3, c);
+    send_vec_alone(p, 0, 4, 0, 1, 1, 0, d, W, taken_at);
+    send_prior_at(taken_at + W, 0, 4, d);
+    wait_joined();
+    // W = 3: the count has reached W, an older beat then comes and is
+    // dropped without ending the wait, and the own beat follows
+    send_vec_alone(p, 0, 5, 0, 1, 1, 0, e, W + 1, taken_at);
+    send_prior_at(taken_at + W, 0, 4, random_prior());
+    send_prior(0, 5, e);
     wait_joined();
     // one cycle past the limit: the vector goes alone, the late beat is
     // older than the next flagged vector and is dropped
-    send_vec_alone(p, 0, 4, 0, 1, 0, 1, '0, W, taken_at);
-    send_prior_at(taken_at + W + 1, 0, 4, d);
+    send_vec_alone(p, 0, 6, 0, 1, 0, 1, '0, W, taken_at);
+    send_prior_at(taken_at + W + 1, 0, 6, f);
     wait_joined();
     repeat (4) @(posedge clk);
-    send_prior(0, 5, e);
-    send_vec(p, 0, 5, 0, p.n_sc, 1, 1, 0, e);
+    send_prior(0, 7, g);
+    send_vec(p, 0, 7, 0, p.n_sc, 1, 1, 0, g);
     wait_joined();
 
     // no flag: never waits, whatever W
     prior_wait = '1;
-    send_vec_alone(p, 0, 6, 0, 0, 0, 0, '0, 0, taken_at);
-    send_vec_alone(p, 0, 7, 1, 0, 0, 0, '0, 0, taken_at);
+    send_vec_alone(p, 0, 8, 0, 0, 0, 0, '0, 0, taken_at);
+    send_vec_alone(p, 0, 9, 1, 0, 0, 0, '0, 0, taken_at);
     drain();
     wait_idle_queue();
     prior_wait = BB_PRIOR_WAIT_RESET;
-    expect_events("apriori", 3);
+    expect_events("apriori", 5);
     expect_no_other({"apriori"});
   endtask
 
