@@ -259,8 +259,10 @@ and complete the access in the first cycle after it, and that read must
 return the reset value. Writes still take effect at the
 end of the access cycle. Events set sticky STATUS bits, update LAST_EVENT and
 count in the cycle they arrive, so a W1C or a counter clear in the same cycle
-loses to the event. The time load and the descriptor push leave as registered
-pulses. PRIOR_WAIT goes straight to the data side without a shadow copy, so
+loses to the event. The time load leaves as a registered pulse. The
+descriptor push is decoded in the access cycle, so the queue holds the new
+descriptor from the end of that cycle and an opening vector that waits for it
+is joined at the next edge. PRIOR_WAIT goes straight to the data side without a shadow copy, so
 a new value applies to the vector that is waiting from the edge after the
 write. ``bb_timebase``
 passes a load straight through, so the loaded value is seen in the cycle after

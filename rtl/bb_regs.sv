@@ -6,7 +6,9 @@
 // depends on the APB inputs of the same cycle. Event pulses set
 // sticky STATUS bits, update LAST_EVENT and feed saturating counters in the
 // cycle they arrive, so a W1C or a counter clear in the same cycle loses to
-// the event. Commands (time load, descriptor push) leave as registered pulses.
+// the event. The time load leaves as a registered pulse. The descriptor push
+// is decoded in the access cycle, so the queue holds the descriptor from the
+// end of that cycle, when the write takes effect.
 module bb_regs
   import bb_pkg::*;
 #(
@@ -256,10 +258,8 @@ module bb_regs
       desc_deadline_hi_q <= '0;
       irq_enable_q <= '0;
       time_load <= 1'b0;
-      desc_push <= 1'b0;
     end else begin
       time_load <= write && (word == A_TIME_CMD) && pwdata[0];
-      desc_push <= write && (word == A_DESC_PUSH) && pwdata[0];
 
       if (read_setup && (word == A_TIME_LO)) begin
         time_hi_q <= time_base[63:32];
@@ -335,6 +335,7 @@ module bb_regs
   end
 
   // outputs
+  assign desc_push = write && (word == A_DESC_PUSH) && pwdata[0];
   assign enable = enable_q;
   assign settings = settings_q;
   assign prior_wait = prior_wait_q;

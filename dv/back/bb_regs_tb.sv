@@ -96,7 +96,6 @@ module bb_regs_tb;
   bit         m_irq;
   bit  [63:0] m_time;
   bit         m_load_next;
-  bit         m_push_next;
   bit         m_push;
   int         cycle;
 
@@ -172,7 +171,6 @@ module bb_regs_tb;
     m_irq = 0;
     m_time = '0;
     m_load_next = 0;
-    m_push_next = 0;
     m_push = 0;
   endtask
 
@@ -291,6 +289,8 @@ module bb_regs_tb;
     increment[1] = 2'(events.framing_drop_vec) + 2'(events.framing_drop_chan);
     if ($urandom_range(0, 9) == 0) queue_count = 3'($urandom_range(0, 4));
 
+    // the push leaves in the access cycle
+    m_push = access && current.write && a == 12'h060 && current.data[0];
     #1;
     check_outputs();
     if (access) begin
@@ -333,8 +333,6 @@ module bb_regs_tb;
     time_next = m_time + 1;
     if (m_load_next) time_next = {m_stage[12'h01C], m_stage[12'h018]} + 1;
     m_load_next = 0;
-    m_push = m_push_next;
-    m_push_next = 0;
     if (phase == 1 && !current.write && a == 12'h010) m_time_hi = m_time[63:32];
     if (access && current.write && mapped(current.addr)) begin
       case (a)
@@ -345,7 +343,6 @@ module bb_regs_tb;
         12'h020: m_load_next = current.data[0];
         12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054, 12'h058:
         m_desc[a] = current.data & write_mask(a);
-        12'h060: m_push_next = current.data[0];
         12'h084: m_irq_enable = current.data[10:0];
         default: ;
       endcase
@@ -355,8 +352,6 @@ module bb_regs_tb;
     // the load shows in the cycle after the access
     m_time = time_next;
     if (m_load_next) m_time = {m_stage[12'h01C], m_stage[12'h018]};
-    m_push = m_push_next;
-    m_push_next = 0;
     @(negedge clk);
     cycle++;
   endtask
