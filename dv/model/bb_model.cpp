@@ -345,9 +345,18 @@ struct Candidate {
 
 int64_t key_of(const Survivor& survivor) { return usat(survivor.c + survivor.a, 20); }
 
+void record_stage(StageList& record, size_t count) {
+  record.count = static_cast<int>(count);
+  record.symbol.assign(count, 0);
+  record.parent.assign(count, 0);
+  record.a.assign(count, 0);
+  record.c.assign(count, 0);
+  record.valid.assign(count, false);
+}
+
 }  // namespace
 
-LaneRsp lane(const LaneReq& req, LaneTrace* trace) {
+LaneRsp lane(const LaneReq& req, LaneTrace* trace, const Tree& tree) {
   unsigned n = clamp_streams(req.n_streams);
   const Settings& settings = req.settings;
 
@@ -361,7 +370,7 @@ LaneRsp lane(const LaneReq& req, LaneTrace* trace) {
     StageList record;
 
     if (k >= n) {
-      record.count = static_cast<int>(list.size());
+      record_stage(record, list.size());
       for (size_t e = 0; e < list.size(); ++e) {
         record.parent[e] = static_cast<unsigned>(e);
         record.a[e] = static_cast<unsigned>(list[e].a);
@@ -376,7 +385,7 @@ LaneRsp lane(const LaneReq& req, LaneTrace* trace) {
     bool zero = req.zero_diag[k] || r == 0;
     unsigned m = bits_per_axis(req.mods[k]);
     int64_t points = int64_t{1} << m;
-    int children = static_cast<int>(std::min<int64_t>(points, kWindow));
+    int children = static_cast<int>(std::min<int64_t>(points, tree.window));
 
     // children, nearest first, lower point on a tie
     std::vector<Candidate> candidates;
@@ -416,7 +425,7 @@ LaneRsp lane(const LaneReq& req, LaneTrace* trace) {
     // selection
     std::stable_sort(candidates.begin(), candidates.end(),
                      [](const Candidate& x, const Candidate& y) { return x.key < y.key; });
-    if (candidates.size() > static_cast<size_t>(kK)) candidates.resize(kK);
+    if (candidates.size() > static_cast<size_t>(tree.k)) candidates.resize(tree.k);
 
     // update
     std::vector<Survivor> next;
@@ -441,7 +450,7 @@ LaneRsp lane(const LaneReq& req, LaneTrace* trace) {
     }
     list.swap(next);
 
-    record.count = static_cast<int>(list.size());
+    record_stage(record, list.size());
     for (size_t e = 0; e < list.size(); ++e) {
       record.symbol[e] = list[e].symbol[rho];
       record.parent[e] = static_cast<unsigned>(candidates[e].parent);
@@ -761,17 +770,6 @@ Bits pack_desc(const Desc& desc) {
 
 // transaction-level model of the block
 
-namespace {
-
-bool desc_valid(const Desc& desc) {
-  if (desc.n_sc == 0 || desc.n_sc > 4096 || desc.n_sym == 0) return false;
-  if (desc.n_streams == 0 || desc.n_streams > 4) return false;
-  for (unsigned j = 0; j < desc.n_streams; ++j)
-    if (desc.mods[j] > 4) return false;
-  return true;
-}
-
-// order of an a-priori beat against a vector: -1 older, 0 equal, +1 newer
 int prior_order(unsigned beat_symbol, unsigned beat_sc, unsigned symbol, unsigned sc) {
   int diff = static_cast<int>((beat_symbol - symbol) & 0xFFFu);
   if (diff >= 2048) diff -= 4096;
@@ -780,11 +778,23 @@ int prior_order(unsigned beat_symbol, unsigned beat_sc, unsigned symbol, unsigne
   return 0;
 }
 
+namespace {
+
 constexpr uint64_t kQrSlack = 200;
+
+unsigned user_subcarrier(uint64_t user) { return static_cast<unsigned>(user & 0xFFFu); }
+unsigned user_symbol(uint64_t user) { return static_cast<unsigned>((user >> 12) & 0xFFFu); }
+unsigned user_packet(uint64_t user) { return static_cast<unsigned>((user >> 24) & 0xFFu); }
+bool user_flagged(uint64_t user) { return (user >> 32) & 1u; }
 
 }  // namespace
 
-Top::Top() { reset(); }
+Top::Top(const Config& config) : config_(config) { reset(); }
+
+void Top::configure(const Config& config) {
+  config_ = config;
+  reset();
+}
 
 void Top::reset() {
   settings_ = Settings{};
@@ -820,6 +830,14 @@ int Top::events(int code) const {
   return static_cast<int>(std::min<long long>(counts_[code], 0x7FFFFFFF));
 }
 
+bool Top::desc_valid(const Desc& desc) const {
+  if (desc.n_sc == 0 || desc.n_sc > config_.max_subcarriers || desc.n_sym == 0) return false;
+  if (desc.n_streams == 0 || desc.n_streams > 4) return false;
+  for (unsigned j = 0; j < desc.n_streams; ++j)
+    if (desc.mods[j] > 4) return false;
+  return true;
+}
+
 // A descriptor leaves once both sides are done with it. The model takes QR
 // rows as written at the last channel beat, so a slot frees up to
 // 2 N_sc + 200 cycles earlier than in the block.
@@ -837,7 +855,7 @@ void Top::retire() {
 
 bool Top::push(const Desc& desc) {
   bool valid = desc_valid(desc);
-  bool full = queue_.size() >= 4;
+  bool full = queue_.size() >= config_.queue_depth;
   if (!valid) count(kEvDescInvalid);
   if (full) count(kEvQueueOverflow);
   if (!valid || full) return false;
@@ -848,11 +866,22 @@ bool Top::push(const Desc& desc) {
   return true;
 }
 
+bool Top::chan_start_waits(unsigned user, bool enabled) const {
+  unsigned subcarrier = user & 0xFFFu;
+  unsigned column = (user >> 12) & 3u;
+  if (chan_mode_ != ChanMode::kIdle || subcarrier != 0 || column != 0) return false;
+  if (!enabled) return true;
+  for (const auto& packet : queue_)
+    if (packet->seq >= chan_pos_) return false;
+  return true;
+}
+
 void Top::chan_beat(const int re[kStreams], const int im[kStreams], unsigned user, bool last,
-                    uint64_t cycle) {
+                    uint64_t cycle, int64_t taken) {
   unsigned subcarrier = user & 0xFFFu;
   unsigned column = (user >> 12) & 3u;
   unsigned pkt_id = (user >> 14) & 0xFFu;
+  uint64_t taken_cycle = taken < 0 ? cycle + 1 : static_cast<uint64_t>(taken);
 
   switch (chan_mode_) {
     case ChanMode::kOpen:
@@ -875,13 +904,13 @@ void Top::chan_beat(const int re[kStreams], const int im[kStreams], unsigned use
     return;
   }
 
-  std::shared_ptr<Packet> taken;
+  std::shared_ptr<Packet> taken_packet;
   bool any_ahead = false;
   for (const auto& packet : queue_) {
     if (packet->seq < chan_pos_) continue;
     any_ahead = true;
     if (packet->desc.pkt_id == pkt_id) {
-      taken = packet;
+      taken_packet = packet;
       break;
     }
   }
@@ -892,35 +921,35 @@ void Top::chan_beat(const int re[kStreams], const int im[kStreams], unsigned use
     if (!last) chan_mode_ = ChanMode::kDropFraming;
     return;
   }
-  if (!taken) {
+  if (!taken_packet) {
     count(kEvFramingDrop);
     if (!last) chan_mode_ = ChanMode::kDropFraming;
     return;
   }
 
   for (const auto& packet : queue_) {
-    if (packet->seq >= chan_pos_ && packet->seq < taken->seq) {
+    if (packet->seq >= chan_pos_ && packet->seq < taken_packet->seq) {
       packet->chan = ChanState::kSkipped;
       count(kEvPacketSkipped);
       resolve_pending(packet);
     }
   }
-  chan_pos_ = taken->seq + 1;
+  chan_pos_ = taken_packet->seq + 1;
 
-  if (taken->data_finished) {
-    taken->chan = ChanState::kDropped;
+  if (taken_packet->data_finished) {
+    taken_packet->chan = ChanState::kDropped;
     count(kEvChannelDrop);
     chan_mode_ = last ? ChanMode::kIdle : ChanMode::kDropChannel;
     retire();
     return;
   }
 
-  taken->chan = ChanState::kOpen;
-  taken->settings = settings_;
-  taken->first_cycle = cycle;
-  taken->rows.assign(taken->desc.n_sc, ChanRow{});
-  taken->written.assign(taken->desc.n_sc, false);
-  chan_packet_ = taken;
+  taken_packet->chan = ChanState::kOpen;
+  taken_packet->settings = settings_;
+  taken_packet->first_cycle = taken_cycle;
+  taken_packet->rows.assign(taken_packet->desc.n_sc, ChanRow{});
+  taken_packet->written.assign(taken_packet->desc.n_sc, false);
+  chan_packet_ = taken_packet;
   chan_count_ = 0;
   chan_mode_ = ChanMode::kOpen;
   retire();
@@ -1011,32 +1040,74 @@ void Top::prior_offer(const int8_t llr[kSlots], unsigned user) {
 
 void Top::prior_flush() { priors_.clear(); }
 
+Admit Top::data_admit(uint64_t user, bool enabled) const {
+  if (data_packet_) return Admit::kTake;
+  if (user_symbol(user) != 0 || user_subcarrier(user) != 0) return Admit::kDrop;
+  if (!enabled) return Admit::kWait;
+  bool any_ahead = false;
+  for (const auto& packet : queue_) {
+    if (packet->seq < data_pos_) continue;
+    any_ahead = true;
+    if (packet->desc.pkt_id == user_packet(user)) return Admit::kTake;
+  }
+  return any_ahead ? Admit::kDrop : Admit::kWait;
+}
+
+void Top::data_drop() { count(kEvFramingDrop); }
+
 void Top::rx_beat(const int re[kStreams], const int im[kStreams], uint64_t user, bool last,
                   uint64_t cycle) {
-  unsigned subcarrier = static_cast<unsigned>(user & 0xFFFu);
-  unsigned symbol = static_cast<unsigned>((user >> 12) & 0xFFFu);
-  unsigned pkt_id = static_cast<unsigned>((user >> 24) & 0xFFu);
-  bool flagged = (user >> 32) & 1u;
+  Admit admit = data_admit(user, true);
+  if (admit != Admit::kTake) {
+    // an opening vector with no descriptor ahead should have waited
+    if (admit == Admit::kWait) ++anomalies_;
+    data_drop();
+    return;
+  }
+
+  PriorJoin prior = PriorJoin::kNone;
+  int8_t llr[kSlots] = {};
+  if (user_flagged(user)) {
+    prior = PriorJoin::kError;
+    bool joined = false;
+    while (!priors_.empty()) {
+      const PriorBeat& beat = priors_.front();
+      int order = prior_order(beat.symbol, beat.subcarrier, user_symbol(user), user_subcarrier(user));
+      if (order < 0) {
+        count(kEvAprioriError);
+        priors_.pop_front();
+        continue;
+      }
+      if (order == 0) {
+        std::copy(beat.llr, beat.llr + kSlots, llr);
+        prior = PriorJoin::kUsed;
+        priors_.pop_front();
+      }
+      joined = true;
+      break;
+    }
+    // a flagged vector should have waited for an a-priori beat
+    if (!joined) ++anomalies_;
+  }
+  rx_join(re, im, user, last, cycle, prior, llr);
+}
+
+void Top::rx_join(const int re[kStreams], const int im[kStreams], uint64_t user, bool last,
+                  uint64_t cycle, PriorJoin prior, const int8_t* llr) {
+  unsigned subcarrier = user_subcarrier(user);
 
   // opening
   if (!data_packet_) {
-    if (symbol != 0 || subcarrier != 0) {
-      count(kEvFramingDrop);
-      return;
-    }
     std::shared_ptr<Packet> taken;
-    bool any_ahead = false;
     for (const auto& packet : queue_) {
-      if (packet->seq < data_pos_) continue;
-      any_ahead = true;
-      if (packet->desc.pkt_id == pkt_id) {
+      if (packet->seq >= data_pos_ && packet->desc.pkt_id == user_packet(user)) {
         taken = packet;
         break;
       }
     }
-    if (!any_ahead) ++anomalies_;
     if (!taken) {
-      count(kEvFramingDrop);
+      ++anomalies_;
+      data_drop();
       return;
     }
     for (const auto& packet : queue_) {
@@ -1058,50 +1129,30 @@ void Top::rx_beat(const int re[kStreams], const int im[kStreams], uint64_t user,
     output->y_im[i] = im[i];
   }
   output->meta.subcarrier = subcarrier;
-  output->meta.symbol = symbol;
-  output->meta.pkt_id = pkt_id;
+  output->meta.symbol = user_symbol(user);
+  output->meta.pkt_id = user_packet(user);
   output->meta.last = last;
   output->timestamp = cycle;
 
-  // a-priori join
-  if (flagged) {
-    bool joined = false;
-    while (!priors_.empty()) {
-      const PriorBeat& beat = priors_.front();
-      int order = prior_order(beat.symbol, beat.subcarrier, symbol, subcarrier);
-      if (order < 0) {
-        count(kEvAprioriError);
-        priors_.pop_front();
-        continue;
-      }
-      if (order == 0) {
-        std::copy(beat.llr, beat.llr + kSlots, output->prior);
-        output->meta.flags |= kFlagAprioriUsed;
-        priors_.pop_front();
-      } else {
-        output->meta.flags |= kFlagAprioriErr;
-        count(kEvAprioriError);
-      }
-      joined = true;
-      break;
-    }
-    if (!joined) {
-      // a flagged vector should have waited for an a-priori beat
-      ++anomalies_;
-      output->meta.flags |= kFlagAprioriErr;
-    }
+  // a-priori outcome
+  if (prior == PriorJoin::kUsed) {
+    std::copy(llr, llr + kSlots, output->prior);
+    output->meta.flags |= kFlagAprioriUsed;
+  } else if (prior == PriorJoin::kError) {
+    output->meta.flags |= kFlagAprioriErr;
+    count(kEvAprioriError);
   }
 
-  // checks
+  // checks; a channel start taken at edge e is seen by vectors joined after e
   const Packet& packet = *data_packet_;
   if (subcarrier >= packet.desc.n_sc) {
     output->meta.flags |= kFlagIndexErr;
     output->readiness = Readiness::kNotReady;
     count(kEvIndexError);
-  } else if (packet.chan == ChanState::kOpen && packet.first_cycle < cycle) {
+  } else if (packet.chan == ChanState::kOpen && packet.first_cycle <= cycle) {
     output->readiness = Readiness::kPending;
     pending_.push_back(output);
-  } else if (packet.chan == ChanState::kComplete && packet.first_cycle < cycle) {
+  } else if (packet.chan == ChanState::kComplete && packet.first_cycle <= cycle) {
     bool row = packet.written[subcarrier];
     if (!row) {
       output->readiness = Readiness::kNotReady;
@@ -1169,6 +1220,146 @@ bool Top::pop(OutBeat& beat) {
   LaneRsp rsp = lane(rotate(vec, packet.rows[output->meta.subcarrier]));
   std::copy(rsp.llr, rsp.llr + kSlots, beat.llr);
   return true;
+}
+
+// input slices and join
+
+void Front::reset() {
+  chan_.clear();
+  data_.clear();
+  prior_.clear();
+  enabled_ = true;
+  prior_wait_ = kPriorWaitReset;
+  waited_ = 0;
+  start_wait_ = false;
+  start_free_ = 0;
+}
+
+void Front::write_ctrl(uint32_t value) {
+  enabled_ = value & 1u;
+  top_.write_ctrl(value);
+}
+
+void Front::chan_accept(const int re[kStreams], const int im[kStreams], unsigned user, bool last,
+                        uint64_t cycle) {
+  Beat beat;
+  std::copy(re, re + kStreams, beat.re);
+  std::copy(im, im + kStreams, beat.im);
+  beat.user = user;
+  beat.last = last;
+  beat.cycle = cycle;
+  chan_.push_back(beat);
+}
+
+void Front::rx_accept(const int re[kStreams], const int im[kStreams], uint64_t user, bool last,
+                      uint64_t cycle) {
+  Beat beat;
+  std::copy(re, re + kStreams, beat.re);
+  std::copy(im, im + kStreams, beat.im);
+  beat.user = user;
+  beat.last = last;
+  beat.cycle = cycle;
+  data_.push_back(beat);
+}
+
+void Front::prior_accept(const int8_t llr[kSlots], unsigned user, uint64_t cycle) {
+  Beat beat;
+  std::copy(llr, llr + kSlots, beat.llr);
+  beat.user = user;
+  beat.cycle = cycle;
+  prior_.push_back(beat);
+}
+
+int Front::held(int port) const {
+  switch (port) {
+    case 0: return static_cast<int>(chan_.size());
+    case 1: return static_cast<int>(data_.size());
+    default: return static_cast<int>(prior_.size());
+  }
+}
+
+Joined Front::edge(uint64_t cycle) {
+  chan_edge(cycle);
+  return data_edge(cycle);
+}
+
+// The ingest takes at most one channel beat an edge. The block can take
+// them later (QR rate, no FREE bank), which changes no result of the model.
+void Front::chan_edge(uint64_t cycle) {
+  if (chan_.empty() || chan_.front().cycle >= cycle) return;
+  const Beat& beat = chan_.front();
+  unsigned user = static_cast<unsigned>(beat.user);
+  if (top_.chan_start_waits(user, enabled_)) return;
+  top_.chan_beat(beat.re, beat.im, user, beat.last, beat.cycle, static_cast<int64_t>(cycle));
+  chan_.pop_front();
+}
+
+Joined Front::data_edge(uint64_t cycle) {
+  Joined joined;
+  if (data_.empty() || data_.front().cycle >= cycle) return joined;
+  const Beat& vector = data_.front();
+  bool flagged = user_flagged(vector.user);
+  bool beat_here = !prior_.empty() && prior_.front().cycle < cycle;
+
+  // Whether the a-priori wait runs while an opening vector waits for its
+  // descriptor or the enable is not stated. We count it only once the
+  // vector can open, and give the scoreboard the earlier bound too.
+  Admit admit = top_.data_admit(vector.user, enabled_);
+  if (admit == Admit::kWait) {
+    if (flagged && !beat_here) start_wait_ = true;
+    start_free_ = cycle + 1;
+    return joined;
+  }
+
+  joined.user = vector.user;
+  joined.last = vector.last;
+  joined.accepted = vector.cycle;
+  joined.input_cycle = cycle - 1;
+  joined.earliest = cycle - 1;
+  if (admit == Admit::kDrop) {
+    top_.data_drop();
+    joined.code = JoinCode::kDropped;
+    data_.pop_front();
+    waited_ = 0;
+    start_wait_ = false;
+    return joined;
+  }
+
+  PriorJoin prior = PriorJoin::kNone;
+  int8_t llr[kSlots] = {};
+  if (flagged) {
+    if (beat_here) {
+      const Beat& beat = prior_.front();
+      unsigned beat_sc = static_cast<unsigned>(beat.user & 0xFFFu);
+      unsigned beat_symbol = static_cast<unsigned>((beat.user >> 12) & 0xFFFu);
+      int order = prior_order(beat_symbol, beat_sc, user_symbol(vector.user),
+                              user_subcarrier(vector.user));
+      if (order < 0) {
+        // older beat dropped alone, this edge is not counted
+        top_.event(kEvAprioriError);
+        prior_.pop_front();
+        return Joined{};
+      }
+      if (order == 0) {
+        std::copy(beat.llr, beat.llr + kSlots, llr);
+        prior = PriorJoin::kUsed;
+        prior_.pop_front();
+      } else {
+        prior = PriorJoin::kError;
+      }
+    } else {
+      if (++waited_ <= prior_wait_) return Joined{};
+      prior = PriorJoin::kError;
+    }
+  }
+
+  if (start_wait_ && start_free_ > 0) joined.earliest = start_free_ - 1;
+  top_.rx_join(vector.re, vector.im, vector.user, vector.last, cycle - 1, prior, llr);
+  joined.code = JoinCode::kKept;
+  data_.pop_front();
+  waited_ = 0;
+  start_wait_ = false;
+  return joined;
 }
 
 }  // namespace bb

@@ -24,6 +24,9 @@ constexpr int kRows = 8;
 constexpr int kSlots = 40;
 constexpr int kK = 16;
 constexpr int kWindow = 16;
+constexpr unsigned kMaxSubcarriers = 4096;
+constexpr unsigned kQueueDepth = 4;
+constexpr unsigned kPriorWaitReset = 256;
 constexpr int kOffDiag = 6;
 
 enum Flag : unsigned {
@@ -141,11 +144,11 @@ struct LaneRsp {
 // survivor list after one stage, for the lane checkers
 struct StageList {
   int count = 0;
-  unsigned symbol[kK] = {};  // PAM index
-  unsigned parent[kK] = {};
-  unsigned a[kK] = {};
-  unsigned c[kK] = {};
-  bool valid[kK] = {};
+  std::vector<unsigned> symbol;  // PAM index
+  std::vector<unsigned> parent;
+  std::vector<unsigned> a;
+  std::vector<unsigned> c;
+  std::vector<bool> valid;
 };
 
 struct LaneTrace {
@@ -162,12 +165,25 @@ struct Desc {
   uint64_t deadline = 0;
 };
 
+// survivors per level and Schnorr-Euchner children per parent
+struct Tree {
+  int k = kK;
+  int window = kWindow;
+};
+
+// sizes that differ between the product and the reduced build
+struct Config {
+  Tree tree;
+  unsigned max_subcarriers = kMaxSubcarriers;
+  unsigned queue_depth = kQueueDepth;
+};
+
 // arithmetic units
 unsigned bits_per_axis(unsigned mod);
 unsigned qam_norm(unsigned mod);
 ChanRow qr(const QrReq& req);
 LaneReq rotate(const Vec& vec, const ChanRow& row);
-LaneRsp lane(const LaneReq& req, LaneTrace* trace = nullptr);
+LaneRsp lane(const LaneReq& req, LaneTrace* trace = nullptr, const Tree& tree = Tree{});
 
 // CORDIC words that left the 24-bit range since the last clear
 uint64_t cordic_overflows();
@@ -201,20 +217,42 @@ struct OutBeat {
   bool ready_known = true;
 };
 
+// how the data side takes the vector at the join
+enum class Admit { kTake, kDrop, kWait };
+
+// a-priori outcome of a joined vector
+enum class PriorJoin { kNone, kUsed, kError };
+
 // transaction-level model of the whole block
 class Top {
  public:
-  Top();
+  explicit Top(const Config& config = Config{});
+  void configure(const Config& config);
+  const Config& config() const { return config_; }
   void reset();
   void write_settings(uint32_t value);
   void write_ctrl(uint32_t value);
   bool push(const Desc& desc);
+
+  // A channel beat accepted at edge cycle and taken by the ingest at edge
+  // taken, by default the next one.
   void chan_beat(const int re[kStreams], const int im[kStreams], unsigned user, bool last,
-                 uint64_t cycle);
+                 uint64_t cycle, int64_t taken = -1);
+  bool chan_start_waits(unsigned user, bool enabled) const;
+
+  // transaction level: the vector joins the first offered beat not older than it
   void prior_offer(const int8_t llr[kSlots], unsigned user);
   void prior_flush();
   void rx_beat(const int re[kStreams], const int im[kStreams], uint64_t user, bool last,
                uint64_t cycle);
+
+  // cycle level: the join decides, the vector's input cycle is given
+  Admit data_admit(uint64_t user, bool enabled) const;
+  void data_drop();
+  void rx_join(const int re[kStreams], const int im[kStreams], uint64_t user, bool last,
+               uint64_t cycle, PriorJoin prior, const int8_t* llr);
+  void event(int code) { count(code); }
+
   bool pop(OutBeat& beat);
   int events(int code) const;
   int ready_unknown() const { return ready_unknown_; }
@@ -259,7 +297,9 @@ class Top {
   void resolve_pending(const std::shared_ptr<Packet>& packet);
   void chan_place(const int re[kStreams], const int im[kStreams], bool last, uint64_t cycle);
   void chan_complete(uint64_t cycle);
+  bool desc_valid(const Desc& desc) const;
 
+  Config config_;
   Settings settings_;
   std::deque<std::shared_ptr<Packet>> queue_;
   uint64_t next_seq_ = 0;
@@ -282,6 +322,62 @@ class Top {
   long long counts_[kEvents] = {};
   int ready_unknown_ = 0;
   int anomalies_ = 0;
+};
+
+// order of an a-priori beat against a vector: -1 older, 0 equal, +1 newer
+int prior_order(unsigned beat_symbol, unsigned beat_sc, unsigned symbol, unsigned sc);
+
+// what the join did at one edge
+enum class JoinCode { kNothing = 0, kKept = 1, kDropped = 2 };
+
+struct Joined {
+  JoinCode code = JoinCode::kNothing;
+  uint64_t user = 0;
+  bool last = false;
+  uint64_t input_cycle = 0;
+  uint64_t earliest = 0;  // below input_cycle only where the rules leave the cycle open
+  uint64_t accepted = 0;  // port transfer
+};
+
+// Cycle model of the input slices and the join in front of Top. Each edge
+// is stepped once: edge() first, then the transfers and register writes of
+// that edge, so a beat or write of edge t is seen by the join from t + 1.
+class Front {
+ public:
+  explicit Front(Top& top) : top_(top) { reset(); }
+  void reset();
+  void write_ctrl(uint32_t value);
+  void write_prior_wait(uint32_t value) { prior_wait_ = value & 0xFFFFu; }
+  Joined edge(uint64_t cycle);
+  void chan_accept(const int re[kStreams], const int im[kStreams], unsigned user, bool last,
+                   uint64_t cycle);
+  void rx_accept(const int re[kStreams], const int im[kStreams], uint64_t user, bool last,
+                 uint64_t cycle);
+  void prior_accept(const int8_t llr[kSlots], unsigned user, uint64_t cycle);
+  int held(int port) const;  // 0 channel, 1 data, 2 a-priori
+
+ private:
+  struct Beat {
+    int re[kStreams] = {};
+    int im[kStreams] = {};
+    int8_t llr[kSlots] = {};
+    uint64_t user = 0;
+    bool last = false;
+    uint64_t cycle = 0;
+  };
+
+  void chan_edge(uint64_t cycle);
+  Joined data_edge(uint64_t cycle);
+
+  Top& top_;
+  std::deque<Beat> chan_;
+  std::deque<Beat> data_;
+  std::deque<Beat> prior_;
+  bool enabled_ = true;
+  unsigned prior_wait_ = kPriorWaitReset;
+  unsigned waited_ = 0;
+  bool start_wait_ = false;
+  uint64_t start_free_ = 0;
 };
 
 }  // namespace bb

@@ -1,4 +1,5 @@
 // DPI-C entry points of the reference model
+#include <algorithm>
 #include <cstdint>
 
 #include "bb_model.h"
@@ -9,6 +10,7 @@ namespace {
 bb::LaneTrace g_trace;
 bool g_have_trace = false;
 bb::Top g_top;
+bb::Front g_front(g_top);
 
 bb::Bits in_bits(unsigned width, const svBitVecVal* value) {
   return bb::Bits(width, reinterpret_cast<const uint32_t*>(value));
@@ -44,7 +46,7 @@ void bb_model_rotate(const svBitVecVal* vec, const svBitVecVal* row, svBitVecVal
 void bb_model_lane(const svBitVecVal* req, svBitVecVal* rsp) {
   bb::LaneReq request = bb::unpack_lane_req(in_bits(bb::kLaneReqBits, req));
   g_trace = bb::LaneTrace{};
-  out_bits(bb::pack_lane_rsp(bb::lane(request, &g_trace)), rsp);
+  out_bits(bb::pack_lane_rsp(bb::lane(request, &g_trace, g_top.config().tree)), rsp);
   g_have_trace = true;
 }
 
@@ -55,7 +57,7 @@ int bb_model_lane_stage(int stage, svBitVecVal* recs, svBitVecVal* metrics) {
   if (g_have_trace && stage >= 1 && stage <= bb::kRows) {
     const bb::StageList& list = g_trace.stage[stage - 1];
     count = list.count;
-    for (int n = 0; n < list.count; ++n) {
+    for (int n = 0; n < std::min(list.count, 16); ++n) {
       rec_bits.set(9 * n, 4, list.parent[n]);
       rec_bits.set(9 * n + 4, 5, list.symbol[n]);
       metric_bits.set(41 * n, 20, list.c[n]);
@@ -68,38 +70,68 @@ int bb_model_lane_stage(int stage, svBitVecVal* recs, svBitVecVal* metrics) {
   return count;
 }
 
-void bb_model_reset() { g_top.reset(); }
+void bb_model_config(int k, int window, int subcarriers, int queue_depth) {
+  bb::Config config;
+  config.tree.k = k;
+  config.tree.window = window;
+  config.max_subcarriers = static_cast<unsigned>(subcarriers);
+  config.queue_depth = static_cast<unsigned>(queue_depth);
+  g_top.configure(config);
+  g_front.reset();
+}
+
+void bb_model_reset() {
+  g_top.reset();
+  g_front.reset();
+}
 
 void bb_model_settings(unsigned int value) { g_top.write_settings(value); }
 
-void bb_model_enable(unsigned int value) { g_top.write_ctrl(value); }
+void bb_model_enable(unsigned int value) { g_front.write_ctrl(value); }
+
+void bb_model_prior_wait(unsigned int value) { g_front.write_prior_wait(value); }
 
 int bb_model_push(const svBitVecVal* desc) {
   return g_top.push(bb::unpack_desc(in_bits(bb::kDescBits, desc))) ? 1 : 0;
 }
+
+int bb_model_edge(unsigned long long cycle, svBitVecVal* user, svBit* last,
+                  unsigned long long* input_cycle, unsigned long long* earliest,
+                  unsigned long long* accepted) {
+  bb::Joined joined = g_front.edge(cycle);
+  bb::Bits user_bits(33);
+  user_bits.set(0, 33, joined.user);
+  out_bits(user_bits, user);
+  *last = joined.last;
+  *input_cycle = joined.input_cycle;
+  *earliest = joined.earliest;
+  *accepted = joined.accepted;
+  return static_cast<int>(joined.code);
+}
+
+int bb_model_held(int port) { return g_front.held(port); }
 
 void bb_model_chan_beat(const svBitVecVal* data, const svBitVecVal* user, svBit last,
                         unsigned long long cycle) {
   int re[bb::kStreams], im[bb::kStreams];
   read_samples(data, re, im);
   unsigned tuser = static_cast<unsigned>(in_bits(22, user).get(0, 22));
-  g_top.chan_beat(re, im, tuser, last != 0, cycle);
+  g_front.chan_accept(re, im, tuser, last != 0, cycle);
 }
 
-void bb_model_prior_offer(const svBitVecVal* data, const svBitVecVal* user) {
+void bb_model_prior_beat(const svBitVecVal* data, const svBitVecVal* user,
+                         unsigned long long cycle) {
   bb::Bits bits = in_bits(320, data);
   int8_t llr[bb::kSlots];
   for (int s = 0; s < bb::kSlots; ++s) llr[s] = static_cast<int8_t>(bits.get_signed(8 * s, 8));
-  g_top.prior_offer(llr, static_cast<unsigned>(in_bits(24, user).get(0, 24)));
+  g_front.prior_accept(llr, static_cast<unsigned>(in_bits(24, user).get(0, 24)), cycle);
 }
-
-void bb_model_prior_flush() { g_top.prior_flush(); }
 
 void bb_model_rx_beat(const svBitVecVal* data, const svBitVecVal* user, svBit last,
                       unsigned long long cycle) {
   int re[bb::kStreams], im[bb::kStreams];
   read_samples(data, re, im);
-  g_top.rx_beat(re, im, in_bits(33, user).get(0, 33), last != 0, cycle);
+  g_front.rx_accept(re, im, in_bits(33, user).get(0, 33), last != 0, cycle);
 }
 
 int bb_model_pop(svBitVecVal* data, svBitVecVal* user, svBit* last, unsigned int* ready_known) {

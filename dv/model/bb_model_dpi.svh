@@ -28,17 +28,44 @@ import "DPI-C" function int bb_model_lane_stage(
   output bit [16*41-1:0] metrics
 );
 
-// top level, in the order the monitors see accepted transfers
+// Sizes of the build under test: survivors, window, the N_sc limit and the
+// queue depth. Resets the top-level model.
+import "DPI-C" function void bb_model_config(
+  input int k,
+  input int window,
+  input int subcarriers,
+  input int queue_depth
+);
+
+// Top level. Once an edge, bb_model_edge first, then the transfers and
+// register writes of that edge.
 import "DPI-C" function void bb_model_reset();
 import "DPI-C" function void bb_model_settings(input int unsigned value);
 
-// Bit 0 is the enable, which changes no result. Bit 1 set clears the
-// expected event counts, as the CTRL counter clear does.
+// Bit 0 is the enable, bit 1 set clears the expected event counts, as the
+// CTRL counter clear does.
 import "DPI-C" function void bb_model_enable(input int unsigned value);
+
+import "DPI-C" function void bb_model_prior_wait(input int unsigned value);
 
 import "DPI-C" function int bb_model_push(
   input bit [$bits(bb_pkg::bb_desc_t)-1:0] desc
 );
+
+// The join at an edge: 0 nothing, 1 a vector joined, 2 a vector dropped for
+// framing. input_cycle is the edge before, accepted the port transfer;
+// earliest is lower than input_cycle only where the rules leave it open.
+import "DPI-C" function int bb_model_edge(
+  input longint unsigned cycle,
+  output bit [32:0] user,
+  output bit last,
+  output longint unsigned input_cycle,
+  output longint unsigned earliest,
+  output longint unsigned accepted
+);
+
+// beats held in the input slice of port 0 (channel), 1 (data), 2 (a-priori)
+import "DPI-C" function int bb_model_held(input int port);
 
 import "DPI-C" function void bb_model_chan_beat(
   input bit [127:0] data,
@@ -47,14 +74,11 @@ import "DPI-C" function void bb_model_chan_beat(
   input longint unsigned cycle
 );
 
-import "DPI-C" function void bb_model_prior_offer(
+import "DPI-C" function void bb_model_prior_beat(
   input bit [319:0] data,
-  input bit [23:0] user
+  input bit [23:0] user,
+  input longint unsigned cycle
 );
-
-// Drops the offered a-priori beats not yet consumed, for a testbench that
-// flushes its a-priori source together with a reset.
-import "DPI-C" function void bb_model_prior_flush();
 
 import "DPI-C" function void bb_model_rx_beat(
   input bit [127:0] data,

@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstring>
+#include <vector>
 
 #include "../bb_model.h"
 
@@ -157,6 +158,43 @@ void tie_16qam(bool linf) {
   const int want[4] = {-32, -1, -32, -1};
   for (int b = 0; b < 4; ++b) check_eq(rsp.llr[b], want[b], name);
   for (int b = 4; b < 40; ++b) check_eq(rsp.llr[b], 0, name);
+}
+
+// The same tree with K = 2 and a window of 2. Stage 7 keeps +1 and +3 at
+// dc 16, and stage 8 gives each of them +1 and +3 at key 32, so the list is
+// the first parent's two children: I = +1 and +3 with Q = +1. Only b1 has a
+// counter-hypothesis (mag 0, so 1); the other bits take the clip.
+void tie_reduced() {
+  bb::LaneReq req;
+  req.n_streams = 1;
+  req.mods[0] = 1;
+  req.r_diag[0] = 256;
+  req.ytil[0] = 512;
+  req.ytil[1] = 512;
+  bb::Tree tree;
+  tree.k = 2;
+  tree.window = 2;
+  bb::LaneTrace trace;
+  bb::LaneRsp rsp = bb::lane(req, &trace, tree);
+  check_eq(trace.stage[6].count, 2, "reduced stage 7 count");
+  check_eq(trace.stage[6].symbol[0], 2, "reduced stage 7 first");
+  check_eq(trace.stage[6].symbol[1], 3, "reduced stage 7 second");
+  check_eq(trace.stage[7].count, 2, "reduced stage 8 count");
+  check_eq(trace.stage[7].parent[1], 0, "reduced stage 8 parent");
+  check_eq(trace.stage[7].c[1], 32, "reduced stage 8 metric");
+  const int want[4] = {-127, -1, -127, -127};
+  for (int b = 0; b < 4; ++b) check_eq(rsp.llr[b], want[b], "reduced LLR");
+
+  // one survivor, or one child each: no counter-hypothesis anywhere
+  tree.k = 1;
+  tree.window = 16;
+  rsp = bb::lane(req, nullptr, tree);
+  for (int b = 0; b < 4; ++b) check_eq(rsp.llr[b] == -127 || rsp.llr[b] == 127, 1, "K = 1 clips");
+  tree.k = 16;
+  tree.window = 1;
+  rsp = bb::lane(req, &trace, tree);
+  check_eq(trace.stage[7].count, 1, "window 1 keeps one path");
+  for (int b = 0; b < 4; ++b) check_eq(rsp.llr[b], -127, "window 1 clips");
 }
 
 // 1024-QAM, one stream, r = 1.0, La(b0) = +127 against the points s > 0,
@@ -390,6 +428,117 @@ void top_level() {
   check_eq(top.anomalies(), 0, "top anomalies");
 }
 
+
+// Input slices and the join, stepped edge by edge as the testbench does.
+struct Stepper {
+  bb::Top top;
+  bb::Front front{top};
+  uint64_t cycle = 0;
+  std::vector<bb::Joined> joins;
+
+  // the join of the next edge; transfers and writes of that edge follow
+  bb::Joined step() {
+    ++cycle;
+    bb::Joined joined = front.edge(cycle);
+    if (joined.code != bb::JoinCode::kNothing) joins.push_back(joined);
+    return joined;
+  }
+  void run_to(uint64_t edge) {
+    while (cycle < edge) step();
+  }
+  void vector(unsigned sc, unsigned sym, bool flag, bool last = false) {
+    int re[4], im[4];
+    make_samples(static_cast<int>(sc + 1), re, im);
+    front.rx_accept(re, im, rx_user(sc, sym, 1, flag), last, cycle);
+  }
+  void prior(unsigned sc, unsigned sym) {
+    front.prior_accept(std::vector<int8_t>(40, 9).data(), sc | (sym << 12), cycle);
+  }
+};
+
+void expect_join(Stepper& run, uint64_t edge, unsigned sc, const char* what) {
+  run.run_to(edge - 1);
+  bb::Joined early = run.step();
+  check(early.code == bb::JoinCode::kKept && (early.user & 0xFFFu) == sc, what);
+  check_eq(static_cast<long long>(early.input_cycle), static_cast<long long>(edge - 1), what);
+}
+
+void front_join() {
+  Stepper run;
+  bb::Desc desc;
+  desc.pkt_id = 1;
+  desc.n_sc = 4;
+  desc.n_sym = 2;
+  desc.n_streams = 1;
+  desc.g = 1000;
+
+  // opening vector accepted at edge 0 waits for the push of edge 2
+  run.vector(0, 0, false);
+  run.run_to(2);
+  check_eq(run.front.held(1), 1, "join slice holds the opening vector");
+  check(run.joins.empty(), "join no descriptor, no join");
+  run.top.push(desc);
+  expect_join(run, 3, 0, "join after the push");
+
+  // no wait: input cycle is the transfer
+  run.vector(1, 0, false);
+  expect_join(run, 4, 1, "join without a wait");
+
+  // W = 3, no beat: alone at t + W + 1
+  run.front.write_prior_wait(3);
+  run.step();
+  run.vector(2, 0, true);
+  expect_join(run, 9, 2, "join wait runs out");
+  check_eq(run.top.events(bb::kEvAprioriError), 1, "join timeout counts");
+
+  // the late beat is dropped as older by the next vector, which then waits
+  // a full W of its own and gets its beat at the limit
+  run.prior(2, 0);
+  run.vector(3, 0, true, true);
+  run.run_to(10);
+  check_eq(run.top.events(bb::kEvAprioriError), 2, "join older beat dropped");
+  run.run_to(12);
+  run.prior(3, 0);
+  expect_join(run, 13, 3, "join beat at the limit");
+
+  // W = 0: a beat with the vector joins, one a cycle later is too late
+  run.front.write_prior_wait(0);
+  run.run_to(20);
+  run.vector(0, 1, true);
+  run.prior(0, 1);
+  expect_join(run, 21, 0, "join W = 0 with its beat");
+  run.vector(1, 1, true);
+  run.step();
+  run.prior(1, 1);
+  check(run.joins.back().input_cycle == 21 && (run.joins.back().user & 0xFFFu) == 1,
+        "join W = 0 alone");
+  run.vector(2, 1, false);
+  expect_join(run, 23, 2, "join unflagged vector beside a held beat");
+  check_eq(run.front.held(2), 1, "join held beat waits for a flagged vector");
+
+  // an edge that drops an older beat is not counted
+  run.front.write_prior_wait(2);
+  run.vector(3, 1, true, true);
+  run.run_to(24);
+  check_eq(run.top.events(bb::kEvAprioriError), 4, "join held beat older than sc 3");
+  expect_join(run, 27, 3, "join after two counted edges");
+
+  // CTRL enable low holds the opening vector until it is set again
+  desc.pkt_id = 2;
+  run.front.write_ctrl(0);
+  run.top.push(desc);
+  run.run_to(30);
+  int re[4], im[4];
+  make_samples(5, re, im);
+  run.front.rx_accept(re, im, rx_user(0, 0, 2, false), false, run.cycle);
+  run.run_to(35);
+  check_eq(run.front.held(1), 1, "join enable low holds the start");
+  run.front.write_ctrl(1);
+  expect_join(run, 36, 0, "join after the enable");
+  check_eq(run.top.events(bb::kEvPacketSkipped), 0, "join no skip");
+  check_eq(static_cast<long long>(run.joins.size()), 9, "join count");
+}
+
 }  // namespace
 
 int main() {
@@ -398,10 +547,12 @@ int main() {
   zero_column();
   tie_16qam(false);
   tie_16qam(true);
+  tie_reduced();
   contrary_1024(false);
   contrary_1024(true);
   rotation();
   top_level();
+  front_join();
   std::printf("selftest: %d checks, %d failures, CORDIC overflows %llu\n", g_checks, g_failures,
               static_cast<unsigned long long>(bb::cordic_overflows()));
   return g_failures == 0 && g_checks > 0 ? 0 : 1;
