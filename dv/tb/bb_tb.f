@@ -3,3 +3,4 @@
 dv/tb/bb_tb_pkg.sv
 dv/tb/bb_tb_source.sv
 dv/tb/bb_tb.sv
+dv/tb/bb_tb_reduced.sv

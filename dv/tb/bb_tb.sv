@@ -3,14 +3,18 @@
 /* verilator lint_off UNUSEDSIGNAL */  // model outputs and struct fields are read in part
 /* verilator lint_off BLKSEQ */  // the monitor keeps its own state at the falling edge
 
-module bb_tb;
+module bb_tb
   import bb_pkg::*;
   import bb_tb_pkg::*;
+#(
+    parameter bb_cfg_t CFG = BB_CFG_PRODUCT
+);
 
   // register map
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_CTRL = 12'h004;
   localparam logic [11:0] REG_SETTINGS = 12'h008;
+  localparam logic [11:0] REG_PRIOR_WAIT = 12'h00C;
   localparam logic [11:0] REG_TIME_LO = 12'h010;
   localparam logic [11:0] REG_TIME_HI = 12'h014;
   localparam logic [11:0] REG_TIME_LOAD_LO = 12'h018;
@@ -32,6 +36,7 @@ module bb_tb;
 
   localparam logic [31:0] ID_VALUE = 32'h424D_0100;
   localparam logic [31:0] SETTINGS_RESET = 32'h0002_7F20;
+  localparam logic [31:0] PRIOR_WAIT_RESET = 32'h0000_0100;
 
   // Clock and reset. The clock starts low at its declaration, so no falling
   // edge happens at time zero. With a random start state the monitors would
@@ -74,7 +79,9 @@ module bb_tb;
   logic [103:0] llr_tuser;
   logic         llr_tlast;
 
-  bb_mimo_top u_dut (
+  bb_mimo_top #(
+      .CFG(CFG)
+  ) u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
       .paddr              (paddr),
@@ -167,8 +174,7 @@ module bb_tb;
 
   bb_tb_source #(
       .DATA_W(320),
-      .USER_W(24),
-      .PRIOR (1'b1)
+      .USER_W(24)
   ) u_prior_src (
       .clk       (clk),
       .next_cycle(next_cycle),
@@ -239,35 +245,16 @@ module bb_tb;
   longint              out_first;
   bit                  was_reset;
 
-  // Data-side framing, so that the order check knows which accepted vectors
-  // the block keeps: descriptors in push order and the data side's place.
-  int unsigned         pushed_id         [        $];
-  int unsigned         pushed_n_sym      [        $];
-  int                  data_position;
-  bit                  data_open;
-  int unsigned         data_tlasts;
-  int unsigned         data_n_sym;
   longint              framing_drops;
 
-  function automatic bit data_admits(input bb_rx_user_t user, input logic last);
-    if (!data_open) begin
-      if (user.symbol != 0 || user.subcarrier != 0) return 1'b0;
-      for (int k = data_position; k < pushed_id.size(); k++) begin
-        if (pushed_id[k] == user.pkt_id) begin
-          data_open     = 1'b1;
-          data_n_sym    = pushed_n_sym[k];
-          data_tlasts   = 0;
-          data_position = k + 1;
-          break;
-        end
-      end
-      if (!data_open) return 1'b0;
-    end
-    if (last) begin
-      data_tlasts++;
-      if (data_tlasts == data_n_sym) data_open = 1'b0;
-    end
-    return 1'b1;
+  // registers that answer without PSLVERR
+  function automatic bit mapped(input logic [11:0] addr);
+    logic [11:0] word;
+    word = {addr[11:2], 2'b00};
+    if (word <= REG_TIME_CMD || (word >= REG_DESC_ID && word <= REG_DESC_DL_HI)) return 1'b1;
+    if (word == REG_DESC_PUSH || word == REG_QUEUE_STATUS || word == REG_STATUS) return 1'b1;
+    if (word == REG_IRQ_ENABLE || word == REG_LAST_EVENT) return 1'b1;
+    return word >= REG_COUNT0 && word < REG_COUNT0 + 12'(4 * BB_EVENTS);
   endfunction
 
   function automatic void host_write(input logic [11:0] addr, input logic [31:0] data);
@@ -287,6 +274,7 @@ module bb_tb;
       REG_SETTINGS: begin
         bb_model_settings(data);
       end
+      REG_PRIOR_WAIT: bb_model_prior_wait(data);
       REG_DESC_ID: staged.pkt_id = data[BB_PKT_W-1:0];
       REG_DESC_NSC: staged.n_sc = data[BB_NSC_W-1:0];
       REG_DESC_NSYM: staged.n_sym = data[BB_NSYM_W-1:0];
@@ -301,10 +289,6 @@ module bb_tb;
         if (data[0]) begin
           result = bb_model_push(staged);
           push_results.push_back(result);
-          if (result != 0) begin
-            pushed_id.push_back(int'(staged.pkt_id));
-            pushed_n_sym.push_back(int'(staged.n_sym));
-          end
         end
       end
       REG_STATUS: begin
@@ -327,10 +311,6 @@ module bb_tb;
     staged        = '0;
     irq_enable    = '0;
     time_loaded   = 1'b0;
-    data_position = 0;
-    data_open     = 1'b0;
-    pushed_id.delete();
-    pushed_n_sym.delete();
     for (int n = 0; n < BB_EVENTS; n++) begin
       status_base[n]   = 0;
       status_sticky[n] = 1'b0;
@@ -341,9 +321,9 @@ module bb_tb;
     return u_chan_src.idle() && u_rx_src.idle() && u_prior_src.idle();
   endfunction
 
-  // Monitor. Every input transfer goes to the model in a fixed order per
-  // edge: channel beat, vector, then the host's register write, as the
-  // block orders them. Prior offers go straight from the source.
+  // Monitor. At every edge the model's join runs first, then the edge's
+  // transfers enter the model's slices, then the host's register write, so
+  // each is seen from the next edge as in the block.
 
   always @(negedge clk) begin
     if (in_reset) begin
@@ -367,11 +347,37 @@ module bb_tb;
              irq
              ));
     end else begin
+      int joined;
+      bit [32:0] joined_user;
+      bit joined_last;
+      longint unsigned input_cycle;
+      longint unsigned earliest;
+      longint unsigned transfer;
       was_reset = 1'b0;
 
       if ($isunknown({chan_tready, rx_tready, prior_tready, pready, llr_tvalid, irq}))
         fail($sformatf("unknown control output at cycle %0d", cyc));
       if (pready !== 1'b1) fail($sformatf("PREADY low out of reset at cycle %0d", cyc));
+
+      // Slice room. The data and a-priori slices drain by the join rules, so
+      // their TREADY is exact. The model's channel slice drains no later
+      // than the block's, so only a full one is certain.
+      if (rx_tready !== (bb_model_held(1) < 2))
+        fail($sformatf("data TREADY %b with %0d vectors in the slice at cycle %0d", rx_tready,
+                       bb_model_held(1), cyc));
+      if (prior_tready !== (bb_model_held(2) < 2))
+        fail($sformatf("a-priori TREADY %b with %0d beats in the slice at cycle %0d",
+                       prior_tready, bb_model_held(2), cyc));
+      if (chan_tready !== 1'b0 && bb_model_held(0) >= 2)
+        fail($sformatf("channel TREADY high with a full slice at cycle %0d", cyc));
+
+      // join
+      joined = bb_model_edge(cyc, joined_user, joined_last, input_cycle, earliest, transfer);
+      if (joined == 1)
+        sb.vector_in(joined_user, joined_last, longint'(input_cycle), longint'(earliest),
+                     longint'(transfer));
+      else if (joined == 2) framing_drops++;
+      if (joined != 0) progress_cycle = cyc;
 
       // channel estimates
       if (chan_tvalid && chan_tready) begin
@@ -385,22 +391,23 @@ module bb_tb;
       if (rx_tvalid && rx_tready) begin
         if (time_loaded) fail("vector accepted after a time base load");
         bb_model_rx_beat(rx_tdata, rx_tuser, rx_tlast, cyc);
-        if (data_admits(bb_rx_user_t'(rx_tuser), rx_tlast)) sb.vector_in(rx_tuser, rx_tlast, cyc);
-        else framing_drops++;
         if (!rx_in_symbol) first_vector_cycle.push_back(cyc);
         rx_in_symbol = !rx_tlast;
         if (rx_tlast) rx_tlast_cycles.push_back(cyc);
         progress_cycle = cyc;
       end
 
+      // a-priori LLRs
       if (prior_tvalid && prior_tready) begin
+        bb_model_prior_beat(prior_tdata, prior_tuser, cyc);
         prior_beats++;
         progress_cycle = cyc;
       end
 
       // host
       if (psel && penable && pready) begin
-        if ($isunknown(pslverr)) fail("PSLVERR unknown");
+        if (pslverr !== !mapped(paddr))
+          fail($sformatf("PSLVERR %b for an access to %h", pslverr, paddr));
         if (pwrite) host_write(paddr, pwdata);
         else if ($isunknown(prdata)) fail($sformatf("PRDATA unknown at %h", paddr));
         progress_cycle = cyc;
@@ -443,7 +450,10 @@ module bb_tb;
     end
   end
 
-  // APB host
+  // APB host. Read data is the register's value in the setup cycle, whose
+  // number the host keeps for the tests.
+  longint apb_setup_cycle;
+
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output logic err);
     @(posedge clk);
@@ -454,6 +464,8 @@ module bb_tb;
     pwdata  <= write ? wdata : 32'h0;
     pstrb   <= 4'hF;
     pprot   <= 3'b000;
+    @(negedge clk);
+    apb_setup_cycle = in_reset ? -1 : cyc;
     @(posedge clk);
     penable <= 1'b1;
     do @(negedge clk); while (pready !== 1'b1);
@@ -623,7 +635,8 @@ module bb_tb;
     int unsigned waited;
     do @(negedge clk); while (!sources_idle());
     waited = 0;
-    while ((sb.accepted.size() != 0 || !stalls_over()) && waited < limit) begin
+    while ((sb.accepted.size() != 0 || bb_model_held(1) != 0 || !stalls_over()) &&
+           waited < limit) begin
       @(negedge clk);
       waited++;
     end
@@ -753,6 +766,7 @@ module bb_tb;
     sink_rng           = new(seed ^ 64'h0123_4567_89AB_CDEF);
     sb                 = new();
     sink_ready_percent = 100;
+    bb_model_config(int'(CFG.k), int'(CFG.window), int'(CFG.subcarriers), int'(CFG.desc_depth));
     $display("test %s seed %0d", test_name, seed);
 
     do_reset(4);

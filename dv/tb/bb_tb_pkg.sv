@@ -8,7 +8,7 @@ package bb_tb_pkg;
 
   `include "bb_model_dpi.svh"
 
-  localparam int unsigned LATENCY = 133;
+  localparam int unsigned LATENCY = 134;
   localparam int unsigned MAX_ERRORS_SHOWN = 20;
 
   // error bookkeeping
@@ -331,11 +331,13 @@ package bb_tb_pkg;
     endfunction
   endclass
 
-  // accepted vector as the bench saw it
+  // joined vector: its input cycle from the join model, and the port transfer
   typedef struct {
     bb_rx_user_t user;
     logic        last;
     longint      cycle;
+    longint      earliest;
+    longint      accepted;
   } bb_accepted_t;
 
   // Output checks: order and framing against the accepted vectors, bit
@@ -363,6 +365,9 @@ package bb_tb_pkg;
     longint       empty_min;
     longint       empty_max;
     longint       marker_counts      [$];
+    longint       waited;
+    longint       wait_max;
+    longint       bounded;
 
     function new();
       clear_figures();
@@ -387,6 +392,9 @@ package bb_tb_pkg;
       empty_min   = 64'h7FFF_FFFF_FFFF_FFFF;
       empty_max   = 0;
       marker_counts.delete();
+      waited   = 0;
+      wait_max = 0;
+      bounded  = 0;
     endfunction
 
     // block reset: vectors in flight are gone
@@ -395,13 +403,27 @@ package bb_tb_pkg;
       last_handoff = -1000;
     endfunction
 
-    function void vector_in(input logic [32:0] user, input logic last, input longint cycle);
+    function void vector_in(input logic [32:0] user, input logic last, input longint cycle,
+                            input longint earliest, input longint transfer);
       bb_accepted_t a;
-      a.user  = bb_rx_user_t'(user);
-      a.last  = last;
-      a.cycle = cycle;
+      a.user     = bb_rx_user_t'(user);
+      a.last     = last;
+      a.cycle    = cycle;
+      a.earliest = earliest;
+      a.accepted = transfer;
       accepted.push_back(a);
       vectors_in++;
+      if (cycle != transfer) waited++;
+      if (cycle - transfer > wait_max) wait_max = cycle - transfer;
+      if (earliest != cycle) bounded++;
+    endfunction
+
+    // The input cycle is exact unless the join model gave a range, where any
+    // stamp in it is taken and the latency counts from the stamp.
+    function bit stamp_ok(input bb_accepted_t a, input logic [63:0] timestamp);
+      if (a.earliest == a.cycle) return timestamp === 64'(a.cycle);
+      return !$isunknown(timestamp) && longint'(timestamp) >= a.earliest &&
+          longint'(timestamp) <= a.cycle;
     endfunction
 
     function void beat_out(input logic [319:0] data, input logic [103:0] user_bits,
@@ -449,11 +471,11 @@ package bb_tb_pkg;
 
       // order and framing
       if (user.subcarrier !== a.user.subcarrier || user.symbol !== a.user.symbol ||
-          user.pkt_id !== a.user.pkt_id || last !== a.last || user.timestamp !== 64'(a.cycle))
+          user.pkt_id !== a.user.pkt_id || last !== a.last || !stamp_ok(a, user.timestamp))
         fail($sformatf(
              {
                "order: got pkt %0d sym %0d sc %0d last %0b ts %0d, ",
-               "expected pkt %0d sym %0d sc %0d last %0b accepted at %0d"
+               "expected pkt %0d sym %0d sc %0d last %0b input cycle %0d"
              },
              user.pkt_id,
              user.symbol,
@@ -468,6 +490,7 @@ package bb_tb_pkg;
              ));
 
       // latency: L when the buffer is empty, else right after the previous beat
+      if (a.earliest != a.cycle && stamp_ok(a, user.timestamp)) a.cycle = longint'(user.timestamp);
       latency        = first_cycle - a.cycle;
       expected_first = a.cycle + LATENCY;
       if (last_handoff + 1 > expected_first) expected_first = last_handoff + 1;
@@ -479,7 +502,7 @@ package bb_tb_pkg;
       end
       if (first_cycle != expected_first)
         fail($sformatf(
-             "latency: pkt %0d sym %0d sc %0d accepted at %0d presented at %0d, expected %0d",
+             "latency: pkt %0d sym %0d sc %0d input cycle %0d presented at %0d, expected %0d",
              a.user.pkt_id,
              a.user.symbol,
              a.user.subcarrier,
@@ -574,9 +597,9 @@ package bb_tb_pkg;
              a.user.symbol,
              a.last
              ));
-      if (user.timestamp !== 64'(a.cycle))
+      if (!stamp_ok(a, user.timestamp))
         fail($sformatf(
-             "marker: timestamp %0d, closing vector accepted at %0d", user.timestamp, a.cycle));
+             "marker: timestamp %0d, closing vector's input cycle %0d", user.timestamp, a.cycle));
 
       // the same number from the model
       if (!use_model) return;
@@ -651,6 +674,10 @@ package bb_tb_pkg;
         $display(
             "figures: %0d beats took the not-ready form where the model allowed it", either_form
         );
+      if (waited > 0)
+        $display("figures: %0d vectors waited at the join, longest %0d cycles", waited, wait_max);
+      if (bounded > 0)
+        $display("figures: %0d input cycles checked against a range only", bounded);
     endfunction
   endclass
 

@@ -4,8 +4,7 @@
 /* verilator lint_off BLKSEQ */  // the source decides at the falling edge
 module bb_tb_source #(
     parameter int unsigned DATA_W = 128,
-    parameter int unsigned USER_W = 22,
-    parameter bit          PRIOR  = 1'b0
+    parameter int unsigned USER_W = 22
 ) (
     input  logic                clk,
     input  longint              next_cycle,
@@ -79,8 +78,6 @@ module bb_tb_source #(
       tdata <= next_beat.data[DATA_W-1:0];
       tuser <= next_beat.user[USER_W-1:0];
       tlast <= next_beat.last;
-      // a beat held over a reset stays offered, the model keeps it too
-      if (PRIOR) bb_model_prior_offer(320'(next_beat.data), 24'(next_beat.user));
     end
   end
 

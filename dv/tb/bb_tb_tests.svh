@@ -363,8 +363,9 @@ task automatic test_errors();
   apb_check(REG_CTRL, 32'd1, "CTRL reset value");
   apb_access(1'b0, 12'h0FC, 32'h0, value, err);
   require(err === 1'b1 && value === 32'h0, "unmapped read: no PSLVERR or nonzero data");
-  apb_access(1'b1, 12'h00C, 32'hFFFF_FFFF, value, err);
+  apb_access(1'b1, 12'h024, 32'hFFFF_FFFF, value, err);
   require(err === 1'b1, "unmapped write: no PSLVERR");
+  apb_check(REG_PRIOR_WAIT, PRIOR_WAIT_RESET, "PRIOR_WAIT reset value");
   apb_access(1'b1, REG_ID, 32'h0, value, err);
   require(err === 1'b0, "write to ID gave PSLVERR");
   apb_check(REG_ID, ID_VALUE, "ID after a write");
@@ -479,26 +480,19 @@ task automatic test_errors();
   for (int n = 0; n < BB_EVENTS; n++) expect_count(n, 0);
   check_events(32'h577);
 
-  // time base read, then a load
-  wait_cycles(1);
-  c = cyc;
+  // time base read, then a load; a read returns the setup cycle's value
   apb_read(REG_TIME_LO, value);
-  require(longint'(value) >= c + 1 && longint'(value) <= c + 2, $sformatf(
-          "TIME_LO %0d, read in cycles %0d to %0d", value, c + 1, c + 2));
+  require(longint'(value) == apb_setup_cycle, $sformatf(
+          "TIME_LO %0d, read with its setup in cycle %0d", value, apb_setup_cycle));
   apb_check(REG_TIME_HI, 32'h0, "TIME_HI");
   apb_write(REG_TIME_LOAD_LO, 32'h8000_0000);
   apb_write(REG_TIME_LOAD_HI, 32'h0000_0001);
-  wait_cycles(1);
-  c = cyc;
   apb_write(REG_TIME_CMD, 32'h1);
-  wait_cycles(1);
-  t = cyc;
+  // the access cycle follows the setup, the load shows in the cycle after it
+  c = apb_setup_cycle + 2;
   apb_read(REG_TIME_LO, value);
-  // loaded in cycle c + 3, read in cycle t + 1 or t + 2
-  require(
-      longint'(value) - 64'h8000_0000 >= t + 1 - (c + 3) &&
-          longint'(value) - 64'h8000_0000 <= t + 2 - (c + 3),
-      $sformatf("TIME_LO after a load %h", value));
+  require(longint'(value) - 64'h8000_0000 == apb_setup_cycle - c, $sformatf(
+          "TIME_LO after a load %h, setup %0d cycles after the load", value, apb_setup_cycle - c));
   apb_check(REG_TIME_HI, 32'h1, "TIME_HI after a load");
 endtask
 
