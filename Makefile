@@ -45,7 +45,8 @@ TEST_CMD_unit_lane     = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb
 # top-level tests
 TOP_TESTS := $(shell sed -n 's/^\([a-z_0-9]\+\).*/\1/p' dv/tb/bb_tests.txt)
 TEST_NAMES += $(addprefix top_,$(TOP_TESTS))
-top_cmd = $(call sim_cmd,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,$(MODEL),bb_tb,$(SEED),+TEST=$(1) $(if $(filter random-init,$(shell sed -n 's/^$(1)[[:space:]]\+//p' dv/tb/bb_tests.txt)),$(call sim_random_init,$(SEED),$(TOP))))
+top_marks = $(shell sed -n 's/^$(1)[[:space:]]\+//p' dv/tb/bb_tests.txt)
+top_cmd = $(call sim_cmd,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,$(MODEL),$(if $(filter reduced,$(call top_marks,$(1))),bb_tb_reduced,bb_tb),$(SEED),+TEST=$(1) $(if $(filter random-init,$(call top_marks,$(1))),$(call sim_random_init,$(SEED),$(TOP))))
 $(foreach test,$(TOP_TESTS),$(eval TEST_CMD_top_$(test) = $$(call top_cmd,$(test))))
 
 # The whole recipe is expanded before it runs, so the folder is made during

@@ -246,6 +246,7 @@ module bb_tb
   bit                  was_reset;
 
   longint              framing_drops;
+  bit          [  3:0] first_cycle_seen;  // APB setup, a-priori, data, channel
 
   // registers that answer without PSLVERR
   function automatic bit mapped(input logic [11:0] addr);
@@ -370,6 +371,12 @@ module bb_tb
                        prior_tready, bb_model_held(2), cyc));
       if (chan_tready !== 1'b0 && bb_model_held(0) >= 2)
         fail($sformatf("channel TREADY high with a full slice at cycle %0d", cyc));
+
+      if (cyc == 0)
+        first_cycle_seen = {
+          psel && !penable, prior_tvalid && prior_tready, rx_tvalid && rx_tready,
+          chan_tvalid && chan_tready
+        };
 
       // join
       joined = bb_model_edge(cyc, joined_user, joined_last, input_cycle, earliest, transfer);

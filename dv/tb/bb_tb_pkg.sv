@@ -250,6 +250,47 @@ package bb_tb_pkg;
       end
     endfunction
 
+    // One vector y of (data symbol, subcarrier), sent as symbol sym
+    function bb_beat vector_beat(input int unsigned sym, input int unsigned data_sym,
+                                 input int unsigned sc, input bit apriori, input bit last);
+      bb_beat b;
+      bb_rx_user_t u;
+      int s_re[BB_STREAMS];
+      int s_im[BB_STREAMS];
+      real n_re[BB_ANTENNAS];
+      real n_im[BB_ANTENNAS];
+      points(data_sym, sc, s_re, s_im, n_re, n_im);
+      b      = new;
+      b.data = '0;
+      for (int i = 0; i < BB_ANTENNAS; i++) begin
+        real y_re;
+        real y_im;
+        y_re = n_re[i];
+        y_im = n_im[i];
+        for (int j = 0; j < int'(n_s); j++) begin
+          real hr;
+          real hi;
+          real xr;
+          real xi;
+          hr = real'(h_re[hidx(sc, i, j)]) / 32768.0;
+          hi = real'(h_im[hidx(sc, i, j)]) / 32768.0;
+          xr = real'(s_re[j]) * qam_scale(mods[j]);
+          xi = real'(s_im[j]) * qam_scale(mods[j]);
+          y_re += hr * xr - hi * xi;
+          y_im += hr * xi + hi * xr;
+        end
+        b.data[32*i+:16]    = 16'(sat16(y_re * 32768.0));
+        b.data[32*i+16+:16] = 16'(sat16(y_im * 32768.0));
+      end
+      u.apriori    = apriori;
+      u.pkt_id     = desc.pkt_id;
+      u.symbol     = sym[BB_SYM_W-1:0];
+      u.subcarrier = sc[BB_SC_W-1:0];
+      b.user       = 33'(u);
+      b.last       = last;
+      return b;
+    endfunction
+
     // Vectors of one symbol. data_sym picks the transmitted points, so a
     // second pass repeats the first pass's y under a new symbol number.
     function void symbol_beats(ref bb_beat q[$], input bb_rng rng, input bb_pace pace,
@@ -258,41 +299,8 @@ package bb_tb_pkg;
       if (n_vec < 0) n_vec = int'(n_sc);
       for (int unsigned sc = 0; sc < unsigned'(n_vec); sc++) begin
         bb_beat b;
-        bb_rx_user_t u;
-        int s_re[BB_STREAMS];
-        int s_im[BB_STREAMS];
-        real n_re[BB_ANTENNAS];
-        real n_im[BB_ANTENNAS];
-        points(data_sym, sc, s_re, s_im, n_re, n_im);
-        b      = new;
-        b.data = '0;
-        for (int i = 0; i < BB_ANTENNAS; i++) begin
-          real y_re;
-          real y_im;
-          y_re = n_re[i];
-          y_im = n_im[i];
-          for (int j = 0; j < int'(n_s); j++) begin
-            real hr;
-            real hi;
-            real xr;
-            real xi;
-            hr = real'(h_re[hidx(sc, i, j)]) / 32768.0;
-            hi = real'(h_im[hidx(sc, i, j)]) / 32768.0;
-            xr = real'(s_re[j]) * qam_scale(mods[j]);
-            xi = real'(s_im[j]) * qam_scale(mods[j]);
-            y_re += hr * xr - hi * xi;
-            y_im += hr * xi + hi * xr;
-          end
-          b.data[32*i+:16]    = 16'(sat16(y_re * 32768.0));
-          b.data[32*i+16+:16] = 16'(sat16(y_im * 32768.0));
-        end
-        u.apriori    = apriori;
-        u.pkt_id     = desc.pkt_id;
-        u.symbol     = sym[BB_SYM_W-1:0];
-        u.subcarrier = sc[BB_SC_W-1:0];
-        b.user       = 33'(u);
-        b.last       = (sc == unsigned'(n_vec) - 1);
-        b.gap        = pace.next_gap(rng);
+        b     = vector_beat(sym, data_sym, sc, apriori, sc == unsigned'(n_vec) - 1);
+        b.gap = pace.next_gap(rng);
         q.push_back(b);
       end
     endfunction
@@ -340,6 +348,13 @@ package bb_tb_pkg;
     longint      accepted;
   } bb_accepted_t;
 
+  // what the output showed of one vector
+  typedef struct {
+    longint    stamp;
+    longint    transfer;
+    bb_flags_t flags;
+  } bb_seen_t;
+
   // Output checks: order and framing against the accepted vectors, bit
   // exactness against the model, and the fixed latency.
   class bb_scoreboard;
@@ -368,6 +383,7 @@ package bb_tb_pkg;
     longint       waited;
     longint       wait_max;
     longint       bounded;
+    bb_seen_t     seen               [int];
 
     function new();
       clear_figures();
@@ -468,6 +484,11 @@ package bb_tb_pkg;
         return;
       end
       a = accepted.pop_front();
+      seen[seen_key(a.user.pkt_id, a.user.symbol, a.user.subcarrier)] = '{
+          longint'(user.timestamp),
+          a.accepted,
+          user.flags
+      };
 
       // order and framing
       if (user.subcarrier !== a.user.subcarrier || user.symbol !== a.user.symbol ||
@@ -545,6 +566,21 @@ package bb_tb_pkg;
            model_last,
            model_data
            ));
+    endfunction
+
+    function int seen_key(input int unsigned pkt, input int unsigned sym, input int unsigned sc);
+      return int'((pkt << 24) | ((sym & 12'hFFF) << 12) | (sc & 12'hFFF));
+    endfunction
+
+    // Output of a vector by packet, symbol and subcarrier; stamp -1 if none
+    function bb_seen_t seen_of(input int unsigned pkt, input int unsigned sym,
+                               input int unsigned sc);
+      bb_seen_t none;
+      none.stamp    = -1;
+      none.transfer = -1;
+      none.flags    = '0;
+      if (seen.exists(seen_key(pkt, sym, sc))) return seen[seen_key(pkt, sym, sc)];
+      return none;
     endfunction
 
     function bit user_bits_eq(input bb_llr_user_t got, input bit [103:0] expected);

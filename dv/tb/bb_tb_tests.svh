@@ -683,6 +683,336 @@ task automatic test_accuracy();
   expect_no_not_ready("accuracy");
 endtask
 
+// 12. bounded a-priori wait
+task automatic send_vector(input bb_packet p, input int unsigned sym, input int unsigned sc,
+                           input bit flag, input bit last, input longint at_cycle = -1);
+  bb_beat b;
+  b          = p.vector_beat(sym, sym, sc, flag, last);
+  b.at_cycle = at_cycle;
+  u_rx_src.push(b);
+endtask
+
+task automatic send_prior(input bb_packet p, input int unsigned sym, input int unsigned sc,
+                          input longint at_cycle = -1);
+  bb_beat b;
+  b          = p.prior_beat(rng, sym, sym, sc);
+  b.at_cycle = at_cycle;
+  u_prior_src.push(b);
+endtask
+
+// both sources done and the data slice empty, so the next vector meets a free join
+task automatic join_quiet();
+  do @(negedge clk); while (!u_rx_src.idle() || !u_prior_src.idle() || bb_model_held(1) != 0);
+endtask
+
+// what a vector must show at the output: stamp -1 means its own port transfer
+typedef struct {
+  int unsigned sym;
+  int unsigned sc;
+  longint      stamp;
+  bit          used;
+  bit          error;
+} prior_case_t;
+
+prior_case_t prior_cases[$];
+
+function automatic void expect_vector(input int unsigned sym, input int unsigned sc,
+                                      input longint stamp, input bit used, input bit error);
+  prior_cases.push_back('{sym, sc, stamp, used, error});
+endfunction
+
+task automatic test_prior_wait();
+  bb_packet p;
+  longint t;
+  longint w;
+  longint last_beat;
+  longint first;
+  int k;
+  int unsigned limit;
+  int unsigned prior_errors;
+  bb_seen_t seen;
+  limit        = arg("WAIT", 20);
+  prior_errors = 0;
+
+  p            = new_packet(16, 6, 2, '{1, 0, 0, 0});
+  push_packet(p);
+  apb_check(REG_PRIOR_WAIT, PRIOR_WAIT_RESET, "PRIOR_WAIT reset value");
+  apb_write(REG_PRIOR_WAIT, limit);
+  k = chan_tlast_cycles.size();
+  queue_chan(p, chan_pace());
+  wait_chan_last(k, last_beat);
+
+  // vectors without the flag never wait, a beat held at the join or not
+  send_prior(p, 1, 0);
+  k = rx_tlast_cycles.size();
+  queue_symbols(p, 0, 1, full_rate(), qr_ready_cycle(p, last_beat));
+  for (int unsigned sc = 0; sc < 16; sc++) expect_vector(0, sc, -1, 1'b0, 1'b0);
+  join_quiet();
+  require(rx_tlast_cycles[k] - first_vector_cycle[k] == 15,
+          "prior_wait: unflagged symbol not taken one vector per clock");
+
+  // symbol 1: beat held, one cycle before the limit, at it, one after
+  send_vector(p, 1, 0, 1'b1, 1'b0, cyc + 4);
+  expect_vector(1, 0, -1, 1'b1, 1'b0);
+  join_quiet();
+  t = cyc + 4;
+  send_vector(p, 1, 1, 1'b1, 1'b0, t);
+  send_prior(p, 1, 1, t + limit - 1);
+  expect_vector(1, 1, t + limit - 1, 1'b1, 1'b0);
+  join_quiet();
+  t = cyc + 4;
+  send_vector(p, 1, 2, 1'b1, 1'b0, t);
+  send_prior(p, 1, 2, t + limit);
+  expect_vector(1, 2, t + limit, 1'b1, 1'b0);
+  join_quiet();
+  t = cyc + 4;
+  send_vector(p, 1, 3, 1'b1, 1'b0, t);
+  send_prior(p, 1, 3, t + limit + 1);
+  expect_vector(1, 3, t + limit, 1'b0, 1'b1);
+  prior_errors++;
+  join_quiet();
+
+  // the late beat is dropped as older, at an edge that is not counted
+  t = cyc + 4;
+  send_vector(p, 1, 4, 1'b1, 1'b0, t);
+  send_prior(p, 1, 4, t);
+  expect_vector(1, 4, t + 1, 1'b1, 1'b0);
+  prior_errors++;
+  join_quiet();
+  for (int unsigned sc = 5; sc < 16; sc++) begin
+    send_vector(p, 1, sc, 1'b1, sc == 15);
+    send_prior(p, 1, sc);
+    expect_vector(1, sc, -1, 1'b1, 1'b0);
+  end
+  join_quiet();
+
+  // symbol 2: the decoder never sends the beat of the last vector
+  for (int unsigned sc = 0; sc < 15; sc++) begin
+    send_vector(p, 2, sc, 1'b1, 1'b0);
+    send_prior(p, 2, sc);
+  end
+  join_quiet();
+  t = cyc + 4;
+  send_vector(p, 2, 15, 1'b1, 1'b1, t);
+  expect_vector(2, 15, t + limit, 1'b0, 1'b1);
+  prior_errors++;
+  join_quiet();
+
+  // symbol 3: a lower limit written during a wait applies from the next edge
+  apb_write(REG_PRIOR_WAIT, 1000);
+  t = cyc + 4;
+  send_vector(p, 3, 0, 1'b1, 1'b0, t);
+  wait_until_cycle(t + 40);
+  apb_write(REG_PRIOR_WAIT, 10);
+  w = apb_setup_cycle + 1;
+  expect_vector(3, 0, w, 1'b0, 1'b1);
+  prior_errors++;
+  join_quiet();
+  first = cyc + 4;
+  for (int unsigned sc = 1; sc < 16; sc++) begin
+    send_vector(p, 3, sc, 1'b1, sc == 15, first);
+    send_prior(p, 3, sc, first);
+    expect_vector(3, sc, -1, 1'b1, 1'b0);
+  end
+  join_quiet();
+
+  // symbol 4: W = 0
+  apb_write(REG_PRIOR_WAIT, 0);
+  apb_check(REG_PRIOR_WAIT, 0, "PRIOR_WAIT after writing 0");
+  t = cyc + 4;
+  send_vector(p, 4, 0, 1'b1, 1'b0, t);
+  send_prior(p, 4, 0, t);
+  expect_vector(4, 0, t, 1'b1, 1'b0);
+  join_quiet();
+  t = cyc + 4;
+  send_vector(p, 4, 1, 1'b1, 1'b0, t);
+  send_prior(p, 4, 1, t + 1);
+  expect_vector(4, 1, t, 1'b0, 1'b1);
+  prior_errors++;
+  join_quiet();
+  t = cyc + 4;
+  send_vector(p, 4, 2, 1'b1, 1'b0, t);
+  send_prior(p, 4, 2, t);
+  expect_vector(4, 2, t + 1, 1'b1, 1'b0);
+  prior_errors++;
+  join_quiet();
+  first = cyc + 4;
+  for (int unsigned sc = 3; sc < 16; sc++) begin
+    send_vector(p, 4, sc, 1'b1, sc == 15, first);
+    send_prior(p, 4, sc, first);
+    expect_vector(4, sc, -1, 1'b1, 1'b0);
+  end
+  join_quiet();
+
+  // symbol 5: W = 65535, reserved bits read zero
+  apb_write(REG_PRIOR_WAIT, 32'h0001_FFFF);
+  apb_check(REG_PRIOR_WAIT, 32'h0000_FFFF, "PRIOR_WAIT after writing 0x1FFFF");
+  watchdog_cycles = 3 * 65536;
+  t = cyc + 4;
+  send_vector(p, 5, 0, 1'b1, 1'b0, t);
+  send_prior(p, 5, 0, t + 65535);
+  expect_vector(5, 0, t + 65535, 1'b1, 1'b0);
+  join_quiet();
+  t = cyc + 4;
+  send_vector(p, 5, 1, 1'b1, 1'b0, t);
+  expect_vector(5, 1, t + 65535, 1'b0, 1'b1);
+  prior_errors++;
+  join_quiet();
+  for (int unsigned sc = 2; sc < 16; sc++) begin
+    send_vector(p, 5, sc, 1'b1, sc == 15);
+    send_prior(p, 5, sc);
+    expect_vector(5, sc, -1, 1'b1, 1'b0);
+  end
+  drain();
+
+  // every vector against its case
+  foreach (prior_cases[n]) begin
+    prior_case_t c;
+    longint stamp;
+    c     = prior_cases[n];
+    seen  = sb.seen_of(p.id(), c.sym, c.sc);
+    stamp = (c.stamp < 0) ? seen.transfer : c.stamp;
+    if (seen.stamp < 0)
+      fail($sformatf("prior_wait: sym %0d sc %0d never came out", c.sym, c.sc));
+    else if (seen.stamp != stamp || seen.flags.apriori_used != c.used ||
+             seen.flags.apriori_err != c.error)
+      fail($sformatf(
+           "prior_wait: sym %0d sc %0d stamp %0d used %0b error %0b, expected %0d %0b %0b",
+           c.sym,
+           c.sc,
+           seen.stamp,
+           seen.flags.apriori_used,
+           seen.flags.apriori_err,
+           stamp,
+           c.used,
+           c.error
+           ));
+  end
+  require(prior_cases.size() == 96, "prior_wait: not every vector has a case");
+  $display("prior_wait: %0d vectors checked, limit %0d", prior_cases.size(), limit);
+  expect_count(BB_EV_APRIORI_ERROR, prior_errors);
+  expect_no_not_ready("prior_wait");
+endtask
+
+// 13. the reduced build: two shapes, the queue and N_sc limits, an overrun
+task automatic test_reduced();
+  bb_packet first;
+  bb_packet second;
+  bb_packet third;
+  bb_desc_t bad;
+  bit accepted;
+  longint t;
+  longint start;
+  int k;
+  int unsigned n_sc;
+  int unsigned overflows;
+  int unsigned invalid;
+  longint markers_before;
+  longint delivered;
+  n_sc      = CFG.subcarriers;
+  overflows = 0;
+  invalid   = 0;
+  $display("build: K %0d, window %0d, %0d levels, %0d subcarriers, queue %0d, buffer %0d",
+           CFG.k, CFG.window, CFG.levels, CFG.subcarriers, CFG.desc_depth, CFG.skid_depth);
+
+  // N_sc above the build's limit, then a full queue
+  first = new_packet(n_sc, 2, 2, '{1, 0, 0, 0});
+  bad   = first.desc;
+  bad.n_sc = 13'(n_sc + 1);
+  push_desc(bad, accepted);
+  require(!accepted, "reduced: model took N_sc above the limit");
+  invalid++;
+  second = new_packet(n_sc - 4, 3, 4, '{0, 1, 2, 1});
+  push_packet(first);
+  push_packet(second);
+  apb_check(REG_QUEUE_STATUS, CFG.desc_depth, "QUEUE_STATUS with a full queue");
+  push_desc(first.desc, accepted);
+  require(!accepted, "reduced: model took a push to a full queue");
+  overflows++;
+
+  // 4x2 16-QAM and QPSK, then 4x4 mixed with an a-priori pass
+  k = chan_tlast_cycles.size();
+  queue_chan(first, chan_pace());
+  wait_chan_last(k, t);
+  queue_symbols(first, 0, first.n_sym, line_pace(), qr_ready_cycle(first, t));
+  queue_chan(second, chan_pace());
+  wait_chan_last(k + 1, t);
+  queue_symbols(second, 0, 2, line_pace(), qr_ready_cycle(second, t));
+  queue_symbols(second, 2, 1, line_pace(), -1, 1'b1, 0);
+  queue_prior(second, 2, 0, prior_pace());
+  drain();
+  require(sb.ready_of(first.id()) == first.n_sc * first.n_sym,
+          "reduced: first packet not all ready");
+  require(sb.ready_of(second.id()) == second.n_sc * second.n_sym,
+          "reduced: second packet not all ready");
+  require(sb.apriori_used_out == second.n_sc, "reduced: a-priori beats not all joined");
+
+  // a stall longer than the buffer at full rate drops the rest of the symbol
+  markers_before = sb.markers;
+  third = new_packet(n_sc, 2, 1, '{2, 0, 0, 0});
+  run_packet(third, full_rate(), full_rate(), start);
+  add_stall(start + LATENCY + 3, CFG.skid_depth + 6);
+  drain();
+  delivered = sb.ready_of(third.id()) + sb.not_ready_of(third.id());
+  $display("reduced: stall of %0d cycles, %0d markers, %0d of %0d vectors delivered",
+           CFG.skid_depth + 6, sb.markers - markers_before, delivered, 2 * n_sc);
+  require(sb.markers > markers_before && delivered < 2 * n_sc && delivered >= CFG.skid_depth,
+          "reduced: no overrun marker for a stall past the buffer");
+  expect_count(BB_EV_OVERRUN, sb.dropped);
+  expect_count(BB_EV_DESC_INVALID, invalid);
+  expect_count(BB_EV_QUEUE_OVERFLOW, overflows);
+  expect_no_not_ready("reduced");
+endtask
+
+// 14. every input offered in the first cycle after reset
+task automatic test_first_cycle();
+  bb_packet p;
+  bb_beat beats[$];
+  bb_seen_t seen;
+  logic [31:0] value;
+  longint start;
+  longint push_edge;
+  longint t;
+  int k;
+  int unsigned n_sc;
+  n_sc = arg("NSC", 16);
+
+  // The design's assertions are on from the reset itself. The flagged
+  // opening vector and the channel wait in their slices for the descriptor,
+  // the a-priori beat waits for the vector.
+  p = new_packet(n_sc, 2, 2, '{1, 1, 0, 0});
+  do_reset(2);
+  $asserton(0, u_dut);
+  k = chan_tlast_cycles.size();
+  p.chan_beats(beats, rng, full_rate());
+  beats[0].at_cycle = 0;
+  foreach (beats[n]) u_chan_src.push(beats[n]);
+  send_vector(p, 0, 0, 1'b1, 1'b0, 0);
+  send_prior(p, 0, 0, 0);
+  do @(negedge clk); while (next_cycle != 0);
+  apb_read(REG_TIME_LO, value);
+  require(apb_setup_cycle == 0 && value == 0, $sformatf(
+          "first cycle: TIME_LO %0d read with its setup in cycle %0d", value, apb_setup_cycle));
+  require(first_cycle_seen == 4'b1111, $sformatf(
+          "first cycle: transfers %b (APB, a-priori, data, channel), expected all", first_cycle_seen));
+  apb_check(REG_SETTINGS, SETTINGS_RESET, "SETTINGS in the first cycles after reset");
+  push_packet(p);
+  push_edge = apb_setup_cycle + 1;
+  wait_chan_last(k, t);
+  start = qr_ready_cycle(p, t);
+  for (int unsigned sc = 1; sc < n_sc; sc++)
+    send_vector(p, 0, sc, 1'b0, sc == n_sc - 1, (sc == 1) ? start : -1);
+  queue_symbols(p, 1, 1, line_pace());
+  drain();
+  seen = sb.seen_of(p.id(), 0, 0);
+  require(seen.transfer == 0 && seen.stamp == push_edge && seen.flags.apriori_used &&
+              seen.flags.not_ready, $sformatf(
+          "first cycle: opening vector accepted at %0d, stamp %0d (push at %0d), flags %b",
+          seen.transfer, seen.stamp, push_edge, seen.flags));
+  require(sb.ready_of(p.id()) == 2 * n_sc - 1, $sformatf(
+          "first cycle: %0d of %0d later vectors ready", sb.ready_of(p.id()), 2 * n_sc - 1));
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "qpsk_4x2":         test_qpsk_4x2();
@@ -696,6 +1026,9 @@ task automatic run_test(input string name);
     "errors":           test_errors();
     "all_modulations":  test_all_modulations();
     "accuracy":         test_accuracy();
+    "prior_wait":       test_prior_wait();
+    "reduced":          test_reduced();
+    "first_cycle":      test_first_cycle();
     default:            $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask
