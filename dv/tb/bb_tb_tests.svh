@@ -790,6 +790,7 @@ task automatic test_prior_wait();
   for (int unsigned sc = 0; sc < 15; sc++) begin
     send_vector(p, 2, sc, 1'b1, 1'b0);
     send_prior(p, 2, sc);
+    expect_vector(2, sc, -1, 1'b1, 1'b0);
   end
   join_quiet();
   t = cyc + 4;
@@ -816,53 +817,54 @@ task automatic test_prior_wait();
   end
   join_quiet();
 
-  // symbol 4: W = 0
-  apb_write(REG_PRIOR_WAIT, 0);
-  apb_check(REG_PRIOR_WAIT, 0, "PRIOR_WAIT after writing 0");
-  t = cyc + 4;
-  send_vector(p, 4, 0, 1'b1, 1'b0, t);
-  send_prior(p, 4, 0, t);
-  expect_vector(4, 0, t, 1'b1, 1'b0);
-  join_quiet();
-  t = cyc + 4;
-  send_vector(p, 4, 1, 1'b1, 1'b0, t);
-  send_prior(p, 4, 1, t + 1);
-  expect_vector(4, 1, t, 1'b0, 1'b1);
-  prior_errors++;
-  join_quiet();
-  t = cyc + 4;
-  send_vector(p, 4, 2, 1'b1, 1'b0, t);
-  send_prior(p, 4, 2, t);
-  expect_vector(4, 2, t + 1, 1'b1, 1'b0);
-  prior_errors++;
-  join_quiet();
-  first = cyc + 4;
-  for (int unsigned sc = 3; sc < 16; sc++) begin
-    send_vector(p, 4, sc, 1'b1, sc == 15, first);
-    send_prior(p, 4, sc, first);
-    expect_vector(4, sc, -1, 1'b1, 1'b0);
-  end
-  join_quiet();
-
-  // symbol 5: W = 65535, reserved bits read zero
+  // symbol 4: W = 65535, reserved bits read zero
   apb_write(REG_PRIOR_WAIT, 32'h0001_FFFF);
   apb_check(REG_PRIOR_WAIT, 32'h0000_FFFF, "PRIOR_WAIT after writing 0x1FFFF");
   watchdog_cycles = 3 * 65536;
   t = cyc + 4;
-  send_vector(p, 5, 0, 1'b1, 1'b0, t);
-  send_prior(p, 5, 0, t + 65535);
-  expect_vector(5, 0, t + 65535, 1'b1, 1'b0);
+  send_vector(p, 4, 0, 1'b1, 1'b0, t);
+  send_prior(p, 4, 0, t + 65535);
+  expect_vector(4, 0, t + 65535, 1'b1, 1'b0);
   join_quiet();
   t = cyc + 4;
-  send_vector(p, 5, 1, 1'b1, 1'b0, t);
-  expect_vector(5, 1, t + 65535, 1'b0, 1'b1);
+  send_vector(p, 4, 1, 1'b1, 1'b0, t);
+  expect_vector(4, 1, t + 65535, 1'b0, 1'b1);
   prior_errors++;
   join_quiet();
   for (int unsigned sc = 2; sc < 16; sc++) begin
-    send_vector(p, 5, sc, 1'b1, sc == 15);
-    send_prior(p, 5, sc);
+    send_vector(p, 4, sc, 1'b1, sc == 15);
+    send_prior(p, 4, sc);
+    expect_vector(4, sc, -1, 1'b1, 1'b0);
+  end
+  join_quiet();
+
+  // symbol 5: W = 0, last because a fault here upsets the rest
+  apb_write(REG_PRIOR_WAIT, 0);
+  apb_check(REG_PRIOR_WAIT, 0, "PRIOR_WAIT after writing 0");
+  t = cyc + 4;
+  send_vector(p, 5, 0, 1'b1, 1'b0, t);
+  send_prior(p, 5, 0, t);
+  expect_vector(5, 0, t, 1'b1, 1'b0);
+  join_quiet();
+  t = cyc + 4;
+  send_vector(p, 5, 1, 1'b1, 1'b0, t);
+  send_prior(p, 5, 1, t + 1);
+  expect_vector(5, 1, t, 1'b0, 1'b1);
+  prior_errors++;
+  join_quiet();
+  t = cyc + 4;
+  send_vector(p, 5, 2, 1'b1, 1'b0, t);
+  send_prior(p, 5, 2, t);
+  expect_vector(5, 2, t + 1, 1'b1, 1'b0);
+  prior_errors++;
+  join_quiet();
+  first = cyc + 4;
+  for (int unsigned sc = 3; sc < 16; sc++) begin
+    send_vector(p, 5, sc, 1'b1, sc == 15, first);
+    send_prior(p, 5, sc, first);
     expect_vector(5, sc, -1, 1'b1, 1'b0);
   end
+  join_quiet();
   drain();
 
   // every vector against its case
@@ -872,11 +874,12 @@ task automatic test_prior_wait();
     c     = prior_cases[n];
     seen  = sb.seen_of(p.id(), c.sym, c.sc);
     stamp = (c.stamp < 0) ? seen.transfer : c.stamp;
-    if (seen.stamp < 0)
-      fail($sformatf("prior_wait: sym %0d sc %0d never came out", c.sym, c.sc));
-    else if (seen.stamp != stamp || seen.flags.apriori_used != c.used ||
-             seen.flags.apriori_err != c.error)
-      fail($sformatf(
+    if (seen.stamp < 0) begin
+      $display("prior_wait: sym %0d sc %0d never came out", c.sym, c.sc);
+      fail("prior_wait: a vector never came out");
+    end else if (seen.stamp != stamp || seen.flags.apriori_used != c.used ||
+                 seen.flags.apriori_err != c.error) begin
+      $display(
            "prior_wait: sym %0d sc %0d stamp %0d used %0b error %0b, expected %0d %0b %0b",
            c.sym,
            c.sc,
@@ -886,7 +889,9 @@ task automatic test_prior_wait();
            stamp,
            c.used,
            c.error
-           ));
+      );
+      fail("prior_wait: a vector differs from its case");
+    end
   end
   require(prior_cases.size() == 96, "prior_wait: not every vector has a case");
   $display("prior_wait: %0d vectors checked, limit %0d", prior_cases.size(), limit);
