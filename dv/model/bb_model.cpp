@@ -1217,7 +1217,7 @@ bool Top::pop(OutBeat& beat) {
   vec.n_streams = packet.desc.n_streams;
   vec.g = packet.desc.g;
   vec.read_en = true;
-  LaneRsp rsp = lane(rotate(vec, packet.rows[output->meta.subcarrier]));
+  LaneRsp rsp = lane(rotate(vec, packet.rows[output->meta.subcarrier]), nullptr, config_.tree);
   std::copy(rsp.llr, rsp.llr + kSlots, beat.llr);
   return true;
 }

@@ -1,6 +1,7 @@
 // Hand-worked cases of the reference model, unit and top level
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <vector>
 
@@ -429,6 +430,36 @@ void top_level() {
 }
 
 
+// The top level detects with its configured tree: with K = 1 no bit has a
+// counter-hypothesis, so every LLR of a present stream is the clip.
+void top_tree() {
+  bb::Config config;
+  config.tree.k = 1;
+  config.max_subcarriers = 16;
+  config.queue_depth = 2;
+  bb::Top top(config);
+  bb::Desc desc;
+  desc.pkt_id = 3;
+  desc.n_sc = 17;
+  check(!top.push(desc), "top tree N_sc above the build's limit");
+  desc.n_sc = 1;
+  desc.n_streams = 2;
+  desc.mods[0] = 1;
+  desc.g = 3000;
+  check(top.push(desc) && top.push(desc) && !top.push(desc), "top tree queue of two");
+  uint64_t cycle = 0;
+  send_channel(top, desc, 3, 2, cycle);
+  int re[4], im[4];
+  make_samples(7, re, im);
+  top.rx_beat(re, im, rx_user(0, 0, 3, false), true, cycle + 300);
+  bb::OutBeat beat;
+  check(top.pop(beat) && beat.flags == 0 && beat.ready_known, "top tree ready beat");
+  for (int s = 0; s < 40; ++s) {
+    bool present = s < 4 || (s >= 10 && s < 12);
+    check_eq(present ? std::abs(beat.llr[s]) : beat.llr[s], present ? 127 : 0, "top tree clip");
+  }
+}
+
 // Input slices and the join, stepped edge by edge as the testbench does.
 struct Stepper {
   bb::Top top;
@@ -553,6 +584,7 @@ int main() {
   rotation();
   top_level();
   front_join();
+  top_tree();
   std::printf("selftest: %d checks, %d failures, CORDIC overflows %llu\n", g_checks, g_failures,
               static_cast<unsigned long long>(bb::cordic_overflows()));
   return g_failures == 0 && g_checks > 0 ? 0 : 1;
