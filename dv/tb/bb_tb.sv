@@ -720,6 +720,8 @@ module bb_tb
     drain();
     test_done = 1'b1;
     sb.final_check();
+    if (bb_model_held(1) != 0)
+      fail($sformatf("%0d accepted vectors still wait at the join", bb_model_held(1)));
     if (bb_model_anomalies() != 0)
       fail($sformatf("the block accepted %0d transfers it should have refused", bb_model_anomalies()
            ));
