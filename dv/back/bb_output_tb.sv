@@ -4,7 +4,7 @@ module bb_output_tb;
 
   localparam int unsigned SLOTS = 65;
   localparam int unsigned LANE_TO_OUT = 3;
-  localparam int unsigned LANE_AFTER_INPUT = 130;
+  localparam int unsigned LANE_AFTER_INPUT = BB_LATENCY - BB_OUT_LAT;
   localparam int unsigned USER_W = 104;
 
   typedef struct {
