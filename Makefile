@@ -13,7 +13,7 @@ LINT_CFG := rtl/bb_lint.vlt
 MODEL    := dv/model/bb_model.cpp dv/model/bb_model_dpi.cpp
 MACROS   := $(shell sed -n 's/^\(rtl\/macros\/.*\.sv\)$$/\1/p' $(MACRO_F))
 
-.PHONY: all lint test elab synth synth-level test-model clean
+.PHONY: all lint test elab synth synth-level synth-ingest synth-regs test-model clean
 all: lint test elab
 
 # ---------------------------------------------------------------------------
@@ -29,8 +29,9 @@ TAB := $(shell printf '\t')
 TEST_NAMES :=
 
 # unit benches
-TEST_NAMES += unit_ram unit_output unit_output_props unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_lane_units unit_lane
+TEST_NAMES += unit_ram unit_slice unit_output unit_output_props unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_lane_units unit_lane
 TEST_CMD_unit_ram      = $(call sim_cmd,dv/ram/bb_ram_tb.f,,bb_ram_tb,$(SEED),+SEED=$(SEED))
+TEST_CMD_unit_slice    = $(call sim_cmd,dv/slice/bb_axis_slice_tb.f,,bb_axis_slice_tb,$(SEED),)
 TEST_CMD_unit_output   = $(call sim_cmd,dv/back/bb_output_tb.f,,bb_output_tb,$(SEED),)
 TEST_CMD_unit_output_props = $(call sim_cmd,dv/formal/bb_output_formal_tb.f,,bb_output_formal_tb,$(SEED),)
 TEST_CMD_unit_regs     = $(call sim_cmd,dv/back/bb_regs_tb.f,,bb_regs_tb,$(SEED),)
@@ -44,7 +45,8 @@ TEST_CMD_unit_lane     = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb
 # top-level tests
 TOP_TESTS := $(shell sed -n 's/^\([a-z_0-9]\+\).*/\1/p' dv/tb/bb_tests.txt)
 TEST_NAMES += $(addprefix top_,$(TOP_TESTS))
-top_cmd = $(call sim_cmd,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,$(MODEL),bb_tb,$(SEED),+TEST=$(1) $(if $(filter random-init,$(shell sed -n 's/^$(1)[[:space:]]\+//p' dv/tb/bb_tests.txt)),$(call sim_random_init,$(SEED),$(TOP))))
+top_marks = $(shell sed -n 's/^$(1)[[:space:]]\+//p' dv/tb/bb_tests.txt)
+top_cmd = $(call sim_cmd,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,$(MODEL),$(if $(filter reduced,$(call top_marks,$(1))),bb_tb_reduced,bb_tb),$(SEED),+TEST=$(1) $(if $(filter random-init,$(call top_marks,$(1))),$(call sim_random_init,$(SEED),$(TOP))))
 $(foreach test,$(TOP_TESTS),$(eval TEST_CMD_top_$(test) = $$(call top_cmd,$(test))))
 
 # The whole recipe is expanded before it runs, so the folder is made during
@@ -113,6 +115,13 @@ synth:
 
 synth-level:
 	$(call synth_cmd,bb_kbest_level,rtl/bb_kbest_level.f,syn/bb_mimo_top.sdc,$(BUILD)/synth_level)
+
+# ingest with its slices and queue, and the register block, each on its own
+synth-ingest:
+	$(call synth_cmd,bb_ingest,rtl/bb_ingest.f,syn/bb_mimo_top.sdc,$(BUILD)/synth_ingest)
+
+synth-regs:
+	$(call synth_cmd,bb_regs,rtl/bb_regs.f,syn/bb_mimo_top.sdc,$(BUILD)/synth_regs)
 
 # ---------------------------------------------------------------------------
 # accuracy: RTL bit error rate against the float K-best (outside CI)
