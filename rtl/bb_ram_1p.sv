@@ -31,12 +31,14 @@ module bb_ram_1p #(
   if (USE_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
+    // Reads past the end of a non-power-of-two array return zero, so that
+    // synthesis and simulation agree on addresses the design never uses.
     always_ff @(posedge clk) begin
       if (en && we) begin
         mem[addr] <= wdata;
       end
       if (en && !we) begin
-        rdata <= mem[addr];
+        rdata <= (32'(addr) < DEPTH) ? mem[addr] : '0;
       end
     end
   end else begin : g_macros

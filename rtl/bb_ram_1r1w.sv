@@ -33,12 +33,14 @@ module bb_ram_1r1w #(
   if (USE_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
+    // Reads past the end of a non-power-of-two array return zero, so that
+    // synthesis and simulation agree on addresses the design never uses.
     always_ff @(posedge clk) begin
       if (wr_en) begin
         mem[wr_addr] <= wr_data;
       end
       if (rd_en) begin
-        rd_data <= mem[rd_addr];
+        rd_data <= (32'(rd_addr) < DEPTH) ? mem[rd_addr] : '0;
       end
     end
   end else begin : g_macros
