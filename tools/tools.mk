@@ -12,6 +12,9 @@ sim_random_init = --two-state=random:$(1) --two-state-module $(2)
 # synthesis lint of the whole design: $(call elab_cmd,top,trusted model files,file list)
 elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches $(foreach model,$(2),--ours $(model)) -f $(3)
 
+# runs a lint command and fails on a warning not listed in elab_accepted.txt with its reason
+elab_check = $(or $(PYTHON),python3) $(TOOLS_DIR)/elab_check.py --accepted $(TOOLS_DIR)/elab_accepted.txt --
+
 # synthesis: $(call synth_cmd,top,file list,sdc,output folder,extra)
 synth_cmd = bash $(TOOLS_DIR)/synth.sh $(1) $(2) $(3) $(4) $(5)
 
