@@ -102,9 +102,10 @@ formal:
 	sby -f -j 8 --prefix $(BUILD)/formal/bb_output dv/formal/bb_output.sby
 
 # ---------------------------------------------------------------------------
-# elab: synthesis reads the whole design, no latch, loop or driver fault
+# elab: synthesis reads the whole design, no latch, loop or driver fault, and
+# no warning that tools/ does not accept with its reason
 elab: tools-check
-	$(call elab_cmd,$(TOP),$(MACROS),$(RTL_F))
+	$(elab_check) $(call elab_cmd,$(TOP),$(MACROS),$(RTL_F))
 
 # ---------------------------------------------------------------------------
 # synthesis at 480 MHz, ASAP7 slow corner (outside CI)
