@@ -212,14 +212,25 @@ module bb_output
   assign new_marker = marker_due && !extend;
   assign append = append_data || new_marker;
 
+  // Drop counts saturate at 2^32 - 1: the carry out of a sum forces all ones.
+  function automatic logic [COUNT_W-1:0] saturate(input logic [COUNT_W:0] sum);
+    return sum[COUNT_W-1:0] | {COUNT_W{sum[COUNT_W]}};
+  endfunction
+
+  logic [COUNT_W:0] symbol_total;
+  logic [COUNT_W:0] extended_total;
+
+  assign symbol_total   = {1'b0, symbol_drops} + (COUNT_W + 1)'(1);
+  assign extended_total = {1'b0, marker.count} + {1'b0, symbol_drops} + (COUNT_W + 1)'(1);
+
   always_comb begin
     marker_next = marker;
     if (new_marker) begin
-      marker_next.count        = symbol_drops + COUNT_W'(1);
+      marker_next.count        = saturate(symbol_total);
       marker_next.first_pkt    = affected ? symbol_first_pkt : s3_entry.user.pkt_id;
       marker_next.first_symbol = affected ? symbol_first_symbol : s3_entry.user.symbol;
     end else if (extend) begin
-      marker_next.count = marker.count + symbol_drops + COUNT_W'(1);
+      marker_next.count = saturate(extended_total);
     end
     if (marker_due) begin
       marker_next.last_pkt    = s3_entry.user.pkt_id;
@@ -335,7 +346,7 @@ module bb_output
       symbol_drops <= '0;
     end else if (drop) begin
       affected     <= !s3_entry.last;
-      symbol_drops <= s3_entry.last ? '0 : symbol_drops + COUNT_W'(1);
+      symbol_drops <= s3_entry.last ? '0 : saturate(symbol_total);
     end
   end
 

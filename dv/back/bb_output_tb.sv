@@ -6,6 +6,8 @@ module bb_output_tb;
   localparam int unsigned LANE_TO_OUT = 3;
   localparam int unsigned LANE_AFTER_INPUT = 130;
   localparam int unsigned USER_W = 104;
+  localparam int unsigned COUNT_MAX = 32'hFFFF_FFFF;
+  localparam int unsigned MARKER_STATE_W = 136;
 
   typedef struct {
     bit          marker;
@@ -86,6 +88,9 @@ module bb_output_tb;
   int                     hold_markers_until;
   int                     cycle;
   longint unsigned        time_start;
+  int                     deposit_at;
+  bit                     deposit_marker;
+  int unsigned            deposit_count;
 
   // model state
   beat_t                  buffer              [          $];
@@ -196,6 +201,7 @@ module bb_output_tb;
     release_from = -1;
     release_until = -1;
     hold_markers_until = -1;
+    deposit_at = -1;
     buffer.delete();
     foreach (pipe[i]) pipe[i] = '{default: '0};
     affected = 0;
@@ -215,6 +221,38 @@ module bb_output_tb;
     cycle = 0;
   endtask
 
+  function automatic int unsigned saturated_sum(input int unsigned a, input int unsigned b);
+    longint unsigned sum = longint'(a) + longint'(b);
+    return (sum > COUNT_MAX) ? COUNT_MAX : int'(sum);
+  endfunction
+
+  // Drop counts near 2^32 need billions of dropped vectors, so the count
+  // boundary test writes a count just below the maximum straight into the
+  // output's registers and into the model. Force and release leave the value
+  // in the register until the design next writes it.
+  logic [MARKER_STATE_W-1:0] marker_state;
+
+  task automatic deposit_counts();
+    if ($bits(u_dut.marker) != MARKER_STATE_W) begin
+      fail("marker state is not laid out as the deposit expects");
+      return;
+    end
+    if (deposit_marker) begin
+      if (buffer.size() == 0 || !buffer[$].marker) fail("deposit: the newest beat is not a marker");
+      marker_state = u_dut.marker;
+      marker_state[MARKER_STATE_W-1-:32] = deposit_count;
+      force u_dut.marker = marker_state;
+      release u_dut.marker;
+      buffer[$].count = deposit_count;
+      marker_layout(buffer[$]);
+    end else begin
+      if (!affected) fail("deposit: no symbol is being dropped");
+      force u_dut.symbol_drops = deposit_count;
+      release u_dut.symbol_drops;
+      symbol_drops = deposit_count;
+    end
+  endtask
+
   function automatic bit beats_equal(input beat_t b);
     return tdata === b.data && tuser === b.user && tlast === b.last;
   endfunction
@@ -228,6 +266,7 @@ module bb_output_tb;
     bit    accepted;
     int    held_before;
 
+    if (cycle == deposit_at) deposit_counts();
     time_base = time_start + 64'(cycle);
     incoming  = '{default: '0};
     if (lane_at.exists(cycle)) incoming = lane_at[cycle];
@@ -314,10 +353,10 @@ module bb_output_tb;
           symbol_first_pkt = arrival.pkt;
           symbol_first_symbol = arrival.symbol;
         end
-        symbol_drops++;
+        if (symbol_drops != COUNT_MAX) symbol_drops++;
         if (arrival.last) begin
           if (held_before >= 2 && buffer[$].marker) begin
-            buffer[$].count += symbol_drops;
+            buffer[$].count = saturated_sum(buffer[$].count, symbol_drops);
             buffer[$].last_pkt = arrival.pkt;
             buffer[$].last_symbol = arrival.symbol;
             buffer[$].stamp = arrival.stamp;
@@ -358,6 +397,11 @@ module bb_output_tb;
     if (low_at.last(key) && key > last) last = key;
     run(last + 400);
     if (buffer.size() != 0 || affected) fail({name, ": model not drained"});
+    // a deposited count stands for drops that never happened
+    if (deposit_at >= 0) begin
+      $display("%s: sent %0d delivered %0d markers %0d", name, sent, delivered, markers);
+      return;
+    end
     if (delivered + marker_total != sent)
       fail($sformatf(
            "%s: %0d delivered and %0d counted by markers, %0d sent",
@@ -487,6 +531,48 @@ module bb_output_tb;
       fail("long symbol: marker count is not the rest of the symbol");
   endtask
 
+  // The held-back marker of the first symbol is extended by the 300 vectors
+  // of the second, after its count was set to start_count.
+  task automatic count_limit_extended(input int unsigned start_count);
+    int lengths[$];
+    string name;
+    reset_all();
+    name = $sformatf("count limit, marker extended from %h", start_count);
+    time_start = 64'h0000_0100_0000_0000;
+    lengths = '{100, 300, 10};
+    void'(add_symbols(0, 8'h77, lengths));
+    stall(3, 120);
+    hold_markers_until = 600;
+    hold_tail_size = 3;
+    deposit_at = 250;
+    deposit_marker = 1'b1;
+    deposit_count = start_count;
+    finish_scenario(name);
+    if (markers != 1 || marker_log[0].count != saturated_sum(start_count, 300))
+      fail($sformatf("%s: %0d markers, count %h", name, markers, marker_log[0].count));
+  endtask
+
+  // The second symbol gets a marker of its own, and its drop count is set to
+  // start_count while 153 of its vectors are still to be dropped.
+  task automatic count_limit_new(input int unsigned start_count);
+    int lengths[$];
+    string name;
+    reset_all();
+    name = $sformatf("count limit, new marker from %h", start_count);
+    time_start = 64'h0000_0200_0000_0000;
+    lengths = '{100, 300, 10};
+    void'(add_symbols(0, 8'h78, lengths));
+    stall(3, 120);
+    hold_markers_until = 600;
+    hold_tail_size = 0;
+    deposit_at = 250;
+    deposit_marker = 1'b0;
+    deposit_count = start_count;
+    finish_scenario(name);
+    if (markers != 2 || marker_log[1].count != saturated_sum(start_count, 153))
+      fail($sformatf("%s: %0d markers, second count %h", name, markers, marker_log[1].count));
+  endtask
+
   task automatic random_traffic(input int cycles);
     int at;
     int lengths[$];
@@ -516,6 +602,13 @@ module bb_output_tb;
     for (int size = 0; size <= 5; size++) marker_behind(size == 1 ? 0 : size);
     long_symbol();
     marker_read_race();
+    // 2^32 - 1 reached exactly, passed by one and passed by far
+    count_limit_extended(COUNT_MAX - 300);
+    count_limit_extended(COUNT_MAX - 299);
+    count_limit_extended(COUNT_MAX - 10);
+    count_limit_new(COUNT_MAX - 153);
+    count_limit_new(COUNT_MAX - 152);
+    count_limit_new(COUNT_MAX);
     random_traffic(6000);
     random_traffic(6000);
     if (errors == 0) $display("bb_output_tb: PASS");
