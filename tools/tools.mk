@@ -6,8 +6,8 @@ TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 # simulation: $(call sim_cmd,file lists,C++ sources,top,seed,plusargs)
 sim_cmd = poppy sim $(foreach list,$(1),-f $(list)) $(2) --top $(3) --seed $(4) $(5)
 
-# random start state of the named module, drawn from the seed
-sim_random_init = --two-state=random:$(1) --two-state-module $(2)
+# random start state of the named modules, drawn from the seed
+sim_random_init = --two-state=random:$(1) $(foreach module,$(2),--two-state-module $(module))
 
 # synthesis lint of the whole design: $(call elab_cmd,top,trusted model files,file list)
 elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches $(foreach model,$(2),--ours $(model)) -f $(3)
