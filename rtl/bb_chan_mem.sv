@@ -152,6 +152,7 @@ module bb_chan_mem #(
         .DEPTH(DEPTH)
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (ram_en),
         .we   (qr_write[b]),
         .addr (ram_addr),

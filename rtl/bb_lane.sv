@@ -114,6 +114,7 @@ module bb_lane
       .DEPTH(CTX_DEPTH)
   ) u_ctx_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (in_valid || ctx_rd),
       .we   (in_valid),
       .addr (in_valid ? ctx_wr_ptr_q : ctx_rd_ptr_q),
@@ -140,6 +141,7 @@ module bb_lane
       .DEPTH(BEAT_DEPTH)
   ) u_beat_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (in_valid || beat_rd),
       .we   (in_valid),
       .addr (in_valid ? beat_wr_ptr_q : beat_rd_ptr_q),

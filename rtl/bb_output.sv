@@ -302,6 +302,7 @@ module bb_output
       .DEPTH(SLOTS)
   ) u_skid_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (to_ram || (extend && tail_in_ram)),
       .wr_addr(to_ram ? write_addr : tail_addr),
       .wr_data(to_ram ? append_word : marker_word),

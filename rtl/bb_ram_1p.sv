@@ -9,6 +9,7 @@ module bb_ram_1p #(
     parameter int unsigned DEPTH = 64
 ) (
     input  logic                     clk,
+    input  logic                     rst_n,  // the address check only
     input  logic                     en,
     input  logic                     we,
     input  logic [$clog2(DEPTH)-1:0] addr,
@@ -112,7 +113,7 @@ module bb_ram_1p #(
 
 `ifndef SYNTHESIS
   a_addr_range :
-  assert property (@(posedge clk) en |-> (32'(addr) < DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) en |-> (32'(addr) < DEPTH))
   else $error("bb_ram_1p: address %0d out of range", addr);
 `endif
 

@@ -10,6 +10,7 @@ module bb_ram_1r1w #(
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
+    input  logic             rst_n,    // the address checks only
     input  logic             wr_en,
     input  logic [   AW-1:0] wr_addr,
     input  logic [WIDTH-1:0] wr_data,
@@ -131,10 +132,10 @@ module bb_ram_1r1w #(
 
 `ifndef SYNTHESIS
   a_write_range :
-  assert property (@(posedge clk) wr_en |-> (32'(wr_addr) < DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> (32'(wr_addr) < DEPTH))
   else $error("bb_ram_1r1w: write address %0d out of range", wr_addr);
   a_read_range :
-  assert property (@(posedge clk) rd_en |-> (32'(rd_addr) < DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> (32'(rd_addr) < DEPTH))
   else $error("bb_ram_1r1w: read address %0d out of range", rd_addr);
 `endif
 

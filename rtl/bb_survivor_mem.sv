@@ -133,6 +133,7 @@ module bb_survivor_mem
         .DEPTH(DEPTH)
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (wr || rd),
         .we   (wr),
         .addr (wr ? wr_ptr_q : rd_ptr_q),

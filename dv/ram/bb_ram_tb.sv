@@ -4,6 +4,7 @@ module bb_ram_tb;
   localparam int unsigned OPS = 20000;
 
   logic clk = 1'b0;
+  logic rst_n;
   always #5 clk = ~clk;
 
   int unsigned errors = 0;
@@ -52,6 +53,7 @@ module bb_ram_tb;
       .DEPTH(P_SMALL_D)
   ) u_one_port_flops (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ps_en),
       .we   (ps_we),
       .addr (ps_addr),
@@ -64,6 +66,7 @@ module bb_ram_tb;
       .DEPTH(P_BIG_D)
   ) u_one_port_macros (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (pb_en),
       .we   (pb_we),
       .addr (pb_addr),
@@ -76,6 +79,7 @@ module bb_ram_tb;
       .DEPTH(T_SMALL_D)
   ) u_two_port_flops (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (ts_wr_en),
       .wr_addr(ts_wr_addr),
       .wr_data(ts_wr_data),
@@ -89,6 +93,7 @@ module bb_ram_tb;
       .DEPTH(T_BIG_D)
   ) u_two_port_macros (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (tb_wr_en),
       .wr_addr(tb_wr_addr),
       .wr_data(tb_wr_data),
@@ -141,6 +146,9 @@ module bb_ram_tb;
     void'($urandom(seed));
     {ps_en, ps_we, pb_en, pb_we, ts_wr_en, ts_rd_en, tb_wr_en, tb_rd_en} = '0;
     {ps_known, pb_known, ts_known, tb_known} = '0;
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    rst_n = 1'b1;
 
     for (int unsigned op = 0; op < OPS; op++) begin
       @(posedge clk);
