@@ -9,6 +9,7 @@ module bb_cordic_rot
   import bb_qr_pkg::*;
 (
     input logic clk,
+    input logic rst_n,  // the range checks only
     input logic [QR_STAGES-2:0] lead,
     input  logic     [QR_STAGES-1:0]      valid,     // lead or trail cycle, for the range checks      // lead cycle at the input of stages 0 .. 7
     input qr_pair_t in_pair,
@@ -90,11 +91,13 @@ module bb_cordic_rot
     end
 
     a_range :
-    assert property (@(posedge clk) valid[s] |-> first_fits && second_fits);
+    assert property (@(posedge clk) disable iff (!rst_n) valid[s] |-> first_fits && second_fits);
   end
 
   a_pre_range :
-  assert property (@(posedge clk) valid[0] |-> qr_pre_fits(in_pair, dir0.pos, dir0.neg));
+  assert property (@(posedge clk) disable iff (!rst_n) valid[0] |-> qr_pre_fits(
+      in_pair, dir0.pos, dir0.neg
+  ));
 `endif
 
 endmodule

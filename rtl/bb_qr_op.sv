@@ -99,6 +99,7 @@ module bb_qr_op
 
         bb_cordic_rot u_rot (
             .clk     (clk),
+            .rst_n   (rst_n),
             .lead    (stage_lead[QR_STAGES-2:0]),
             .valid   (stage_valid),
             .in_pair (pair),
@@ -154,6 +155,7 @@ module bb_qr_op
 
         bb_cordic_rot u_rot_re (
             .clk     (clk),
+            .rst_n   (rst_n),
             .lead    (stage_lead[QR_STAGES-2:0]),
             .valid   (stage_valid),
             .in_pair (re_pair),
@@ -166,6 +168,7 @@ module bb_qr_op
 
         bb_cordic_rot u_rot_im (
             .clk     (clk),
+            .rst_n   (rst_n),
             .lead    (stage_lead[QR_STAGES-2:0]),
             .valid   (stage_valid),
             .in_pair (im_pair),
