@@ -261,38 +261,32 @@ module bb_kbest_expand
   end
 
 `ifndef SYNTHESIS
+  // The unit has no reset, so each check follows one parent from the input
+  // to its children four cycles later and holds from any start state.
   localparam int unsigned Stages = 4;
 
-  logic [Stages-1:0]                  check_valid;
   logic [Stages-1:0][BB_METRIC_W-1:0] check_c;
   logic [Stages-1:0][BB_METRIC_W-1:0] check_a;
 
   always_ff @(posedge clk) begin
-    check_valid <= {check_valid[Stages-2:0], in_valid};
-    check_c     <= {check_c[Stages-2:0], in_c};
-    check_a     <= {check_a[Stages-2:0], in_a};
+    check_c <= {check_c[Stages-2:0], in_c};
+    check_a <= {check_a[Stages-2:0], in_a};
   end
-
-  logic [BB_METRIC_W-1:0] s4_c_parent;
-  logic [BB_METRIC_W-1:0] s4_a_parent;
-
-  assign s4_c_parent = check_c[Stages-1];
-  assign s4_a_parent = check_a[Stages-1];
 
   // metrics never decrease from parent to child
   for (genvar j = 0; j < Children; j++) begin : g_monotone
     assert property (@(posedge clk)
-                     check_valid[Stages-1] && !out_cand[j].invalid |-> out_cand[j].c >= s4_c_parent)
+                     in_valid |-> ##Stages out_cand[j].invalid || out_cand[j].c >= check_c[Stages-1])
     else $error("child channel metric below its parent");
     assert property (@(posedge clk)
-                     check_valid[Stages-1] && !out_cand[j].invalid |-> out_cand[j].a >= s4_a_parent)
+                     in_valid |-> ##Stages out_cand[j].invalid || out_cand[j].a >= check_a[Stages-1])
     else $error("child a-priori metric below its parent");
-    assert property (@(posedge clk) !check_valid[Stages-1] |-> out_cand[j].invalid)
+    assert property (@(posedge clk) !in_valid |-> ##Stages out_cand[j].invalid)
     else $error("child of an invalid parent");
   end
 
   // a valid parent always has its first child
-  assert property (@(posedge clk) check_valid[Stages-1] |-> !out_cand[0].invalid)
+  assert property (@(posedge clk) in_valid |-> ##Stages !out_cand[0].invalid)
   else $error("valid parent without children");
 `endif
 

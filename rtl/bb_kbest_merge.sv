@@ -89,9 +89,23 @@ module bb_kbest_merge #(
   end
 
 `ifndef SYNTHESIS
-  // output in order
+  // Two lists in order leave merged in order two cycles later. The unit has no
+  // reset, so the check follows its inputs and holds from any start state.
+  function automatic logic in_order(input logic [ITEMS-1:0][METRIC_W-1:0] metric);
+    for (int n = 0; n + 1 < ITEMS; n++) begin
+      if (metric[n] > metric[n+1]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  logic inputs_known;
+  logic inputs_in_order;
+
+  assign inputs_known    = !$isunknown({in_metric_x, in_metric_y});
+  assign inputs_in_order = inputs_known && in_order(in_metric_x) && in_order(in_metric_y);
+
   for (genvar n = 0; n + 1 < ITEMS; n++) begin : g_sorted
-    assert property (@(posedge clk) !$isunknown(out_metric) |-> out_metric[n] <= out_metric[n+1])
+    assert property (@(posedge clk) inputs_in_order |-> ##2 out_metric[n] <= out_metric[n+1])
     else $error("merge output out of order at %0d", n);
   end
 `endif

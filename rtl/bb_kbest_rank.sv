@@ -76,9 +76,10 @@ module bb_kbest_rank #(
   end
 
 `ifndef SYNTHESIS
-  // output in order
+  // Any input leaves in order two cycles later. The unit has no reset, so the
+  // check follows the input and holds from any start state.
   for (genvar n = 0; n + 1 < KEEP; n++) begin : g_sorted
-    assert property (@(posedge clk) !$isunknown(out_metric) |-> out_metric[n] <= out_metric[n+1])
+    assert property (@(posedge clk) !$isunknown(in_metric) |-> ##2 out_metric[n] <= out_metric[n+1])
     else $error("rank output out of order at %0d", n);
   end
 `endif
