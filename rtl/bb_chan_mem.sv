@@ -183,50 +183,39 @@ module bb_chan_mem #(
   end
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   for (genvar b = 0; b < BANKS; b++) begin : g_check
     a_qr_writes_fill :
-    assert property (@(posedge clk) disable iff (!assert_armed[1]) qr_write[b] |-> state_q[b] == BANK_FILL);
+    assert property (@(posedge clk) disable iff (!rst_n) qr_write[b] |-> state_q[b] == BANK_FILL);
 
     a_read_ready :
-    assert property (@(posedge clk) disable iff (!assert_armed[1])
+    assert property (@(posedge clk) disable iff (!rst_n)
         vec_read[b] |-> (state_q[b] == BANK_READY) || (state_q[b] == BANK_ACTIVE));
 
     a_port_single :
-    assert property (@(posedge clk) disable iff (!assert_armed[1]) !(qr_write[b] && vec_read[b]));
+    assert property (@(posedge clk) disable iff (!rst_n) !(qr_write[b] && vec_read[b]));
 
     a_claim_free :
-    assert property (@(posedge clk) disable iff (!assert_armed[1])
+    assert property (@(posedge clk) disable iff (!rst_n)
         claim && (claim_bank == 1'(b)) |-> state_q[b] == BANK_FREE);
 
     a_end_fill :
-    assert property (@(posedge clk) disable iff (!assert_armed[1])
+    assert property (@(posedge clk) disable iff (!rst_n)
         chan_end && (chan_end_bank == 1'(b)) |->
         (state_q[b] == BANK_FILL && !ended_q[b]) || (claim && (claim_bank == 1'(b))));
 
     a_rows_bound :
-    assert property (@(posedge clk) disable iff (!assert_armed[1]) ended_q[b] |-> written_q[b] <= kept_q[b]);
+    assert property (@(posedge clk) disable iff (!rst_n) ended_q[b] |-> written_q[b] <= kept_q[b]);
 
     a_read_in_range :
-    assert property (@(posedge clk) disable iff (!assert_armed[1])
+    assert property (@(posedge clk) disable iff (!rst_n)
         vec_read[b] |-> NSC_W'(in_vec.meta.subcarrier) < kept_q[b]);
   end
 
   a_fixed_latency :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_valid |-> ##2 out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##2 out_valid);
 
   a_no_extra :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) out_valid |-> $past(in_valid, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, 2));
 `endif
 
 endmodule

@@ -76,21 +76,10 @@ module bb_cordic_vec
   end
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   // a lead cycle is never followed by another at the same stage
   for (genvar s = 0; s < QR_STAGES; s++) begin : g_assert
     a_lead_spacing :
-    assert property (@(posedge clk) disable iff (!assert_armed[1]) lead[s] |=> !lead[s]);
+    assert property (@(posedge clk) disable iff (!rst_n) lead[s] |=> !lead[s]);
   end
 
   // no word leaves the working-word range
@@ -101,7 +90,7 @@ module bb_cordic_vec
   assign iter_fits0 = qr_iter_fits(start_pre, 0, dir0_live.d[0]);
 
   a_range_stage0 :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) lead[0] |-> pre_fits0 && iter_fits0);
+  assert property (@(posedge clk) disable iff (!rst_n) lead[0] |-> pre_fits0 && iter_fits0);
 
   for (genvar s = 1; s < LAST; s++) begin : g_assert_range
     logic first_fits;
@@ -111,7 +100,7 @@ module bb_cordic_vec
     assign second_fits = qr_iter_fits(g_stage[s].first, 2 * s, g_stage[s].d_second);
 
     a_range :
-    assert property (@(posedge clk) disable iff (!assert_armed[1]) lead[s] |-> first_fits && second_fits);
+    assert property (@(posedge clk) disable iff (!rst_n) lead[s] |-> first_fits && second_fits);
   end
 `endif
 

@@ -358,17 +358,6 @@ module bb_desc_queue #(
   assign queue_count = count_q;
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   function automatic int unsigned open_count(input logic [DEPTH-1:0] valid,
                                              input entry_t [DEPTH-1:0] entry);
     open_count = 0;
@@ -392,28 +381,26 @@ module bb_desc_queue #(
   endfunction
 
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) count_q <= COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(DEPTH));
 
   a_count_matches :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) count_q == COUNT_W'($countones(
-      valid_q
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n) count_q == COUNT_W'($countones(valid_q)));
 
   a_valid_packed :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) ((valid_q + 1'b1) & valid_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) ((valid_q + 1'b1) & valid_q) == '0);
 
   a_one_open :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) open_count(valid_q, entry_q) <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n) open_count(valid_q, entry_q) <= 1);
 
   a_bank_single_owner :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) !bank_shared(valid_q, entry_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !bank_shared(valid_q, entry_q));
 
   a_take_needs_hit :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) (chan_take |-> chan_hit) and
+  assert property (@(posedge clk) disable iff (!rst_n) (chan_take |-> chan_hit) and
       (data_take |-> data_hit));
 
   a_finish_needs_open :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) data_finish && !data_take |-> open_any);
+  assert property (@(posedge clk) disable iff (!rst_n) data_finish && !data_take |-> open_any);
 `endif
 
 endmodule

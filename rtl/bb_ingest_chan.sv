@@ -302,21 +302,11 @@ module bb_ingest_chan #(
   assign qr_in_req   = req_q;
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
-  // the source keeps a beat until it is taken
+  // A source keeps a beat until it is taken. It may withdraw one it offered
+  // while the block was in reset, so the rule starts after reset.
   a_chan_stable :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
-      s_axis_chan_tvalid && !s_axis_chan_tready |=> s_axis_chan_tvalid &&
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && s_axis_chan_tvalid && !s_axis_chan_tready |=> s_axis_chan_tvalid &&
       $stable(
       s_axis_chan_tdata
   ) && $stable(
@@ -329,24 +319,24 @@ module bb_ingest_chan #(
   assert property (@(posedge clk) !rst_n |-> !s_axis_chan_tready);
 
   a_issue_empty :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) issue |-> !req_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !req_valid_q);
 
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       qr_in_valid && !qr_in_ready |=> qr_in_valid && $stable(
       qr_in_req
   ));
 
   a_claim_free :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) claim |-> bank_free[claim_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n) claim |-> bank_free[claim_bank]);
 
   a_open_context :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       state_q == CHAN_OPEN |-> streams_q >= 3'd1 && streams_q <= 3'(BB_STREAMS) &&
       index_q < subcarriers_q);
 
   a_take_hit :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) take |-> queue_hit);
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> queue_hit);
 `endif
 
 endmodule

@@ -286,21 +286,11 @@ module bb_ingest_data #(
   assign ev_vector_pkt  = vec.meta.pkt_id;
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
-  // the sources keep a beat until it is taken
+  // A source keeps a beat until it is taken. It may withdraw one it offered
+  // while the block was in reset, so the rule starts after reset.
   a_rx_stable :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
-      s_axis_rx_tvalid && !s_axis_rx_tready |=> s_axis_rx_tvalid &&
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && s_axis_rx_tvalid && !s_axis_rx_tready |=> s_axis_rx_tvalid &&
       $stable(
       s_axis_rx_tdata
   ) && $stable(
@@ -310,8 +300,8 @@ module bb_ingest_data #(
   ));
 
   a_prior_stable :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
-      s_axis_prior_tvalid && !s_axis_prior_tready |=> s_axis_prior_tvalid &&
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && s_axis_prior_tvalid && !s_axis_prior_tready |=> s_axis_prior_tvalid &&
       $stable(
       s_axis_prior_tdata
   ) && $stable(
@@ -322,22 +312,22 @@ module bb_ingest_data #(
   assert property (@(posedge clk) !rst_n |-> !s_axis_rx_tready && !s_axis_prior_tready);
 
   a_fixed_latency :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) accept |-> ##2 vec_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##2 vec_valid);
 
   a_no_extra :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) vec_valid |-> $past(accept, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) vec_valid |-> $past(accept, 2));
 
   a_lane_parity :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) accept |-> ##2 vec.lane == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##2 vec.lane == $past(
       cycle_parity, 2
   ));
 
   a_join_both :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       s_axis_prior_tvalid && s_axis_prior_tready && !prior_older |-> accept && joined);
 
   a_read_clean :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       vec_valid && vec.read_en |-> !vec.meta.flags.not_ready && !vec.meta.flags.index_err);
 `endif
 

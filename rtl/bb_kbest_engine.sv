@@ -80,32 +80,21 @@ module bb_kbest_engine
   assign out_list  = chain_list[Levels];
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   localparam int unsigned EngineLatency = Levels * CFG.level_latency;
 
   // one vector per two cycles, fixed latency
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_valid |-> !phase)
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !phase)
   else $error("vector offered in a phase-high cycle");
 
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_valid |-> ##EngineLatency out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##EngineLatency out_valid)
   else $error("leaf list did not leave after %0d cycles", EngineLatency);
 
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) out_valid |-> rec_valid[Levels-1])
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> rec_valid[Levels-1])
   else $error("leaf list without its last record");
 
   // the leaf list is sorted and led by valid survivors
   for (genvar n = 0; n + 1 < K; n++) begin : g_leaf
-    assert property (@(posedge clk) disable iff (!assert_armed[1])
+    assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_list[n+1].valid |-> out_list[n].valid)
     else $error("leaf survivor %0d invalid ahead of a valid one", n);
   end

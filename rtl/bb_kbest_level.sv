@@ -376,29 +376,19 @@ module bb_kbest_level
   end
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   // one list per two cycles, in the phase-low cycle
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_valid |-> !phase)
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !phase)
   else $error("list offered in a phase-high cycle");
 
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_valid |=> !in_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
   else $error("lists closer than two cycles");
 
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) phase != $past(phase))
+  // the phase is held through reset and toggles from the first cycle after it
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> phase != $past(phase))
   else $error("phase did not toggle");
 
   // fixed latency
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_valid |-> ##Latency out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##Latency out_valid)
   else $error("list did not leave after %0d cycles", Latency);
 
   // sorted by key, valid entries first, keys consistent with the metrics
@@ -406,23 +396,23 @@ module bb_kbest_level
     logic [BB_METRIC_W-1:0] key;
     assign key = bb_kbest_usat20({2'b00, out_list[n].c} + {2'b00, out_list[n].a});
 
-    assert property (@(posedge clk) disable iff (!assert_armed[1])
+    assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_list[n].valid |-> final_metric[n] == {1'b0, key})
     else $error("survivor %0d key does not match its metrics", n);
 
     if (n + 1 < K) begin : g_pair
-      assert property (@(posedge clk) disable iff (!assert_armed[1])
+      assert property (@(posedge clk) disable iff (!rst_n)
         out_valid |-> final_metric[n] <= final_metric[n+1])
       else $error("survivors %0d and %0d out of order", n, n + 1);
 
-      assert property (@(posedge clk) disable iff (!assert_armed[1])
+      assert property (@(posedge clk) disable iff (!rst_n)
         out_valid && out_list[n+1].valid |-> out_list[n].valid)
       else $error("invalid survivor ahead of a valid one at %0d", n);
     end
   end
 
   // the root has at least one valid survivor and so has every list after it
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
     in_valid && in_list[0].valid |-> ##Latency out_list[0].valid)
   else $error("list lost its survivors");
 `endif

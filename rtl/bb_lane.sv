@@ -228,17 +228,6 @@ module bb_lane
   end
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   int unsigned ctx_fill_q;
   int unsigned beat_fill_q;
 
@@ -253,38 +242,39 @@ module bb_lane
   end
 
   a_input_phase :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_valid |-> !phase)
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !phase)
   else $error("bb_lane: vector offered in a phase-high cycle");
 
+  // the phase of lane 1 stays high through reset
   a_phase_toggles :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) phase |=> !phase)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && phase |=> !phase)
   else $error("bb_lane: phase did not toggle");
 
   a_one_per_two :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_valid |=> !in_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
   else $error("bb_lane: vectors in consecutive cycles");
 
   a_engine_latency :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) leaf_valid == flight_q[ENGINE_LAT])
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_valid == flight_q[ENGINE_LAT])
   else $error("bb_lane: leaf list off the engine latency");
 
   a_llr_latency :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) llr_valid == out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) llr_valid == out_valid)
   else $error("bb_lane: LLRs off the lane latency");
 
   a_buffer_reads :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) (ctx_rd || beat_rd) |-> phase)
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_rd || beat_rd) |-> phase)
   else $error("bb_lane: buffer read in a phase-low cycle");
 
   a_ctx_pointers :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       ctx_fill_q <= CTX_DEPTH && (!in_valid || ctx_fill_q < CTX_DEPTH)
       && (!ctx_rd || ctx_fill_q > 0)
       && 32'(ctx_wr_ptr_q) == (32'(ctx_rd_ptr_q) + ctx_fill_q) % CTX_DEPTH)
   else $error("bb_lane: context buffer pointers inconsistent, fill %0d", ctx_fill_q);
 
   a_beat_pointers :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       beat_fill_q <= BEAT_DEPTH && (!in_valid || beat_fill_q < BEAT_DEPTH)
       && (!beat_rd || beat_fill_q > 0)
       && 32'(beat_wr_ptr_q) == (32'(beat_rd_ptr_q) + beat_fill_q) % BEAT_DEPTH)

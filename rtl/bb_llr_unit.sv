@@ -324,17 +324,6 @@ module bb_llr_unit
   assign llr       = llr_q;
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   // best bits and settings in user order, for the sign check only
   logic [          BB_STREAMS-1:0][SLOTS-1:0] best_pick_q;
   logic [          BB_STREAMS-1:0][SLOTS-1:0] best_user_q;
@@ -380,15 +369,15 @@ module bb_llr_unit
   end
 
   a_one_per_two :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) leaf_valid |=> !leaf_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_valid |=> !leaf_valid)
   else $error("bb_llr_unit: leaf lists in consecutive cycles");
 
   a_path_latency :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) path_valid == valid_q[PATH_STAGE])
+  assert property (@(posedge clk) disable iff (!rst_n) path_valid == valid_q[PATH_STAGE])
   else $error("bb_llr_unit: paths off their stage");
 
   a_sign :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !extrinsic_user_q |-> sign_error == '0)
   else $error("bb_llr_unit: LLR sign disagrees with the best path, slots %h", sign_error);
 `endif

@@ -341,11 +341,10 @@ module bb_mimo_top
   assert property (@(posedge clk) disable iff (!rst_n_sync) lane_in_valid[1] |-> cycle_parity)
   else $error("bb_mimo_top: lane 1 fed in an even cycle");
 
-  // nothing accepted in reset
+  // nothing accepted in reset (the output checks its own TVALID)
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n_sync |->
-                   !(s_axis_chan_tready || s_axis_rx_tready || s_axis_prior_tready
-                     || m_axis_llr_tvalid || pready))
+                   !(s_axis_chan_tready || s_axis_rx_tready || s_axis_prior_tready || pready))
   else $error("bb_mimo_top: a port is ready in reset");
 `endif
 

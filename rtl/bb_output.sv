@@ -384,21 +384,10 @@ module bb_output
   assign m_axis_llr_tlast  = presented.last;
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   a_one_lane :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) !(lane0_valid && lane1_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(lane0_valid && lane1_valid));
   a_stable :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
                    m_axis_llr_tvalid && !m_axis_llr_tready |=> m_axis_llr_tvalid
                    && $stable(
       m_axis_llr_tdata
@@ -408,21 +397,26 @@ module bb_output
       m_axis_llr_tlast
   ));
   a_occupancy_bound :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) occupancy <= OCC_W'(SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= OCC_W'(SLOTS));
   a_occupancy_parts :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) occupancy == OCC_W'(head0_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy == OCC_W'(head0_valid)
                    + OCC_W'(head1_valid) + OCC_W'(read_pending) + ram_count);
   a_head_first :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) !head0_valid |-> occupancy == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !head0_valid |-> occupancy == '0);
   a_data_room :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) append_data |-> held <= OCC_W'(DATA_LIMIT));
+  assert property (@(posedge clk) disable iff (!rst_n) append_data |-> held <= OCC_W'(DATA_LIMIT));
   a_marker_room :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) new_marker |-> held < OCC_W'(SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n) new_marker |-> held < OCC_W'(SLOTS));
   a_marker_last :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
                    m_axis_llr_tvalid && m_axis_llr_tuser.flags.marker |-> m_axis_llr_tlast);
+  // Reset clears TVALID at once. A simulation that starts in reset clears the
+  // registers only at the first clock edge, so the second check starts one
+  // edge into the reset and the first covers a reset that falls later.
+  a_no_valid_at_reset :
+  assert property (@(posedge clk) $fell(rst_n) |-> !m_axis_llr_tvalid);
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_llr_tvalid);
+  assert property (@(posedge clk) !rst_n |=> rst_n || !m_axis_llr_tvalid);
 `endif
 
 endmodule

@@ -135,23 +135,13 @@ module bb_qr
   end
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   // handshake
   a_ready_after_accept :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) accept |=> !in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) accept |=> !in_ready);
 
+  // ready is low through reset and rises in the second cycle after it
   a_ready_every_other :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) !in_ready |=> in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !in_ready |=> in_ready);
 
   // the source holds its offer until it is taken
   req_t held_req;
@@ -161,7 +151,7 @@ module bb_qr
   end
 
   a_source_holds :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
     in_valid && !in_ready |=> in_valid && in_req == held_req);
 
   // fixed latency: out_valid is the accept of QR_LATENCY cycles before
@@ -176,12 +166,12 @@ module bb_qr
   end
 
   a_latency :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) out_valid == accept_history[QR_LATENCY-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == accept_history[QR_LATENCY-1]);
 
   // row contents
   for (genvar k = 0; k < BB_STREAMS; k++) begin : g_row_assert
     a_diag_nonnegative :
-    assert property (@(posedge clk) disable iff (!assert_armed[1])
+    assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> !out_rsp.row.r_diag[k][BB_R_W-1]);
   end
 `endif

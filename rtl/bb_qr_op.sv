@@ -220,26 +220,15 @@ module bb_qr_op
   );
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   // a matrix is a lead cycle followed by its trail cycle
   a_lead_then_trail :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_lead |=> in_trail && !in_lead);
+  assert property (@(posedge clk) disable iff (!rst_n) in_lead |=> in_trail && !in_lead);
 
   a_trail_after_lead :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_trail |-> $past(in_lead));
+  assert property (@(posedge clk) disable iff (!rst_n) in_trail |-> $past(in_lead));
 
   a_out_pairing :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) out_lead |=> out_trail);
+  assert property (@(posedge clk) disable iff (!rst_n) out_lead |=> out_trail);
 `endif
 
 endmodule

@@ -104,28 +104,17 @@ module bb_qr_row
   assign out_addr  = addr_q;
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   a_lead_then_trail :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_lead |=> in_trail);
+  assert property (@(posedge clk) disable iff (!rst_n) in_lead |=> in_trail);
 
   for (genvar k = 0; k < BB_STREAMS; k++) begin : g_absent
     a_absent_identity :
-    assert property (@(posedge clk) disable iff (!assert_armed[1])
+    assert property (@(posedge clk) disable iff (!rst_n)
       in_trail && !present[k] |-> in_side.perm[k] == 2'(k) && in_side.mods[k] == '0);
   end
 
   a_diag_nonnegative :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
     in_lead |-> !in_data[0][0].re[QR_W-1] && !in_data[1][1].re[QR_W-1]
              && !in_data[2][2].re[QR_W-1] && !in_data[3][3].re[QR_W-1]);
 `endif

@@ -204,25 +204,14 @@ module bb_qr_scale
   assign out_meta  = meta_q[QR_SCALE_LAT];
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   // the unit never takes matrices on consecutive cycles
   a_valid_spacing :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_valid |=> !in_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid);
 
   // a norm never exceeds 8 * 2^30
   for (genvar j = 0; j < QR_COLS; j++) begin : g_assert
     a_norm_range :
-    assert property (@(posedge clk) disable iff (!assert_armed[1])
+    assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> norm7_q[j].hi <= QR_NORM_HI_W'(1 << 17));
   end
 `endif

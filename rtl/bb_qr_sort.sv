@@ -123,17 +123,6 @@ module bb_qr_sort
   assign out_side  = side_q;
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   // every sorted position below n_streams holds exactly one column
   for (genvar k = 0; k < QR_COLS; k++) begin : g_assert
     logic [QR_COLS-1:0] owners;
@@ -145,7 +134,7 @@ module bb_qr_sort
     end
 
     a_one_owner :
-    assert property (@(posedge clk) disable iff (!assert_armed[1]) valid_q |-> $onehot0(
+    assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> $onehot0(
         owners
     ) && ($onehot(
         owners

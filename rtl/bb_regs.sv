@@ -329,33 +329,22 @@ module bb_regs
   assign unused = ^{pstrb, pprot, CFG, unused_byte};
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   a_ready_out_of_reset :
   assert property (@(posedge clk) rst_n |-> pready);
   a_error_only_on_access :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) pslverr |-> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
   a_push_pulse :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) desc_push |=> !desc_push);
+  assert property (@(posedge clk) disable iff (!rst_n) desc_push |=> !desc_push);
   a_load_pulse :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) time_load |=> !time_load);
+  assert property (@(posedge clk) disable iff (!rst_n) time_load |=> !time_load);
   a_event_sets_status :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) |hit |=> (status_q & $past(
+  assert property (@(posedge clk) disable iff (!rst_n) |hit |=> (status_q & $past(
       hit
   )) == $past(
       hit
   ));
   a_counters_saturate :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) hit[BB_EV_OVERRUN] && !counter_clear
+  assert property (@(posedge clk) disable iff (!rst_n) hit[BB_EV_OVERRUN] && !counter_clear
                    && (count_q[BB_EV_OVERRUN] == '1) |=> count_q[BB_EV_OVERRUN] == '1);
 `endif
 

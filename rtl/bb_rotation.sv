@@ -230,29 +230,16 @@ module bb_rotation #(
   end
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   a_fixed_latency :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_valid |-> ##(STAGES) lane_valid[$past(
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##(STAGES) lane_valid[$past(
       in_vec.lane, STAGES
   )]);
 
   a_one_lane :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) $onehot0(lane_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_valid));
 
   a_no_extra :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) |lane_valid |-> $past(
-      in_valid, STAGES
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) |lane_valid |-> $past(in_valid, STAGES));
 `endif
 
 endmodule

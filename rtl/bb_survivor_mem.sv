@@ -82,20 +82,6 @@ module bb_survivor_mem
   // memory levels, indexed 1 .. MEM_LEVELS
   bb_surv_rec_t [K-1:0] level_rec[1:MEM_LEVELS];
 
-`ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
-`endif
-
   for (genvar t = 1; t <= MEM_LEVELS; t++) begin : g_level
     localparam int unsigned DEPTH = level_depth(t);
     localparam int unsigned AW = $clog2(DEPTH);
@@ -174,23 +160,23 @@ module bb_survivor_mem
     end
 
     a_write_phase :
-    assert property (@(posedge clk) disable iff (!assert_armed[1]) wr |-> !phase)
+    assert property (@(posedge clk) disable iff (!rst_n) wr |-> !phase)
     else $error("bb_survivor_mem: level %0d record strobe in a phase-high cycle", t);
 
     a_read_phase :
-    assert property (@(posedge clk) disable iff (!assert_armed[1]) rd |-> phase && !wr)
+    assert property (@(posedge clk) disable iff (!rst_n) rd |-> phase && !wr)
     else $error("bb_survivor_mem: level %0d read collides with a write", t);
 
     a_no_overflow :
-    assert property (@(posedge clk) disable iff (!assert_armed[1]) wr |-> fill_q < DEPTH)
+    assert property (@(posedge clk) disable iff (!rst_n) wr |-> fill_q < DEPTH)
     else $error("bb_survivor_mem: level %0d overwrites an unread vector", t);
 
     a_no_underflow :
-    assert property (@(posedge clk) disable iff (!assert_armed[1]) rd |-> fill_q > 0)
+    assert property (@(posedge clk) disable iff (!rst_n) rd |-> fill_q > 0)
     else $error("bb_survivor_mem: level %0d read with nothing stored", t);
 
     a_pointers :
-    assert property (@(posedge clk) disable iff (!assert_armed[1])
+    assert property (@(posedge clk) disable iff (!rst_n)
         32'(wr_ptr_q) == (32'(rd_ptr_q) + fill_q) % DEPTH)
     else $error("bb_survivor_mem: level %0d pointers disagree with the fill", t);
 `endif
@@ -275,18 +261,18 @@ module bb_survivor_mem
   /* verilator lint_off TICKCOUNT */  // the delay is one level latency
   for (genvar t = 1; t < LEVELS; t++) begin : g_level_timing
     a_level_latency :
-    assert property (@(posedge clk) disable iff (!assert_armed[1])
+    assert property (@(posedge clk) disable iff (!rst_n)
                      rec_valid[t-1] |-> ##LEVEL_LAT rec_valid[t])
     else $error("bb_survivor_mem: level %0d strobe off the fixed latency", t + 1);
   end
   /* verilator lint_on TICKCOUNT */
 
   a_one_per_two :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) rec_valid[0] |=> !rec_valid[0])
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid[0] |=> !rec_valid[0])
   else $error("bb_survivor_mem: records of two vectors in consecutive cycles");
 
   a_path_latency :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
                    rec_valid[LEVELS-1] |-> ##(TRACE_STAGES + 1) path_valid)
   else $error("bb_survivor_mem: paths off the fixed latency");
 `endif

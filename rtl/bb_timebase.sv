@@ -28,21 +28,11 @@ module bb_timebase
   end
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
+  a_zero_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !$past(rst_n) |-> time_base == '0);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   a_increment :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) 1'b1 |=> count == $past(
-      time_base
-  ) + 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> count == $past(time_base) + 1'b1);
 `endif
 
 endmodule
