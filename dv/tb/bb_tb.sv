@@ -515,24 +515,12 @@ module bb_tb;
     if (!accepted) fail($sformatf("model refused the descriptor of packet %0d", p.id()));
   endtask
 
-  // The design's assertions are off from reset until its pipelines have
-  // flushed, because datapath registers without reset hold arbitrary values
-  // until then (random start state in particular).
-  localparam int unsigned AssertQuietCycles = 32;
-
   task automatic do_reset(input int unsigned cycles);
     @(posedge clk);
-    $assertoff(0, u_dut);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    fork
-      begin
-        repeat (AssertQuietCycles) @(posedge clk);
-        $asserton(0, u_dut);
-      end
-    join_none
   endtask
 
   task automatic wait_cycles(input int unsigned n);
@@ -723,7 +711,6 @@ module bb_tb;
 
   initial begin
     longint unsigned value;
-    $assertoff(0, u_dut);
     rst_n         = 1'b0;
     paddr         = '0;
     psel          = 1'b0;
