@@ -28,18 +28,19 @@ TAB := $(shell printf '\t')
 
 TEST_NAMES :=
 
-# unit benches
+# unit benches, each from a random start state of the units it tests
 TEST_NAMES += unit_ram unit_output unit_output_props unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_lane_units unit_lane
-TEST_CMD_unit_ram      = $(call sim_cmd,dv/ram/bb_ram_tb.f,,bb_ram_tb,$(SEED),+SEED=$(SEED))
-TEST_CMD_unit_output   = $(call sim_cmd,dv/back/bb_output_tb.f,,bb_output_tb,$(SEED),)
-TEST_CMD_unit_output_props = $(call sim_cmd,dv/formal/bb_output_formal_tb.f,,bb_output_formal_tb,$(SEED),)
-TEST_CMD_unit_regs     = $(call sim_cmd,dv/back/bb_regs_tb.f,,bb_regs_tb,$(SEED),)
-TEST_CMD_unit_front    = $(call sim_cmd,dv/front/front.f,,bb_front_tb,$(SEED),)
-TEST_CMD_unit_qr       = $(PYTHON) dv/qr/qr_ref.py --out $(BUILD)/test/qr && $(call sim_cmd,dv/qr/bb_qr_tb.f,,bb_qr_tb,$(SEED),+CASES=$(BUILD)/test/qr)
-TEST_CMD_unit_qr_exact = $(call sim_cmd,dv/qr_exact/bb_qr_exact_tb.f,$(MODEL),bb_qr_exact_tb,$(SEED),)
-TEST_CMD_unit_kbest    = mkdir -p $(BUILD)/test/kbest && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cases/kbest_engine.json $(BUILD)/test/kbest/cases.txt && $(call sim_cmd,dv/kbest/bb_kbest_engine_tb.f,,bb_kbest_engine_tb,$(SEED),+cases=$(BUILD)/test/kbest/cases.txt)
-TEST_CMD_unit_lane_units = $(call sim_cmd,dv/lane_units/lane_units.f,,bb_lane_units_tb,$(SEED),+cases=dv/tests/cases/lane_llr_traceback.hex)
-TEST_CMD_unit_lane     = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb,$(SEED),)
+unit_init = $(call sim_random_init,$(SEED),$(1))
+TEST_CMD_unit_ram      = $(call sim_cmd,dv/ram/bb_ram_tb.f,,bb_ram_tb,$(SEED),+SEED=$(SEED) $(call unit_init,bb_ram_1p bb_ram_1r1w))
+TEST_CMD_unit_output   = $(call sim_cmd,dv/back/bb_output_tb.f,,bb_output_tb,$(SEED),$(call unit_init,bb_output))
+TEST_CMD_unit_output_props = $(call sim_cmd,dv/formal/bb_output_formal_tb.f,,bb_output_formal_tb,$(SEED),$(call unit_init,bb_output))
+TEST_CMD_unit_regs     = $(call sim_cmd,dv/back/bb_regs_tb.f,,bb_regs_tb,$(SEED),$(call unit_init,bb_regs bb_timebase))
+TEST_CMD_unit_front    = $(call sim_cmd,dv/front/front.f,,bb_front_tb,$(SEED),$(call unit_init,bb_ingest bb_chan_mem bb_rotation))
+TEST_CMD_unit_qr       = $(PYTHON) dv/qr/qr_ref.py --out $(BUILD)/test/qr && $(call sim_cmd,dv/qr/bb_qr_tb.f,,bb_qr_tb,$(SEED),+CASES=$(BUILD)/test/qr $(call unit_init,bb_qr))
+TEST_CMD_unit_qr_exact = $(call sim_cmd,dv/qr_exact/bb_qr_exact_tb.f,$(MODEL),bb_qr_exact_tb,$(SEED),$(call unit_init,bb_qr))
+TEST_CMD_unit_kbest    = mkdir -p $(BUILD)/test/kbest && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cases/kbest_engine.json $(BUILD)/test/kbest/cases.txt && $(call sim_cmd,dv/kbest/bb_kbest_engine_tb.f,,bb_kbest_engine_tb,$(SEED),+cases=$(BUILD)/test/kbest/cases.txt $(call unit_init,bb_kbest_engine))
+TEST_CMD_unit_lane_units = $(call sim_cmd,dv/lane_units/lane_units.f,,bb_lane_units_tb,$(SEED),+cases=dv/tests/cases/lane_llr_traceback.hex $(call unit_init,bb_lane))
+TEST_CMD_unit_lane     = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb,$(SEED),$(call unit_init,bb_lane))
 
 # top-level tests
 TOP_TESTS := $(shell sed -n 's/^\([a-z_0-9]\+\).*/\1/p' dv/tb/bb_tests.txt)
