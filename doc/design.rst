@@ -208,7 +208,8 @@ through when the buffer is empty. A data beat is written only with two slots
 free, so a slot is always left for a marker. The drop decision counts every
 held beat, including the presented one, less a beat accepted in the same
 cycle. The newest marker is extended wherever it sits unless it is the beat on
-the port.
+the port. The drop counts saturate at 2^32 - 1: each sum is one bit wider than
+the count, and its carry forces all ones.
 
 Registers and time base
 -----------------------
@@ -248,6 +249,11 @@ Memories
      - 65 x 425
      - ``bb_ram_1r1w``, fakeregfile_128x64
 
+Several flop arrays are not a power of two deep (survivor levels 4 to 7 hold
+28 to 7 records, the lane context 56). The wrappers return zero for a read
+past the end, so synthesis and simulation agree on addresses the design never
+uses, and an assertion in each wrapper checks that no such address is used.
+
 Verification
 ------------
 
@@ -264,6 +270,19 @@ and an APB host. Its scoreboard compares every output beat in order with the
 model, checks markers against the vectors they account for, checks every
 timestamp against the cycle its vector was accepted and the latency of every
 vector, and checks the event counters.
+
+Every unit ends with concurrent assertions on its handshakes, buffers and
+invariants. They use the synchronized reset in ``disable iff`` and check
+datapath values only where a valid bit that reset clears marks them, so they
+hold from the first cycle after reset and from a random start state, and no
+testbench switches them off. Most datapath registers have no reset, so the
+valid bit carries the check. For example, the LLR sign check of
+``bb_llr_unit`` only looks at a beat with ``out_valid`` high. The expansion,
+rank and merge units have no reset at all, so their checks start at an input
+and look at the matching output a fixed number of cycles later. A few checks
+read values across the reset edge and take them from the first cycle after
+reset: source stability, the QR input ready, the lane phase and the time
+base.
 
 Unit benches cover the hardest units: the QR against a floating-point QR
 (``unit_qr``) and bit-exactly against the model (``unit_qr_exact``), the
@@ -291,7 +310,9 @@ and the front end, output and registers (``unit_front``, ``unit_output``,
        cycle after reset, framing example
      - ``top_reset_mid_packet``
    * - random start state
-     - ``top_random_init``
+     - ``top_random_init``, every unit bench
+   * - drop count of a marker saturates at 2^32 - 1
+     - ``unit_output``
    * - decoder stalls of 64 and 65 cycles, across short symbols, mid-symbol
        overrun
      - ``top_stall_tolerance``, ``unit_output``
