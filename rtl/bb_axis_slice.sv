@@ -67,18 +67,6 @@ module bb_axis_slice #(
   assign out_payload = head_q;
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
-
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !in_ready && !out_valid);
 
@@ -89,19 +77,19 @@ module bb_axis_slice #(
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> !push);
 
   a_source_holds :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       in_valid && !in_ready |=> in_valid && $stable(
       in_payload
   ));
 
   a_sink_sees_stable :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready |=> out_valid && $stable(
       out_payload
   ));
 
   a_full_rate :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) out_ready |=> in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) out_ready |=> in_ready);
 `endif
 
 endmodule

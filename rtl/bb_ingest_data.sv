@@ -311,20 +311,9 @@ module bb_ingest_data #(
   assign ev_vector_pkt  = vec.meta.pkt_id;
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   // slice heads hold until taken
   a_rx_stable :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       rx_valid && !rx_ready |=> rx_valid &&
       $stable(
       rx_data
@@ -335,7 +324,7 @@ module bb_ingest_data #(
   ));
 
   a_prior_stable :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       prior_valid && !prior_ready |=> prior_valid &&
       $stable(
       prior_data
@@ -344,37 +333,37 @@ module bb_ingest_data #(
   ));
 
   a_wait_bounded :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       prior_waiting && in_packet && !wait_over |-> !beat);
 
   a_timeout_at_limit :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       prior_timeout |-> wait_q >= prior_wait);
 
   a_drop_is_no_timeout :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) prior_dropped |-> !accept);
+  assert property (@(posedge clk) disable iff (!rst_n) prior_dropped |-> !accept);
 
   a_unflagged_never_waits :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       rx_valid && in_packet && !flagged |-> accept);
 
   a_fixed_latency :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) accept |-> ##2 vec_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##2 vec_valid);
 
   a_no_extra :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) vec_valid |-> $past(accept, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) vec_valid |-> $past(accept, 2));
 
   a_lane_parity :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) accept |-> ##2 vec.lane == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##2 vec.lane == $past(
       cycle_parity, 2
   ));
 
   a_join_both :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       prior_valid && prior_ready && !prior_older |-> accept && joined);
 
   a_read_clean :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
       vec_valid && vec.read_en |-> !vec.meta.flags.not_ready && !vec.meta.flags.index_err);
 `endif
 

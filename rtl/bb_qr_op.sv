@@ -99,6 +99,7 @@ module bb_qr_op
 
         bb_cordic_rot u_rot (
             .clk     (clk),
+            .rst_n   (rst_n),
             .lead    (stage_lead[QR_STAGES-2:0]),
             .valid   (stage_valid),
             .in_pair (pair),
@@ -154,6 +155,7 @@ module bb_qr_op
 
         bb_cordic_rot u_rot_re (
             .clk     (clk),
+            .rst_n   (rst_n),
             .lead    (stage_lead[QR_STAGES-2:0]),
             .valid   (stage_valid),
             .in_pair (re_pair),
@@ -166,6 +168,7 @@ module bb_qr_op
 
         bb_cordic_rot u_rot_im (
             .clk     (clk),
+            .rst_n   (rst_n),
             .lead    (stage_lead[QR_STAGES-2:0]),
             .valid   (stage_valid),
             .in_pair (im_pair),
@@ -217,26 +220,15 @@ module bb_qr_op
   );
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   // a matrix is a lead cycle followed by its trail cycle
   a_lead_then_trail :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_lead |=> in_trail && !in_lead);
+  assert property (@(posedge clk) disable iff (!rst_n) in_lead |=> in_trail && !in_lead);
 
   a_trail_after_lead :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) in_trail |-> $past(in_lead));
+  assert property (@(posedge clk) disable iff (!rst_n) in_trail |-> $past(in_lead));
 
   a_out_pairing :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) out_lead |=> out_trail);
+  assert property (@(posedge clk) disable iff (!rst_n) out_lead |=> out_trail);
 `endif
 
 endmodule

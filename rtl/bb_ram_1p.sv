@@ -9,6 +9,7 @@ module bb_ram_1p #(
     parameter int unsigned DEPTH = 64
 ) (
     input  logic                     clk,
+    input  logic                     rst_n,  // the address check only
     input  logic                     en,
     input  logic                     we,
     input  logic [$clog2(DEPTH)-1:0] addr,
@@ -31,12 +32,14 @@ module bb_ram_1p #(
   if (USE_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
+    // Reads past the end of a non-power-of-two array return zero, so that
+    // synthesis and simulation agree on addresses the design never uses.
     always_ff @(posedge clk) begin
       if (en && we) begin
         mem[addr] <= wdata;
       end
       if (en && !we) begin
-        rdata <= mem[addr];
+        rdata <= (32'(addr) < DEPTH) ? mem[addr] : '0;
       end
     end
   end else begin : g_macros
@@ -110,7 +113,7 @@ module bb_ram_1p #(
 
 `ifndef SYNTHESIS
   a_addr_range :
-  assert property (@(posedge clk) en |-> (32'(addr) < DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) en |-> (32'(addr) < DEPTH))
   else $error("bb_ram_1p: address %0d out of range", addr);
 `endif
 
