@@ -6,6 +6,9 @@ TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 # simulation: $(call sim_cmd,file lists,C++ sources,top,seed,plusargs)
 sim_cmd = poppy sim $(foreach list,$(1),-f $(list)) $(2) --top $(3) --seed $(4) $(5)
 
+# parameters of the simulation top: $(call sim_param,NAME=VALUE ...)
+sim_param = $(foreach assignment,$(1),-G $(assignment))
+
 # random start state of the named module, drawn from the seed
 sim_random_init = --two-state=random:$(1) --two-state-module $(2)
 
