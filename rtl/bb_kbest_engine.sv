@@ -1,4 +1,4 @@
-// K-best tree search of one lane: eight identical levels in a chain, the
+// K-best tree search of one lane: one level per real row in a chain, the
 // first fed with the root survivor. Each level hands its list, records and
 // the vector's row data to the next one level_latency cycles later.
 module bb_kbest_engine

@@ -7,29 +7,31 @@ module bb_kbest_expand
   import bb_pkg::*;
   import bb_kbest_pkg::*;
 #(
-    parameter bb_cfg_t CFG = BB_CFG_PRODUCT
+    parameter bb_cfg_t CFG    = BB_CFG_PRODUCT,
+    parameter type     cand_t = bb_kbest_cand_t
 ) (
-    input  logic                                            clk,
+    input  logic                                           clk,
     // slice stage
-    input  logic                                            in_valid,
-    input  logic           [            3:0]                in_parent,
-    input  logic signed    [   BB_RES_W-1:0]                in_b,
-    input  logic           [BB_METRIC_W-1:0]                in_c,
-    input  logic           [BB_METRIC_W-1:0]                in_a,
-    input  logic           [            2:0]                in_bits,       // bits per axis, 1..5
-    input  logic                                            in_zero_diag,
-    input  logic                                            in_pass,
-    input  logic           [  KB_POINTS-1:0][KB_MULT_W-1:0] in_thresh,     // r * i
+    input  logic                                           in_valid,
+    input  logic        [$clog2(CFG.k)-1:0]                in_parent,
+    input  logic signed [     BB_RES_W-1:0]                in_b,
+    input  logic        [  BB_METRIC_W-1:0]                in_c,
+    input  logic        [  BB_METRIC_W-1:0]                in_a,
+    input  logic        [              2:0]                in_bits,       // bits per axis, 1..5
+    input  logic                                           in_zero_diag,
+    input  logic                                           in_pass,
+    input  logic        [    KB_POINTS-1:0][KB_MULT_W-1:0] in_thresh,     // r * i
     // residual stage
-    input  logic           [     KB_ODD-1:0][KB_MULT_W-1:0] res_odd,       // r * (2o + 1)
-    input  logic           [  KB_POINTS-1:0][  KB_PI_W-1:0] res_pi,
-    input  logic           [            2:0]                res_scale,
+    input  logic        [       KB_ODD-1:0][KB_MULT_W-1:0] res_odd,       // r * (2o + 1)
+    input  logic        [    KB_POINTS-1:0][  KB_PI_W-1:0] res_pi,
+    input  logic        [              2:0]                res_scale,
     // metric stage
-    input  logic                                            met_linf,
-    output bb_kbest_cand_t [ CFG.window-1:0]                out_cand
+    input  logic                                           met_linf,
+    output cand_t       [   CFG.window-1:0]                out_cand
 );
 
   localparam int unsigned Children = CFG.window;
+  localparam int unsigned ParentW = $clog2(CFG.k);
   localparam int unsigned Thresh = 2 * KB_POINTS - 1;
   localparam int unsigned CountW = $clog2(Thresh + 1);
   localparam int unsigned CmpW = KB_MULT_W + 1;
@@ -128,7 +130,7 @@ module bb_kbest_expand
     end
   end
 
-  logic        [            3:0]           s1_parent;
+  logic        [    ParentW-1:0]           s1_parent;
   logic signed [   BB_RES_W-1:0]           s1_b;
   logic        [BB_METRIC_W-1:0]           s1_c;
   logic        [BB_METRIC_W-1:0]           s1_a;
@@ -177,7 +179,7 @@ module bb_kbest_expand
     end
   end
 
-  logic [            3:0]                  s2_parent;
+  logic [    ParentW-1:0]                  s2_parent;
   logic [BB_METRIC_W-1:0]                  s2_c;
   logic [   Children-1:0][       IdxW-1:0] s2_p;
   logic [   Children-1:0]                  s2_valid;
@@ -206,7 +208,7 @@ module bb_kbest_expand
     end
   end
 
-  logic [            3:0]                  s3_parent;
+  logic [    ParentW-1:0]                  s3_parent;
   logic [BB_METRIC_W-1:0]                  s3_c;
   logic [   Children-1:0][       IdxW-1:0] s3_p;
   logic [   Children-1:0]                  s3_valid;
@@ -227,7 +229,7 @@ module bb_kbest_expand
   // ---------------------------------------------------------------- metric
   // With l2, usat20(usat20(c + dc) + a') equals usat20(c + a' + dc) because
   // a' is never negative, so the key is one add after the square.
-  bb_kbest_cand_t [Children-1:0] cand;
+  cand_t [Children-1:0] cand;
 
   always_comb begin
     for (int j = 0; j < Children; j++) begin

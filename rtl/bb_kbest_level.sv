@@ -1,10 +1,12 @@
-// One real row of the K-best search: expands 16 parents into up to 256
-// children and keeps the 16 best, sorted by key. A list arrives every second
-// cycle. The first cycle builds the row's multiples of r, then parents 0..7
-// and 8..15 follow each other through expansion, pair ranking and two merge
-// rounds; the last merge joins the halves while the residual update runs
-// beside its compare. The row and every row-specific value arrive with the
-// list, so all eight levels are the same module.
+// One real row of the K-best search: expands K parents into up to K x window
+// children and keeps the K best, sorted by key. A list arrives every second
+// cycle. The first cycle builds the row's multiples of r, then the lower and
+// the upper half of the parents follow each other through expansion, ranking
+// and the merge rounds, and a last merge joins the halves while the residual
+// update runs beside its compare. A small K needs fewer merge rounds, and a
+// delay makes up the difference, so every build takes level_latency cycles.
+// The row and every row-specific value arrive with the list, so all levels
+// are the same module.
 module bb_kbest_level
   import bb_pkg::*;
   import bb_kbest_pkg::*;
@@ -23,18 +25,56 @@ module bb_kbest_level
     output bb_kbest_ctx_t             out_ctx
 );
 
-  localparam int unsigned Latency = 14;
+  localparam int unsigned Latency = CFG.level_latency;
   localparam int unsigned K = CFG.k;
   localparam int unsigned Children = CFG.window;
+  localparam int unsigned ParentW = $clog2(K);
   localparam int unsigned Half = K / 2;
-  localparam int unsigned Pairs = Half / 2;
-  localparam int unsigned Holds = 7;  // list slots of two cycles each
-  localparam int unsigned UpdHold = 5;  // slot seen by the update, cycles 11 and 12
+
+  // ranking groups of one or two parents, then merge rounds down to one list
+  localparam int unsigned GroupParents = (Half >= 2) ? 2 : 1;
+  localparam int unsigned Groups = Half / GroupParents;
+  localparam int unsigned GroupItems = GroupParents * Children;
+  localparam int unsigned RankItems = (GroupItems > K) ? GroupItems : K;
+  localparam int unsigned Rounds = $clog2(Groups);
+
+  // Expansion 4, rank 2, each merge round 2, the half join 1 and the last
+  // merge 2, after the cycle that builds the multiples.
+  localparam int unsigned MinLatency = 10 + 2 * Rounds;
+  localparam int unsigned Pad = (Latency > MinLatency) ? Latency - MinLatency : 0;
+
+  localparam int unsigned Holds = Latency / 2;  // list slots of two cycles each
+  localparam int unsigned UpdHold = (Latency - 4) / 2;  // slot seen by the update
   localparam int unsigned MetHold = 1;  // slot seen by the metric settings, cycles 3 and 4
 
-  if (CFG.k != 16 || CFG.window != 16 || CFG.level_latency != Latency) begin : g_cfg_check
-    $error("bb_kbest_level is built for k = window = 16 and 14 cycles per level");
+  if (K < 2 || K > BB_K_MAX || (K & (K - 1)) != 0) begin : g_bad_k
+    $error("bb_kbest_level: K = %0d is not a power of two from 2 to %0d", K, BB_K_MAX);
   end
+  if (Children < 1 || Children > K) begin : g_bad_window
+    $error("bb_kbest_level: window %0d is not from 1 to K = %0d", Children, K);
+  end
+  if (Latency < MinLatency || Latency % 2 != 0) begin : g_bad_latency
+    $error(
+        "bb_kbest_level: %0d cycles per level, need an even count of at least %0d",
+        Latency,
+        MinLatency
+    );
+  end
+
+  typedef struct packed {
+    logic                    invalid;
+    logic [BB_METRIC_W-1:0]  key;
+    logic [BB_METRIC_W-1:0]  c;
+    logic [BB_METRIC_W-1:0]  a;
+    logic [ParentW-1:0]      parent;
+    logic [BB_PAM_IDX_W-1:0] symbol;
+  } cand_t;
+
+  typedef struct packed {
+    bb_surv_t                surv;
+    logic [BB_PAM_IDX_W-1:0] symbol;
+    logic [ParentW-1:0]      parent;
+  } pick_t;
 
   // ---------------------------------------------------------------- valid
   logic [Latency-1:0] valid_pipe;
@@ -138,22 +178,27 @@ module bb_kbest_level
   end
 
   // ---------------------------------------------------------------- expansion
-  // Parents 0..7 enter in cycle 1 (phase high), parents 8..15 in cycle 2.
-  logic                                    upper_half;
-  bb_kbest_cand_t [Half-1:0][Children-1:0] cand;
+  // The lower half of the parents enters in cycle 1 (phase high), the upper
+  // half in cycle 2.
+  logic                           upper_half;
+  cand_t [Half-1:0][Children-1:0] cand;
 
   assign upper_half = !phase;
 
   for (genvar i = 0; i < Half; i++) begin : g_expand
-    bb_surv_t parent;
-    assign parent = hold_list[{upper_half, 3'(i)}];
+    bb_surv_t               parent;
+    logic     [ParentW-1:0] position;
+
+    assign parent   = upper_half ? hold_list[Half+i] : hold_list[i];
+    assign position = upper_half ? ParentW'(Half + i) : ParentW'(i);
 
     bb_kbest_expand #(
-        .CFG(CFG)
+        .CFG   (CFG),
+        .cand_t(cand_t)
     ) u_expand (
         .clk         (clk),
         .in_valid    (parent.valid),
-        .in_parent   ({upper_half, 3'(i)}),
+        .in_parent   (position),
         .in_b        (parent.b[hold_ctx[0].row]),
         .in_c        (parent.c),
         .in_a        (parent.a),
@@ -169,77 +214,103 @@ module bb_kbest_level
     );
   end
 
-  // ---------------------------------------------------------------- pair rank
-  logic           [Pairs-1:0][K-1:0][KB_METRIC_W-1:0] rank_metric;
-  bb_kbest_cand_t [Pairs-1:0][K-1:0]                  rank_cand;
+  // ---------------------------------------------------------------- group rank
+  // A group shorter than K is filled with missing children, which sort last.
+  logic  [Groups-1:0][K-1:0][KB_METRIC_W-1:0] rank_metric;
+  cand_t [Groups-1:0][K-1:0]                  rank_cand;
 
-  for (genvar pair = 0; pair < Pairs; pair++) begin : g_rank
-    logic           [2*Children-1:0][KB_METRIC_W-1:0] metric;
-    bb_kbest_cand_t [2*Children-1:0]                  group;
+  for (genvar group_index = 0; group_index < Groups; group_index++) begin : g_rank
+    logic  [RankItems-1:0][KB_METRIC_W-1:0] metric;
+    cand_t [RankItems-1:0]                  group;
 
     always_comb begin
-      for (int j = 0; j < Children; j++) begin
-        group[j]          = cand[2*pair][j];
-        group[Children+j] = cand[2*pair+1][j];
+      for (int g = 0; g < GroupParents; g++) begin
+        for (int j = 0; j < Children; j++) begin
+          group[g*Children+j] = cand[GroupParents*group_index+g][j];
+        end
       end
-      for (int j = 0; j < 2 * Children; j++) metric[j] = {group[j].invalid, group[j].key};
+      for (int j = GroupItems; j < RankItems; j++) begin
+        group[j]         = '0;
+        group[j].invalid = 1'b1;
+        group[j].key     = '1;
+      end
+      for (int j = 0; j < RankItems; j++) metric[j] = {group[j].invalid, group[j].key};
     end
 
     bb_kbest_rank #(
-        .ITEMS   (2 * Children),
+        .ITEMS   (RankItems),
         .KEEP    (K),
         .METRIC_W(KB_METRIC_W),
-        .item_t  (bb_kbest_cand_t)
+        .item_t  (cand_t)
     ) u_rank (
         .clk       (clk),
         .in_metric (metric),
         .in_item   (group),
-        .out_metric(rank_metric[pair]),
-        .out_item  (rank_cand[pair])
+        .out_metric(rank_metric[group_index]),
+        .out_item  (rank_cand[group_index])
     );
   end
 
-  // ---------------------------------------------------------------- merge rounds 1 and 2
-  logic           [  1:0][          K-1:0][KB_METRIC_W-1:0] first_metric;
-  bb_kbest_cand_t [  1:0][          K-1:0]                  first_cand;
-  logic           [K-1:0][KB_METRIC_W-1:0]                  half_metric;
-  bb_kbest_cand_t [K-1:0]                                   half_cand;
+  // ---------------------------------------------------------------- merge rounds
+  // Round r merges pairs of the lists of round r - 1, the earlier parents on
+  // the x side.
+  for (genvar r = 0; r <= Rounds; r++) begin : g_round
+    localparam int unsigned Lists = Groups >> r;
 
-  for (genvar m = 0; m < 2; m++) begin : g_first
-    bb_kbest_merge #(
-        .ITEMS   (K),
-        .METRIC_W(KB_METRIC_W),
-        .item_t  (bb_kbest_cand_t)
-    ) u_merge (
-        .clk        (clk),
-        .in_metric_x(rank_metric[2*m]),
-        .in_item_x  (rank_cand[2*m]),
-        .in_metric_y(rank_metric[2*m+1]),
-        .in_item_y  (rank_cand[2*m+1]),
-        .out_metric (first_metric[m]),
-        .out_item   (first_cand[m])
-    );
+    logic  [Lists-1:0][K-1:0][KB_METRIC_W-1:0] metric;
+    cand_t [Lists-1:0][K-1:0]                  list;
+
+    if (r == 0) begin : g_ranked
+      assign metric = rank_metric;
+      assign list   = rank_cand;
+    end else begin : g_merged
+      for (genvar m = 0; m < Lists; m++) begin : g_merge
+        bb_kbest_merge #(
+            .ITEMS   (K),
+            .METRIC_W(KB_METRIC_W),
+            .item_t  (cand_t)
+        ) u_merge (
+            .clk        (clk),
+            .in_metric_x(g_round[r-1].metric[2*m]),
+            .in_item_x  (g_round[r-1].list[2*m]),
+            .in_metric_y(g_round[r-1].metric[2*m+1]),
+            .in_item_y  (g_round[r-1].list[2*m+1]),
+            .out_metric (metric[m]),
+            .out_item   (list[m])
+        );
+      end
+    end
   end
 
-  bb_kbest_merge #(
-      .ITEMS   (K),
-      .METRIC_W(KB_METRIC_W),
-      .item_t  (bb_kbest_cand_t)
-  ) u_merge_half (
-      .clk        (clk),
-      .in_metric_x(first_metric[0]),
-      .in_item_x  (first_cand[0]),
-      .in_metric_y(first_metric[1]),
-      .in_item_y  (first_cand[1]),
-      .out_metric (half_metric),
-      .out_item   (half_cand)
-  );
+  // ---------------------------------------------------------------- round delay
+  logic  [K-1:0][KB_METRIC_W-1:0] half_metric;
+  cand_t [K-1:0]                  half_cand;
+
+  if (Pad == 0) begin : g_no_delay
+    assign half_metric = g_round[Rounds].metric[0];
+    assign half_cand   = g_round[Rounds].list[0];
+  end else begin : g_delay
+    logic  [Pad-1:0][K-1:0][KB_METRIC_W-1:0] delay_metric;
+    cand_t [Pad-1:0][K-1:0]                  delay_cand;
+
+    always_ff @(posedge clk) begin
+      delay_metric[0] <= g_round[Rounds].metric[0];
+      delay_cand[0]   <= g_round[Rounds].list[0];
+      for (int d = 1; d < Pad; d++) begin
+        delay_metric[d] <= delay_metric[d-1];
+        delay_cand[d]   <= delay_cand[d-1];
+      end
+    end
+
+    assign half_metric = delay_metric[Pad-1];
+    assign half_cand   = delay_cand[Pad-1];
+  end
 
   // ---------------------------------------------------------------- half join
-  // The list of parents 0..7 is ready in cycle 11 and waits one cycle for
-  // the list of parents 8..15.
-  logic           [K-1:0][KB_METRIC_W-1:0] early_metric;
-  bb_kbest_cand_t [K-1:0]                  early_cand;
+  // The list of the lower half is ready three cycles before the end and waits
+  // one cycle for that of the upper half.
+  logic  [K-1:0][KB_METRIC_W-1:0] early_metric;
+  cand_t [K-1:0]                  early_cand;
 
   always_ff @(posedge clk) begin
     if (phase) begin
@@ -248,7 +319,7 @@ module bb_kbest_level
     end
   end
 
-  // ---------------------------------------------------------------- update, cycle 12
+  // ---------------------------------------------------------------- update
   logic [ KB_UPD_ROWS-1:0][KB_ODD-1:0][KB_MULT_W-1:0] coef_odd;
   logic [ KB_UPD_ROWS-1:0][KB_ODD-1:0][KB_MULT_W-1:0] build_coef;
   logic [BB_PAM_IDX_W-1:0]                            upd_half_points;
@@ -314,21 +385,29 @@ module bb_kbest_level
   endfunction
 
   // gather parents and update, both lists
-  logic           [1:0][K-1:0][KB_METRIC_W-1:0] join_metric;
-  bb_kbest_pick_t [1:0][K-1:0]                  join_pick;
+  logic  [1:0][K-1:0][KB_METRIC_W-1:0] join_metric;
+  pick_t [1:0][K-1:0]                  join_pick;
 
   assign join_metric[0] = early_metric;
   assign join_metric[1] = half_metric;
 
   for (genvar side = 0; side < 2; side++) begin : g_join
-    bb_kbest_cand_t [K-1:0] list;
+    cand_t [K-1:0] list;
     assign list = side ? half_cand : early_cand;
 
     for (genvar n = 0; n < K; n++) begin : g_pick
-      bb_kbest_res_t updated;
+      logic          [ParentW-1:0] slot;
+      bb_kbest_res_t               updated;
+
+      // the side fixes the top bit of the parent position
+      if (K > 2) begin : g_slot
+        assign slot = {1'(side), list[n].parent[ParentW-2:0]};
+      end else begin : g_slot_side
+        assign slot = 1'(side);
+      end
 
       bb_kbest_update u_update (
-          .in_b       (hold_b[UpdHold][{1'(side), list[n].parent[2:0]}]),
+          .in_b       (hold_b[UpdHold][slot]),
           .in_symbol  (list[n].symbol),
           .half_points(upd_half_points),
           .coef_odd   (coef_odd),
@@ -340,22 +419,22 @@ module bb_kbest_level
         join_pick[side][n].surv.a     = list[n].a;
         join_pick[side][n].surv.c     = list[n].c;
         join_pick[side][n].surv.valid = !list[n].invalid;
-        join_pick[side][n].rec.parent = list[n].parent;
-        join_pick[side][n].rec.symbol = list[n].symbol;
+        join_pick[side][n].parent     = list[n].parent;
+        join_pick[side][n].symbol     = list[n].symbol;
       end
     end
   end
 
-  // ---------------------------------------------------------------- merge round 3
+  // ---------------------------------------------------------------- last merge
   /* verilator lint_off UNUSEDSIGNAL */  // read by the checks only
-  logic           [K-1:0][KB_METRIC_W-1:0] final_metric;
+  logic  [K-1:0][KB_METRIC_W-1:0] final_metric;
   /* verilator lint_on UNUSEDSIGNAL */
-  bb_kbest_pick_t [K-1:0]                  final_pick;
+  pick_t [K-1:0]                  final_pick;
 
   bb_kbest_merge #(
       .ITEMS   (K),
       .METRIC_W(KB_METRIC_W),
-      .item_t  (bb_kbest_pick_t)
+      .item_t  (pick_t)
   ) u_merge_join (
       .clk        (clk),
       .in_metric_x(join_metric[0]),
@@ -368,8 +447,9 @@ module bb_kbest_level
 
   always_comb begin
     for (int n = 0; n < K; n++) begin
-      out_list[n] = final_pick[n].surv;
-      out_rec[n]  = final_pick[n].rec;
+      out_list[n]       = final_pick[n].surv;
+      out_rec[n].symbol = final_pick[n].symbol;
+      out_rec[n].parent = BB_PARENT_W'(final_pick[n].parent);
     end
     out_ctx     = hold_ctx[Holds-1];
     out_ctx.row = hold_ctx[Holds-1].row - 1'b1;

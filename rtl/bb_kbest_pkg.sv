@@ -23,21 +23,16 @@ package bb_kbest_pkg;
     logic [BB_ROWS-1:0][BB_LEVEL_PRIOR_W-1:0] level_prior;
   } bb_kbest_ctx_t;
 
-  // one expansion on its way to selection
+  // One expansion on its way to selection, at the largest K. A level builds
+  // its own with the parent width of its K.
   typedef struct packed {
     logic                    invalid;
     logic [BB_METRIC_W-1:0]  key;
     logic [BB_METRIC_W-1:0]  c;
     logic [BB_METRIC_W-1:0]  a;
-    logic [3:0]              parent;
+    logic [BB_PARENT_W-1:0]  parent;
     logic [BB_PAM_IDX_W-1:0] symbol;
   } bb_kbest_cand_t;
-
-  // a selected survivor and its record
-  typedef struct packed {
-    bb_surv_t     surv;
-    bb_surv_rec_t rec;
-  } bb_kbest_pick_t;
 
   typedef logic [BB_ROWS-1:0][BB_RES_W-1:0] bb_kbest_res_t;
 

@@ -64,6 +64,8 @@ package bb_pkg;
   localparam int unsigned BB_LEVEL_PRIOR_W = 5 * BB_LLR_W;    // 40 raw bits per level
   localparam int unsigned BB_PAM_IDX_W = 5;  // PAM point index 0..31
   localparam int unsigned BB_OFFDIAG  = 6;
+  localparam int unsigned BB_K_MAX    = 16;  // largest K of any build
+  localparam int unsigned BB_PARENT_W = $clog2(BB_K_MAX);
 
   // CORDIC QR
   localparam int unsigned BB_CORDIC_ITER = 16;
@@ -263,10 +265,11 @@ package bb_pkg;
     logic                             valid;
   } bb_surv_t;
 
-  // per-level record for the survivor memory
+  // Per-level record for the survivor memory. The parent field is sized for
+  // the largest K, and a smaller build leaves its upper bits zero.
   typedef struct packed {
     logic [BB_PAM_IDX_W-1:0] symbol;  // PAM index chosen at this level
-    logic [3:0]              parent;  // position in the previous list
+    logic [BB_PARENT_W-1:0]  parent;  // position in the previous list
   } bb_surv_rec_t;
 
   // event pulses toward the timing controller

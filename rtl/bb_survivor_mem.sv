@@ -27,8 +27,6 @@ module bb_survivor_mem
   localparam int unsigned LEVEL_LAT = CFG.level_latency;
   localparam int unsigned ENGINE_LAT = LEVELS * LEVEL_LAT;
   localparam int unsigned PTR_W = (K > 1) ? $clog2(K) : 1;
-  localparam int unsigned REC_W = $bits(bb_surv_rec_t);
-  localparam int unsigned LIST_W = K * REC_W;
 
   // paths leave BB_LLR_LAT - 3 cycles after the leaf: one capture stage, then
   // two levels per trace stage
@@ -40,6 +38,14 @@ module bb_survivor_mem
 
   typedef logic [BB_PAM_IDX_W-1:0] pam_t;
   typedef pam_t [BB_ROWS-1:0] row_path_t;
+
+  // stored record, the parent only as wide as K needs
+  typedef struct packed {
+    pam_t             symbol;
+    logic [PTR_W-1:0] parent;
+  } entry_t;
+
+  localparam int unsigned LIST_W = K * $bits(entry_t);
 
   // trace stage that consumes memory level t (1 .. MEM_LEVELS)
   function automatic int unsigned level_stage(input int unsigned level);
@@ -64,7 +70,7 @@ module bb_survivor_mem
   if (LEVEL_LAT % 2 != 0) begin : g_bad_level_lat
     $error("bb_survivor_mem: level latency must be even for the phase split");
   end
-  if (LEVELS > BB_ROWS || K > 16) begin : g_bad_size
+  if (LEVELS > BB_ROWS || K > (1 << BB_PARENT_W)) begin : g_bad_size
     $error("bb_survivor_mem: configuration exceeds the record fields");
   end
 
@@ -80,7 +86,7 @@ module bb_survivor_mem
   end
 
   // memory levels, indexed 1 .. MEM_LEVELS
-  bb_surv_rec_t [K-1:0] level_rec[1:MEM_LEVELS];
+  entry_t [K-1:0] level_rec[1:MEM_LEVELS];
 
 `ifndef SYNTHESIS
   // Checks start two cycles after reset, so that $past and |=> never
@@ -102,13 +108,21 @@ module bb_survivor_mem
     localparam int unsigned READ_TAP = FETCH_TAP + level_read_delay(t);
     localparam bit HOLD = (level_stage(t) % 2) == 1;
 
-    logic              wr;
-    logic              rd;
-    logic              captured;
-    logic [    AW-1:0] wr_ptr_q;
-    logic [    AW-1:0] rd_ptr_q;
-    logic [LIST_W-1:0] rdata;
-    logic [LIST_W-1:0] capture_q;
+    logic                wr;
+    logic                rd;
+    logic                captured;
+    logic   [    AW-1:0] wr_ptr_q;
+    logic   [    AW-1:0] rd_ptr_q;
+    entry_t [     K-1:0] wdata;
+    logic   [LIST_W-1:0] rdata;
+    logic   [LIST_W-1:0] capture_q;
+
+    always_comb begin
+      for (int i = 0; i < K; i++) begin
+        wdata[i].symbol = rec[t-1][i].symbol;
+        wdata[i].parent = PTR_W'(rec[t-1][i].parent);
+      end
+    end
 
     assign wr = rec_valid[t-1];
     assign rd = tail_q[READ_TAP];
@@ -136,7 +150,7 @@ module bb_survivor_mem
         .en   (wr || rd),
         .we   (wr),
         .addr (wr ? wr_ptr_q : rd_ptr_q),
-        .wdata(rec[t-1]),
+        .wdata(wdata),
         .rdata(rdata)
     );
 
