@@ -7,6 +7,7 @@ PYTHON ?= python3
 include tools/tools.mk
 
 TOP      := bb_mimo_top
+REDUCED  := bb_mimo_top_reduced
 RTL_F    := rtl/bb_mimo_top.f
 MACRO_F  := rtl/macros/bb_macros.f
 LINT_CFG := rtl/bb_lint.vlt
@@ -17,10 +18,12 @@ MACROS   := $(shell sed -n 's/^\(rtl\/macros\/.*\.sv\)$$/\1/p' $(MACRO_F))
 all: lint test elab
 
 # ---------------------------------------------------------------------------
-# lint: Verilator and slang on every shipped build
+# lint: Verilator and slang on every shipped build, product and reduced
 lint:
 	verilator --lint-only -Wall $(LINT_CFG) -f $(RTL_F) -f $(MACRO_F) --top-module $(TOP)
 	slang --top $(TOP) -f $(RTL_F) -f $(MACRO_F)
+	verilator --lint-only -Wall $(LINT_CFG) -f $(RTL_F) -f $(MACRO_F) --top-module $(REDUCED)
+	slang --top $(REDUCED) -f $(RTL_F) -f $(MACRO_F)
 
 # ---------------------------------------------------------------------------
 # test: unit benches and top-level tests in the simulator
@@ -102,9 +105,10 @@ formal:
 	sby -f -j 8 --prefix $(BUILD)/formal/bb_output dv/formal/bb_output.sby
 
 # ---------------------------------------------------------------------------
-# elab: synthesis reads the whole design, no latch, loop or driver fault
+# elab: synthesis reads the whole design, no latch, loop or driver fault, in both builds
 elab: tools-check
 	$(call elab_cmd,$(TOP),$(MACROS),$(RTL_F))
+	$(call elab_cmd,$(REDUCED),$(MACROS),$(RTL_F))
 
 # ---------------------------------------------------------------------------
 # synthesis at 480 MHz, ASAP7 slow corner (outside CI)

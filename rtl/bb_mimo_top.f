@@ -32,3 +32,4 @@ rtl/bb_llr_unit.sv
 rtl/bb_lane.sv
 rtl/bb_output.sv
 rtl/bb_mimo_top.sv
+rtl/bb_mimo_top_reduced.sv

@@ -26,12 +26,13 @@ package bb_pkg;
     level_latency: 14
   };
 
-  // Formal proofs run on this one. Word widths stay those of the product
-  // because the port structs below fix them.
+  // Formal proofs and reduced-size layout run on this one. Word widths stay
+  // those of the product because the port structs below fix them, and the
+  // level latency is the product's, so L is the same.
   localparam bb_cfg_t BB_CFG_REDUCED = '{
     k:             2,
     window:        2,
-    levels:        2,
+    levels:        8,
     antennas:      4,
     max_bits_axis: 5,
     subcarriers:   16,
