@@ -32,7 +32,7 @@ TAB := $(shell printf '\t')
 TEST_NAMES :=
 
 # unit benches
-TEST_NAMES += unit_ram unit_output unit_output_props unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_lane_units unit_lane
+TEST_NAMES += unit_ram unit_output unit_output_props unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_kbest_k2 unit_kbest_k4_w3 unit_kbest_k8_w5 unit_lane_units unit_lane
 TEST_CMD_unit_ram      = $(call sim_cmd,dv/ram/bb_ram_tb.f,,bb_ram_tb,$(SEED),+SEED=$(SEED))
 TEST_CMD_unit_output   = $(call sim_cmd,dv/back/bb_output_tb.f,,bb_output_tb,$(SEED),)
 TEST_CMD_unit_output_props = $(call sim_cmd,dv/formal/bb_output_formal_tb.f,,bb_output_formal_tb,$(SEED),)
@@ -41,6 +41,11 @@ TEST_CMD_unit_front    = $(call sim_cmd,dv/front/front.f,,bb_front_tb,$(SEED),)
 TEST_CMD_unit_qr       = $(PYTHON) dv/qr/qr_ref.py --out $(BUILD)/test/qr && $(call sim_cmd,dv/qr/bb_qr_tb.f,,bb_qr_tb,$(SEED),+CASES=$(BUILD)/test/qr)
 TEST_CMD_unit_qr_exact = $(call sim_cmd,dv/qr_exact/bb_qr_exact_tb.f,$(MODEL),bb_qr_exact_tb,$(SEED),)
 TEST_CMD_unit_kbest    = mkdir -p $(BUILD)/test/kbest && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cases/kbest_engine.json $(BUILD)/test/kbest/cases.txt && $(call sim_cmd,dv/kbest/bb_kbest_engine_tb.f,,bb_kbest_engine_tb,$(SEED),+cases=$(BUILD)/test/kbest/cases.txt)
+# the engine at other sizes: $(call kbest_cmd,name,K,window)
+kbest_cmd = mkdir -p $(BUILD)/test/$(1) && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cases/kbest_engine.json $(BUILD)/test/$(1)/cases.txt --k $(2) --window $(3) && $(call sim_cmd,dv/kbest/bb_kbest_engine_tb.f,,bb_kbest_engine_tb,$(SEED),+cases=$(BUILD)/test/$(1)/cases.txt $(call sim_param,K_BEST=$(2) WINDOW=$(3)))
+TEST_CMD_unit_kbest_k2    = $(call kbest_cmd,kbest_k2,2,2)
+TEST_CMD_unit_kbest_k4_w3 = $(call kbest_cmd,kbest_k4_w3,4,3)
+TEST_CMD_unit_kbest_k8_w5 = $(call kbest_cmd,kbest_k8_w5,8,5)
 TEST_CMD_unit_lane_units = $(call sim_cmd,dv/lane_units/lane_units.f,,bb_lane_units_tb,$(SEED),+cases=dv/tests/cases/lane_llr_traceback.hex)
 TEST_CMD_unit_lane     = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb,$(SEED),)
 

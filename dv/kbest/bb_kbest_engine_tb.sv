@@ -1,8 +1,22 @@
 // K-best engine testbench against brute-force expected lists
-module bb_kbest_engine_tb;
+module bb_kbest_engine_tb #(
+    parameter int unsigned K_BEST = 16,
+    parameter int unsigned WINDOW = 16
+);
   import bb_pkg::*;
 
-  localparam bb_cfg_t CFG = BB_CFG_PRODUCT;
+  // the product build with the K and window under test
+  localparam bb_cfg_t CFG = '{
+      k: K_BEST,
+      window: WINDOW,
+      levels: BB_CFG_PRODUCT.levels,
+      antennas: BB_CFG_PRODUCT.antennas,
+      max_bits_axis: BB_CFG_PRODUCT.max_bits_axis,
+      subcarriers: BB_CFG_PRODUCT.subcarriers,
+      skid_depth: BB_CFG_PRODUCT.skid_depth,
+      desc_depth: BB_CFG_PRODUCT.desc_depth,
+      level_latency: BB_CFG_PRODUCT.level_latency
+  };
   localparam int K = CFG.k;
   localparam int Levels = CFG.levels;
   localparam int MaxVecs = 4096;
@@ -63,10 +77,18 @@ module bb_kbest_engine_tb;
     int    value;
     string header;
     /* verilator lint_on UNUSEDSIGNAL */
+    int    file_k;
+    int    file_window;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     void'($fgets(header, fd));
-    void'($fscanf(fd, "%d", vec_count));
+    if ($fscanf(fd, "%d %d %d", file_k, file_window, vec_count) != 3) begin
+      $fatal(1, "%s has no size line", path);
+    end
+    if (file_k != K || file_window != int'(WINDOW)) begin
+      $fatal(1, "%s holds lists of K = %0d, window %0d; the bench is built for K = %0d, window %0d",
+             path, file_k, file_window, K, WINDOW);
+    end
     if (vec_count <= 0 || vec_count > MaxVecs) $fatal(1, "bad vector count %0d", vec_count);
     for (int v = 0; v < vec_count; v++) begin
       bb_lane_req_t req;
@@ -233,7 +255,8 @@ module bb_kbest_engine_tb;
       errors++;
     end
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    $display("PASS: %0d vectors, %0d level lists checked", vec_count, checked_levels);
+    $display("PASS: K = %0d, window %0d, %0d vectors, %0d level lists checked", K, WINDOW,
+             vec_count, checked_levels);
     $finish;
   end
 
