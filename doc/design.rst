@@ -64,9 +64,47 @@ never sees two lanes in one cycle.
 All units live in ``rtl/`` and share ``rtl/bb_pkg.sv``. The configuration
 struct ``bb_cfg_t`` holds K, the Schnorr-Euchner window, the level count, the
 buffer depths and the level latency. The product configuration is
-``BB_CFG_PRODUCT``. ``BB_CFG_REDUCED`` keeps the control paths at K = 2 and
-two levels for proofs, but the K-best level is only built for K = 16 today
-(see the README's known issues).
+``BB_CFG_PRODUCT``. ``BB_CFG_REDUCED`` is the small build for proofs and for
+layout at reduced size, and ``rtl/bb_mimo_top_reduced.sv`` wraps the top in
+it. It keeps the word widths, the eight levels and the level latency, so L is
+the same in both builds and only the sizes shrink:
+
+.. list-table:: Configurations
+   :header-rows: 1
+
+   * - Field
+     - ``BB_CFG_PRODUCT``
+     - ``BB_CFG_REDUCED``
+   * - ``k``, survivors per level
+     - 16
+     - 2
+   * - ``window``, children per parent
+     - 16
+     - 2
+   * - ``levels``
+     - 8
+     - 8
+   * - ``antennas``
+     - 4
+     - 4
+   * - ``max_bits_axis``
+     - 5
+     - 5
+   * - ``subcarriers``, rows per channel-memory bank
+     - 4096
+     - 16
+   * - ``skid_depth``, output buffer data beats
+     - 64
+     - 4
+   * - ``desc_depth``, descriptor queue entries
+     - 4
+     - 2
+   * - ``level_latency``, cycles
+     - 14
+     - 14
+
+``make lint`` and ``make elab`` check both tops (``bb_mimo_top`` and
+``bb_mimo_top_reduced``).
 
 Packets and banks
 -----------------
@@ -146,10 +184,11 @@ A lane (``bb_lane``) is the K-best engine, the survivor memory, the LLR unit
 and two context buffers. A vector enters in a phase-low cycle and leaves 120
 cycles later.
 
-The engine (``bb_kbest_engine``) chains eight copies of ``bb_kbest_level``
-with identical parameters. Everything row-specific (the row number, R values,
-modulations, zero-diagonal bits and a-priori bits) travels with the list, so
-every level is the same module. A level takes 14 cycles:
+The engine (``bb_kbest_engine``) chains ``levels`` copies of
+``bb_kbest_level`` with identical parameters. Everything row-specific (the row
+number, R values, modulations, zero-diagonal bits and a-priori bits) travels
+with the list, so every level is the same module. In the product a level
+takes 14 cycles:
 
 .. list-table::
    :header-rows: 1
@@ -179,18 +218,61 @@ first cycle, because level 1 receives the request in the same cycle as its
 list, so there is no earlier cycle to build them in. The update shares a cycle
 with the last merge, so the select picks already updated survivors.
 
+The level is generic in K (a power of two from 2 to 16) and in the window W
+(1 to K). Each half of the list is K/2 parents. They are ranked in groups of
+two parents (one parent when K = 2), and a group shorter than K is filled up
+with missing children. The group lists of a half are then merged in pairs,
+which takes log2(K/4) rounds, none for K of 2 or 4. The work needs
+10 + 2 x rounds cycles, and the half lists pass a plain register delay after
+the last round that makes the level exactly ``level_latency`` cycles long.
+The latency must be even, because the two halves keep their phases. For
+example:
+
+.. list-table:: Level sizes
+   :header-rows: 1
+
+   * - K, W
+     - Groups per half
+     - Rank inputs, kept
+     - Merge rounds
+     - Delay at 14 cycles
+   * - 16, 16 (product)
+     - 4
+     - 32, 16
+     - 2
+     - 0
+   * - 8, 5
+     - 2
+     - 10, 8
+     - 1
+     - 2
+   * - 4, 3
+     - 1
+     - 6, 4
+     - 0
+     - 4
+   * - 2, 2 (reduced)
+     - 1
+     - 2, 2
+     - 0
+     - 4
+
+Parent pointers are log2 K bits inside the level and in the survivor memory.
+The record at the level's port (``bb_surv_rec_t``) keeps the four parent bits
+of the largest K, and a smaller build leaves the upper ones zero.
+
 Every comparator sees the 21-bit metric (the invalid flag above the key) and
 takes the earlier list entry on a tie, so the order (key, parent position,
 Schnorr-Euchner rank) comes from list order. Missing children get the largest
 key, so every list that a rank or merge stage sees is sorted, valid or not.
 Between vectors the level's list slots carry no valid parent.
 
-The survivor memory (``bb_survivor_mem``) keeps the 16 (parent, symbol)
+The survivor memory (``bb_survivor_mem``) keeps the K (parent, symbol)
 records of levels 1 to 7 for every vector in flight, each level in its own
 one-port RAM written in phase-low cycles and read in phase-high cycles. Depths
-fall from 50 to 7 records toward the leaf, 28,656 bits per lane. At the leaf
-the 16 parent pointers are followed back two levels per cycle. Histories are
-never moved.
+fall from 50 to 7 records toward the leaf, 28,656 bits per lane in the product
+and 2,388 in the reduced build. At the leaf the K parent pointers are followed
+back two levels per cycle. Histories are never moved.
 
 The LLR unit (``bb_llr_unit``) turns the key distance of every leaf entry to
 the best one into a magnitude while the paths are traced, then picks the first
@@ -267,10 +349,12 @@ vector, and checks the event counters.
 
 Unit benches cover the hardest units: the QR against a floating-point QR
 (``unit_qr``) and bit-exactly against the model (``unit_qr_exact``), the
-engine against a brute-force search (``unit_kbest``), the lane bit-exactly
-against the model with the survivor lists of every level (``unit_lane``), the
-survivor memory and LLR unit with a replayed engine (``unit_lane_units``),
-and the front end, output and registers (``unit_front``, ``unit_output``,
+engine against a brute-force search at the product size and at K = 2, W = 2,
+K = 4, W = 3 and K = 8, W = 5 (``unit_kbest``, ``unit_kbest_k2``,
+``unit_kbest_k4_w3``, ``unit_kbest_k8_w5``), the lane bit-exactly against the
+model with the survivor lists of every level (``unit_lane``), the survivor
+memory and LLR unit with a replayed engine (``unit_lane_units``), and the
+front end, output and registers (``unit_front``, ``unit_output``,
 ``unit_regs``).
 
 .. list-table:: Test plan
