@@ -8,7 +8,7 @@ package bb_tb_pkg;
 
   `include "bb_model_dpi.svh"
 
-  localparam int unsigned LATENCY = 133;
+  localparam int unsigned LATENCY = 134;
   localparam int unsigned MAX_ERRORS_SHOWN = 20;
 
   // error bookkeeping
@@ -250,6 +250,47 @@ package bb_tb_pkg;
       end
     endfunction
 
+    // One vector y of (data symbol, subcarrier), sent as symbol sym
+    function bb_beat vector_beat(input int unsigned sym, input int unsigned data_sym,
+                                 input int unsigned sc, input bit apriori, input bit last);
+      bb_beat b;
+      bb_rx_user_t u;
+      int s_re[BB_STREAMS];
+      int s_im[BB_STREAMS];
+      real n_re[BB_ANTENNAS];
+      real n_im[BB_ANTENNAS];
+      points(data_sym, sc, s_re, s_im, n_re, n_im);
+      b      = new;
+      b.data = '0;
+      for (int i = 0; i < BB_ANTENNAS; i++) begin
+        real y_re;
+        real y_im;
+        y_re = n_re[i];
+        y_im = n_im[i];
+        for (int j = 0; j < int'(n_s); j++) begin
+          real hr;
+          real hi;
+          real xr;
+          real xi;
+          hr = real'(h_re[hidx(sc, i, j)]) / 32768.0;
+          hi = real'(h_im[hidx(sc, i, j)]) / 32768.0;
+          xr = real'(s_re[j]) * qam_scale(mods[j]);
+          xi = real'(s_im[j]) * qam_scale(mods[j]);
+          y_re += hr * xr - hi * xi;
+          y_im += hr * xi + hi * xr;
+        end
+        b.data[32*i+:16]    = 16'(sat16(y_re * 32768.0));
+        b.data[32*i+16+:16] = 16'(sat16(y_im * 32768.0));
+      end
+      u.apriori    = apriori;
+      u.pkt_id     = desc.pkt_id;
+      u.symbol     = sym[BB_SYM_W-1:0];
+      u.subcarrier = sc[BB_SC_W-1:0];
+      b.user       = 33'(u);
+      b.last       = last;
+      return b;
+    endfunction
+
     // Vectors of one symbol. data_sym picks the transmitted points, so a
     // second pass repeats the first pass's y under a new symbol number.
     function void symbol_beats(ref bb_beat q[$], input bb_rng rng, input bb_pace pace,
@@ -258,41 +299,8 @@ package bb_tb_pkg;
       if (n_vec < 0) n_vec = int'(n_sc);
       for (int unsigned sc = 0; sc < unsigned'(n_vec); sc++) begin
         bb_beat b;
-        bb_rx_user_t u;
-        int s_re[BB_STREAMS];
-        int s_im[BB_STREAMS];
-        real n_re[BB_ANTENNAS];
-        real n_im[BB_ANTENNAS];
-        points(data_sym, sc, s_re, s_im, n_re, n_im);
-        b      = new;
-        b.data = '0;
-        for (int i = 0; i < BB_ANTENNAS; i++) begin
-          real y_re;
-          real y_im;
-          y_re = n_re[i];
-          y_im = n_im[i];
-          for (int j = 0; j < int'(n_s); j++) begin
-            real hr;
-            real hi;
-            real xr;
-            real xi;
-            hr = real'(h_re[hidx(sc, i, j)]) / 32768.0;
-            hi = real'(h_im[hidx(sc, i, j)]) / 32768.0;
-            xr = real'(s_re[j]) * qam_scale(mods[j]);
-            xi = real'(s_im[j]) * qam_scale(mods[j]);
-            y_re += hr * xr - hi * xi;
-            y_im += hr * xi + hi * xr;
-          end
-          b.data[32*i+:16]    = 16'(sat16(y_re * 32768.0));
-          b.data[32*i+16+:16] = 16'(sat16(y_im * 32768.0));
-        end
-        u.apriori    = apriori;
-        u.pkt_id     = desc.pkt_id;
-        u.symbol     = sym[BB_SYM_W-1:0];
-        u.subcarrier = sc[BB_SC_W-1:0];
-        b.user       = 33'(u);
-        b.last       = (sc == unsigned'(n_vec) - 1);
-        b.gap        = pace.next_gap(rng);
+        b     = vector_beat(sym, data_sym, sc, apriori, sc == unsigned'(n_vec) - 1);
+        b.gap = pace.next_gap(rng);
         q.push_back(b);
       end
     endfunction
@@ -331,12 +339,21 @@ package bb_tb_pkg;
     endfunction
   endclass
 
-  // accepted vector as the bench saw it
+  // joined vector: its input cycle from the join model, and the port transfer
   typedef struct {
     bb_rx_user_t user;
     logic        last;
     longint      cycle;
+    longint      earliest;
+    longint      accepted;
   } bb_accepted_t;
+
+  // what the output showed of one vector
+  typedef struct {
+    longint    stamp;
+    longint    transfer;
+    bb_flags_t flags;
+  } bb_seen_t;
 
   // Output checks: order and framing against the accepted vectors, bit
   // exactness against the model, and the fixed latency.
@@ -363,6 +380,10 @@ package bb_tb_pkg;
     longint       empty_min;
     longint       empty_max;
     longint       marker_counts      [$];
+    longint       waited;
+    longint       wait_max;
+    longint       bounded;
+    bb_seen_t     seen               [int];
 
     function new();
       clear_figures();
@@ -387,6 +408,9 @@ package bb_tb_pkg;
       empty_min   = 64'h7FFF_FFFF_FFFF_FFFF;
       empty_max   = 0;
       marker_counts.delete();
+      waited   = 0;
+      wait_max = 0;
+      bounded  = 0;
     endfunction
 
     // block reset: vectors in flight are gone
@@ -395,13 +419,27 @@ package bb_tb_pkg;
       last_handoff = -1000;
     endfunction
 
-    function void vector_in(input logic [32:0] user, input logic last, input longint cycle);
+    function void vector_in(input logic [32:0] user, input logic last, input longint cycle,
+                            input longint earliest, input longint transfer);
       bb_accepted_t a;
-      a.user  = bb_rx_user_t'(user);
-      a.last  = last;
-      a.cycle = cycle;
+      a.user     = bb_rx_user_t'(user);
+      a.last     = last;
+      a.cycle    = cycle;
+      a.earliest = earliest;
+      a.accepted = transfer;
       accepted.push_back(a);
       vectors_in++;
+      if (cycle != transfer) waited++;
+      if (cycle - transfer > wait_max) wait_max = cycle - transfer;
+      if (earliest != cycle) bounded++;
+    endfunction
+
+    // The input cycle is exact unless the join model gave a range, where any
+    // stamp in it is taken and the latency counts from the stamp.
+    function bit stamp_ok(input bb_accepted_t a, input logic [63:0] timestamp);
+      if (a.earliest == a.cycle) return timestamp === 64'(a.cycle);
+      return !$isunknown(timestamp) && longint'(timestamp) >= a.earliest &&
+          longint'(timestamp) <= a.cycle;
     endfunction
 
     function void beat_out(input logic [319:0] data, input logic [103:0] user_bits,
@@ -446,14 +484,19 @@ package bb_tb_pkg;
         return;
       end
       a = accepted.pop_front();
+      seen[seen_key(a.user.pkt_id, a.user.symbol, a.user.subcarrier)] = '{
+          longint'(user.timestamp),
+          a.accepted,
+          user.flags
+      };
 
       // order and framing
       if (user.subcarrier !== a.user.subcarrier || user.symbol !== a.user.symbol ||
-          user.pkt_id !== a.user.pkt_id || last !== a.last || user.timestamp !== 64'(a.cycle))
+          user.pkt_id !== a.user.pkt_id || last !== a.last || !stamp_ok(a, user.timestamp))
         fail($sformatf(
              {
                "order: got pkt %0d sym %0d sc %0d last %0b ts %0d, ",
-               "expected pkt %0d sym %0d sc %0d last %0b accepted at %0d"
+               "expected pkt %0d sym %0d sc %0d last %0b input cycle %0d"
              },
              user.pkt_id,
              user.symbol,
@@ -468,6 +511,7 @@ package bb_tb_pkg;
              ));
 
       // latency: L when the buffer is empty, else right after the previous beat
+      if (a.earliest != a.cycle && stamp_ok(a, user.timestamp)) a.cycle = longint'(user.timestamp);
       latency        = first_cycle - a.cycle;
       expected_first = a.cycle + LATENCY;
       if (last_handoff + 1 > expected_first) expected_first = last_handoff + 1;
@@ -479,7 +523,7 @@ package bb_tb_pkg;
       end
       if (first_cycle != expected_first)
         fail($sformatf(
-             "latency: pkt %0d sym %0d sc %0d accepted at %0d presented at %0d, expected %0d",
+             "latency: pkt %0d sym %0d sc %0d input cycle %0d presented at %0d, expected %0d",
              a.user.pkt_id,
              a.user.symbol,
              a.user.subcarrier,
@@ -522,6 +566,21 @@ package bb_tb_pkg;
            model_last,
            model_data
            ));
+    endfunction
+
+    function int seen_key(input int unsigned pkt, input int unsigned sym, input int unsigned sc);
+      return int'((pkt << 24) | ((sym & 12'hFFF) << 12) | (sc & 12'hFFF));
+    endfunction
+
+    // Output of a vector by packet, symbol and subcarrier; stamp -1 if none
+    function bb_seen_t seen_of(input int unsigned pkt, input int unsigned sym,
+                               input int unsigned sc);
+      bb_seen_t none;
+      none.stamp    = -1;
+      none.transfer = -1;
+      none.flags    = '0;
+      if (seen.exists(seen_key(pkt, sym, sc))) return seen[seen_key(pkt, sym, sc)];
+      return none;
     endfunction
 
     function bit user_bits_eq(input bb_llr_user_t got, input bit [103:0] expected);
@@ -574,9 +633,9 @@ package bb_tb_pkg;
              a.user.symbol,
              a.last
              ));
-      if (user.timestamp !== 64'(a.cycle))
+      if (!stamp_ok(a, user.timestamp))
         fail($sformatf(
-             "marker: timestamp %0d, closing vector accepted at %0d", user.timestamp, a.cycle));
+             "marker: timestamp %0d, closing vector's input cycle %0d", user.timestamp, a.cycle));
 
       // the same number from the model
       if (!use_model) return;
@@ -651,6 +710,10 @@ package bb_tb_pkg;
         $display(
             "figures: %0d beats took the not-ready form where the model allowed it", either_form
         );
+      if (waited > 0)
+        $display("figures: %0d vectors waited at the join, longest %0d cycles", waited, wait_max);
+      if (bounded > 0)
+        $display("figures: %0d input cycles checked against a range only", bounded);
     endfunction
   endclass
 
