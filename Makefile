@@ -32,7 +32,7 @@ TAB := $(shell printf '\t')
 TEST_NAMES :=
 
 # unit benches
-TEST_NAMES += unit_ram unit_slice unit_output unit_output_props unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_kbest_k2 unit_kbest_k4_w3 unit_kbest_k8_w5 unit_lane_units unit_lane
+TEST_NAMES += unit_ram unit_slice unit_output unit_output_props unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_kbest_k2 unit_kbest_k4_w3 unit_kbest_k8_w5 unit_lane_units unit_lane unit_lane_k2
 TEST_CMD_unit_ram      = $(call sim_cmd,dv/ram/bb_ram_tb.f,,bb_ram_tb,$(SEED),+SEED=$(SEED))
 TEST_CMD_unit_slice    = $(call sim_cmd,dv/slice/bb_axis_slice_tb.f,,bb_axis_slice_tb,$(SEED),)
 TEST_CMD_unit_output   = $(call sim_cmd,dv/back/bb_output_tb.f,,bb_output_tb,$(SEED),)
@@ -49,6 +49,7 @@ TEST_CMD_unit_kbest_k4_w3 = $(call kbest_cmd,kbest_k4_w3,4,3)
 TEST_CMD_unit_kbest_k8_w5 = $(call kbest_cmd,kbest_k8_w5,8,5)
 TEST_CMD_unit_lane_units = $(call sim_cmd,dv/lane_units/lane_units.f,,bb_lane_units_tb,$(SEED),+cases=dv/tests/cases/lane_llr_traceback.hex)
 TEST_CMD_unit_lane     = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb,$(SEED),)
+TEST_CMD_unit_lane_k2  = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb,$(SEED),$(call sim_param,K_BEST=2 WINDOW=2))
 
 # top-level tests
 TOP_TESTS := $(shell sed -n 's/^\([a-z_0-9]\+\).*/\1/p' dv/tb/bb_tests.txt)

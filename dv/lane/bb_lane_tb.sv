@@ -1,12 +1,26 @@
 // Detection lane testbench, bit-exact against the reference model
 
-module bb_lane_tb;
+module bb_lane_tb #(
+    parameter int unsigned K_BEST = 16,
+    parameter int unsigned WINDOW = 16
+);
   import bb_pkg::*;
   import bb_stim_pkg::*;
 
   `include "bb_model_dpi.svh"
 
-  localparam bb_cfg_t CFG = BB_CFG_PRODUCT;
+  // the product build with the K and window under test
+  localparam bb_cfg_t CFG = '{
+      k: K_BEST,
+      window: WINDOW,
+      levels: BB_CFG_PRODUCT.levels,
+      antennas: BB_CFG_PRODUCT.antennas,
+      max_bits_axis: BB_CFG_PRODUCT.max_bits_axis,
+      subcarriers: BB_CFG_PRODUCT.subcarriers,
+      skid_depth: BB_CFG_PRODUCT.skid_depth,
+      desc_depth: BB_CFG_PRODUCT.desc_depth,
+      level_latency: BB_CFG_PRODUCT.level_latency
+  };
   localparam int LEVELS = CFG.levels;
   localparam int K = CFG.k;
   localparam int REC_W = $bits(bb_surv_rec_t);
@@ -123,7 +137,7 @@ module bb_lane_tb;
     if (!row_present(req, rho)) return 1;
     if (req.zero_diag[rho/2]) return 1;
     bits = stream_bits(req, rho / 2);
-    return ((1 << bits) < K) ? (1 << bits) : K;
+    return ((1 << bits) < int'(WINDOW)) ? (1 << bits) : int'(WINDOW);
   endfunction
 
   function automatic int metric_c(metric_list_t list, int n);
@@ -488,8 +502,9 @@ module bb_lane_tb;
     lane_item item = new();
     bit [$bits(bb_lane_req_t)-1:0] req_bits = req;
     bit [$bits(bb_lane_rsp_t)-1:0] rsp_bits;
-    bit [K*REC_W-1:0] rec_bits;
-    bit [K*METRIC_ENTRY_W-1:0] metric_bits;
+    // the model always returns lists of the largest K
+    bit [BB_K_MAX*REC_W-1:0] rec_bits;
+    bit [BB_K_MAX*METRIC_ENTRY_W-1:0] metric_bits;
     item.name = name;
     item.id   = vectors_sent;
     item.req  = req;
@@ -497,8 +512,8 @@ module bb_lane_tb;
     item.rsp = rsp_bits;
     for (int t = 1; t <= LEVELS; t++) begin
       item.n_valid[t-1] = bb_model_lane_stage(t, rec_bits, metric_bits);
-      item.recs[t-1] = rec_bits;
-      item.metrics[t-1] = metric_bits;
+      item.recs[t-1] = rec_bits[K*REC_W-1:0];
+      item.metrics[t-1] = metric_bits[K*METRIC_ENTRY_W-1:0];
     end
     check_tree(item);
     if (!llr_zeroed(req)) independent_tree(item);
@@ -1016,6 +1031,7 @@ module bb_lane_tb;
     void'($value$plusargs("seed=%d", run_seed));
     void'($value$plusargs("reps=%d", reps));
     void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    bb_model_config(K_BEST, WINDOW, BB_CFG_PRODUCT.subcarriers, BB_CFG_PRODUCT.desc_depth);
     foreach (level_latency[s]) begin
       level_latency[s] = -1;
       level_latency_bad[s] = 0;
@@ -1038,7 +1054,8 @@ module bb_lane_tb;
   end
 
   task automatic report();
-    $display("lane: %0d vectors sent, %0d outputs compared", vectors_sent, outputs_checked);
+    $display("lane: K = %0d, window %0d, %0d vectors sent, %0d outputs compared", K, WINDOW,
+             vectors_sent, outputs_checked);
     $display("lane: %0d survivor lists (%0d survivors) and %0d leaf lists compared", lists_checked,
              survivors_checked, leaf_lists_checked);
     $display("lane: %0d best paths traced, %0d LLR signs checked, %0d LLR sets recomputed",
