@@ -356,6 +356,7 @@ task automatic test_errors();
   logic err;
   int unsigned invalid;
   longint c;
+  longint offset;
 
   // registers
   apb_check(REG_ID, ID_VALUE, "ID");
@@ -494,6 +495,19 @@ task automatic test_errors();
   require(longint'(value) - 64'h8000_0000 == apb_setup_cycle - c, $sformatf(
           "TIME_LO after a load %h, setup %0d cycles after the load", value, apb_setup_cycle - c));
   apb_check(REG_TIME_HI, 32'h1, "TIME_HI after a load");
+
+  // TIME_HI keeps bits 63:32 of the TIME_LO read's setup cycle, here the
+  // last one before the carry into bit 32
+  offset = apb_setup_cycle - c;
+  apb_write(REG_TIME_LOAD_LO, 32'hFFFF_FFFF - 32'(offset));
+  apb_write(REG_TIME_LOAD_HI, 32'h0);
+  apb_write(REG_TIME_CMD, 32'h1);
+  c = apb_setup_cycle + 2;
+  apb_read(REG_TIME_LO, value);
+  require(apb_setup_cycle - c == offset && value == 32'hFFFF_FFFF, $sformatf(
+          "TIME_LO %h before the carry, setup %0d cycles after the load", value,
+          apb_setup_cycle - c));
+  apb_check(REG_TIME_HI, 32'h0, "TIME_HI captured in the setup cycle before the carry");
 endtask
 
 // 10. every stream count, modulation, norm and LLR mode
