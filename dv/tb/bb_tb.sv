@@ -463,10 +463,6 @@ module bb_tb
 
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output logic err);
-    // The setup phase waits for the first cycle after reset. The read data
-    // register does not capture in reset, and the specification gives no
-    // outcome for a setup phase there.
-    while (next_cycle < 0) @(negedge clk);
     @(posedge clk);
     psel    <= 1'b1;
     penable <= 1'b0;
