@@ -335,11 +335,16 @@ Registers and time base
 Read data and PSLVERR are registered in the setup phase and are zero outside
 the access cycle, so PRDATA, PSLVERR and PREADY are all flops. A read
 therefore returns the value of the setup cycle, and a TIME_LO read captures
-the upper half at the end of the setup cycle. Writes still take effect at the
+the upper half at the end of the setup cycle. The two capture flops have no
+reset, because a host may place the setup phase in the last cycle of reset
+and complete the access in the first cycle after it, and that read must
+return the reset value. Writes still take effect at the
 end of the access cycle. Events set sticky STATUS bits, update LAST_EVENT and
 count in the cycle they arrive, so a W1C or a counter clear in the same cycle
-loses to the event. The time load and the descriptor push leave as registered
-pulses. PRIOR_WAIT goes straight to the data side without a shadow copy, so
+loses to the event. The time load leaves as a registered pulse. The
+descriptor push is decoded in the access cycle, so the queue holds the new
+descriptor from the end of that cycle and an opening vector that waits for it
+is joined at the next edge. PRIOR_WAIT goes straight to the data side without a shadow copy, so
 a new value applies to the vector that is waiting from the edge after the
 write. ``bb_timebase``
 passes a load straight through, so the loaded value is seen in the cycle after

@@ -6,7 +6,9 @@
 // depends on the APB inputs of the same cycle. Event pulses set
 // sticky STATUS bits, update LAST_EVENT and feed saturating counters in the
 // cycle they arrive, so a W1C or a counter clear in the same cycle loses to
-// the event. Commands (time load, descriptor push) leave as registered pulses.
+// the event. The time load leaves as a registered pulse. The descriptor push
+// is decoded in the access cycle, so the queue holds the descriptor from the
+// end of that cycle, when the write takes effect.
 module bb_regs
   import bb_pkg::*;
 #(
@@ -83,6 +85,7 @@ module bb_regs
   localparam int unsigned LAST_PKT = 8;
 
   logic                                                 unused_byte;
+  logic                                                 setup_any;
   logic                                                 setup;
   logic                                                 access;
   logic                                                 write;
@@ -121,7 +124,8 @@ module bb_regs
   logic                                                 pslverr_q;
 
   // APB decode
-  assign setup = rst_n && psel && !penable;
+  assign setup_any = psel && !penable;
+  assign setup = rst_n && setup_any;
   assign access = rst_n && psel && penable;
   assign write = access && pwrite;
   assign read_setup = setup && !pwrite;
@@ -141,14 +145,13 @@ module bb_regs
   end
 
   // read data and error, captured in the setup phase
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prdata_q  <= '0;
-      pslverr_q <= 1'b0;
-    end else begin
-      prdata_q  <= read_setup ? read_data : '0;
-      pslverr_q <= setup && !mapped;
-    end
+  // These two flops have no reset on purpose. A host may place the setup
+  // phase in the last cycle of reset, and the access then completes in the
+  // first cycle after reset, so the capture has to run in reset as well. The
+  // registers read there hold their reset values.
+  always_ff @(posedge clk) begin
+    prdata_q  <= (setup_any && !pwrite) ? read_data : '0;
+    pslverr_q <= setup_any && !mapped;
   end
 
   assign pready  = rst_n;
@@ -255,10 +258,8 @@ module bb_regs
       desc_deadline_hi_q <= '0;
       irq_enable_q <= '0;
       time_load <= 1'b0;
-      desc_push <= 1'b0;
     end else begin
       time_load <= write && (word == A_TIME_CMD) && pwdata[0];
-      desc_push <= write && (word == A_DESC_PUSH) && pwdata[0];
 
       if (read_setup && (word == A_TIME_LO)) begin
         time_hi_q <= time_base[63:32];
@@ -334,6 +335,7 @@ module bb_regs
   end
 
   // outputs
+  assign desc_push = write && (word == A_DESC_PUSH) && pwdata[0];
   assign enable = enable_q;
   assign settings = settings_q;
   assign prior_wait = prior_wait_q;
