@@ -246,7 +246,7 @@ module bb_tb
   bit                  was_reset;
 
   longint              framing_drops;
-  bit          [  3:0] first_cycle_seen;  // APB setup, a-priori, data, channel
+  bit          [  3:0] first_cycle_seen;  // APB access, a-priori, data, channel
 
   // registers that answer without PSLVERR
   function automatic bit mapped(input logic [11:0] addr);
@@ -374,7 +374,7 @@ module bb_tb
 
       if (cyc == 0)
         first_cycle_seen = {
-          psel && !penable, prior_tvalid && prior_tready, rx_tvalid && rx_tready,
+          psel && penable, prior_tvalid && prior_tready, rx_tvalid && rx_tready,
           chan_tvalid && chan_tready
         };
 

@@ -492,13 +492,13 @@ task automatic test_errors();
   // the access cycle follows the setup, the load shows in the cycle after it
   c = apb_setup_cycle + 2;
   apb_read(REG_TIME_LO, value);
-  require(longint'(value) - 64'h8000_0000 == apb_setup_cycle - c, $sformatf(
-          "TIME_LO after a load %h, setup %0d cycles after the load", value, apb_setup_cycle - c));
+  offset = apb_setup_cycle - c;
+  require(longint'(value) - 64'h8000_0000 == offset, $sformatf(
+          "TIME_LO after a load %h, setup %0d cycles after the load", value, offset));
   apb_check(REG_TIME_HI, 32'h1, "TIME_HI after a load");
 
   // TIME_HI keeps bits 63:32 of the TIME_LO read's setup cycle, here the
   // last one before the carry into bit 32
-  offset = apb_setup_cycle - c;
   apb_write(REG_TIME_LOAD_LO, 32'hFFFF_FFFF - 32'(offset));
   apb_write(REG_TIME_LOAD_HI, 32'h0);
   apb_write(REG_TIME_CMD, 32'h1);
@@ -1008,12 +1008,16 @@ task automatic test_first_cycle();
   foreach (beats[n]) u_chan_src.push(beats[n]);
   send_vector(p, 0, 0, 1'b1, 1'b0, 0);
   send_prior(p, 0, 0, 0);
-  do @(negedge clk); while (next_cycle != 0);
-  apb_read(REG_TIME_LO, value);
-  require(apb_setup_cycle == 0 && value == 0, $sformatf(
-          "first cycle: TIME_LO %0d read with its setup in cycle %0d", value, apb_setup_cycle));
+
+  // the read's setup phase is the last reset cycle, its access the first after
+  apb_read(REG_ID, value);
+  require(apb_setup_cycle == -1 && value == ID_VALUE, $sformatf(
+          "first cycle: ID %h read with its setup in cycle %0d", value, apb_setup_cycle));
   require(first_cycle_seen == 4'b1111, $sformatf(
-          "first cycle: transfers %b (APB, a-priori, data, channel), expected all", first_cycle_seen));
+          "first cycle: transfers %b (APB access, a-priori, data, channel), expected all", first_cycle_seen));
+  apb_read(REG_TIME_LO, value);
+  require(value == apb_setup_cycle, $sformatf(
+          "first cycle: TIME_LO %0d read with its setup in cycle %0d", value, apb_setup_cycle));
   apb_check(REG_SETTINGS, SETTINGS_RESET, "SETTINGS in the first cycles after reset");
   push_packet(p);
   push_edge = apb_setup_cycle + 1;
