@@ -156,8 +156,10 @@ task automatic test_qr_time();
             ),
             n_sc
             ));
+    // The QR takes one beat every second cycle after the first two, and the
+    // two-entry input slice lets the port run two beats further ahead.
     if (streams[s] == 1)
-      require(last_beat - first_beat_cycle + 1 >= 2 * n_sc - 2,
+      require(last_beat - first_beat_cycle + 1 >= 2 * n_sc - 4,
               "qr_time: 4x1 channel taken faster than one beat every second cycle");
   end
 endtask
