@@ -988,11 +988,14 @@ endtask
 // 14. every input offered in the first cycle after reset
 task automatic test_first_cycle();
   bb_packet p;
+  bb_packet q;
   bb_beat beats[$];
   bb_seen_t seen;
   logic [31:0] value;
   longint start;
   longint push_edge;
+  longint enable_edge;
+  longint seen_vectors;
   longint t;
   int k;
   int unsigned n_sc;
@@ -1036,6 +1039,31 @@ task automatic test_first_cycle();
           seen.transfer, seen.stamp, push_edge, seen.flags));
   require(sb.ready_of(p.id()) == 2 * n_sc - 1, $sformatf(
           "first cycle: %0d of %0d later vectors ready", sb.ready_of(p.id()), 2 * n_sc - 1));
+
+  // With the enable low both start beats wait in their slices. The opening
+  // vector is joined at the edge after the write that sets the enable again.
+  apb_write(REG_CTRL, 32'h0);
+  seen_vectors = sb.vectors_in;
+  q = new_packet(n_sc, 1, 1, '{0, 0, 0, 0});
+  push_packet(q);
+  k = chan_tlast_cycles.size();
+  queue_chan(q, full_rate());
+  send_vector(q, 0, 0, 1'b0, 1'b0);
+  wait_cycles(40);
+  require(chan_tlast_cycles.size() == k && bb_model_held(1) == 1 && seen_vectors == sb.vectors_in,
+          "first cycle: a start beat went ahead with the enable low");
+  apb_write(REG_CTRL, 32'h1);
+  enable_edge = apb_setup_cycle + 1;
+  wait_chan_last(k, t);
+  start = qr_ready_cycle(q, t);
+  for (int unsigned sc = 1; sc < n_sc; sc++)
+    send_vector(q, 0, sc, 1'b0, sc == n_sc - 1, (sc == 1) ? start : -1);
+  drain();
+  seen = sb.seen_of(q.id(), 0, 0);
+  require(seen.stamp == enable_edge && seen.flags.not_ready, $sformatf(
+          "enable: opening vector stamp %0d, enable set at %0d, flags %b", seen.stamp,
+          enable_edge, seen.flags));
+  require(sb.ready_of(q.id()) == n_sc - 1, "enable: the later vectors are not all ready");
 endtask
 
 task automatic run_test(input string name);
