@@ -461,6 +461,7 @@ package bb_tb_pkg;
       bit model_last;
       int unsigned ready_known;
       bb_llr_user_t alt;
+      bit ranged;
       data_out++;
       if (user.flags.apriori_used) apriori_used_out++;
       if (user.flags.apriori_err) apriori_err_out++;
@@ -511,7 +512,8 @@ package bb_tb_pkg;
              ));
 
       // latency: L when the buffer is empty, else right after the previous beat
-      if (a.earliest != a.cycle && stamp_ok(a, user.timestamp)) a.cycle = longint'(user.timestamp);
+      ranged = (a.earliest != a.cycle);
+      if (ranged && stamp_ok(a, user.timestamp)) a.cycle = longint'(user.timestamp);
       latency        = first_cycle - a.cycle;
       expected_first = a.cycle + LATENCY;
       if (last_handoff + 1 > expected_first) expected_first = last_handoff + 1;
@@ -543,6 +545,8 @@ package bb_tb_pkg;
              ));
         return;
       end
+      // the model stamps a range-checked vector with the latest cycle of its range
+      if (ranged) model_user[103:40] = user.timestamp;
       if (data === model_data && user_bits_eq(user, model_user) && last === model_last) return;
       alt                 = bb_llr_user_t'(model_user);
       alt.flags.not_ready = 1'b1;

@@ -989,6 +989,8 @@ endtask
 task automatic test_first_cycle();
   bb_packet p;
   bb_packet q;
+  bb_packet r;
+  longint bounded;
   bb_beat beats[$];
   bb_seen_t seen;
   logic [31:0] value;
@@ -1064,6 +1066,33 @@ task automatic test_first_cycle();
           "enable: opening vector stamp %0d, enable set at %0d, flags %b", seen.stamp,
           enable_edge, seen.flags));
   require(sb.ready_of(q.id()) == n_sc - 1, "enable: the later vectors are not all ready");
+
+  // A flagged opening vector with no beat waits for its descriptor. Whether
+  // the a-priori wait runs meanwhile is not specified, so its stamp is only
+  // checked to lie between the push and the push plus W. The channel comes
+  // later, so the vector is not ready in either reading.
+  apb_write(REG_PRIOR_WAIT, 10);
+  r = new_packet(n_sc, 1, 1, '{1, 0, 0, 0});
+  send_vector(r, 0, 0, 1'b1, 1'b0);
+  wait_cycles(30);
+  bounded = sb.bounded;
+  push_packet(r);
+  push_edge = apb_setup_cycle + 1;
+  wait_cycles(20);
+  k = chan_tlast_cycles.size();
+  queue_chan(r, full_rate());
+  wait_chan_last(k, t);
+  start = qr_ready_cycle(r, t);
+  for (int unsigned sc = 1; sc < n_sc; sc++)
+    send_vector(r, 0, sc, 1'b0, sc == n_sc - 1, (sc == 1) ? start : -1);
+  drain();
+  seen = sb.seen_of(r.id(), 0, 0);
+  $display("flagged opening vector: stamp %0d cycles after the push, flags %b",
+           seen.stamp - push_edge, seen.flags);
+  require(sb.bounded == bounded + 1 && seen.stamp >= push_edge && seen.stamp <= push_edge + 10 &&
+              seen.flags.apriori_err && seen.flags.not_ready,
+          "flagged opening vector: stamp or flags out of range");
+  expect_count(BB_EV_APRIORI_ERROR, 1);
 endtask
 
 task automatic run_test(input string name);
