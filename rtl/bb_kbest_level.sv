@@ -189,8 +189,13 @@ module bb_kbest_level
     bb_surv_t               parent;
     logic     [ParentW-1:0] position;
 
-    assign parent   = upper_half ? hold_list[Half+i] : hold_list[i];
-    assign position = upper_half ? ParentW'(Half + i) : ParentW'(i);
+    if (K > 2) begin : g_position
+      assign position = {upper_half, (ParentW - 1)'(i)};
+    end else begin : g_position_half
+      assign position = upper_half;
+    end
+
+    assign parent = hold_list[position];
 
     bb_kbest_expand #(
         .CFG   (CFG),
