@@ -1,5 +1,9 @@
 #!/usr/bin/env bash
-# Synthesis of one top at the ASAP7 slow corner: synth.sh TOP FILELIST SDC OUTDIR [extra options]
+# Synthesis of one top at the ASAP7 slow corner: synth.sh TOP FILELIST SDC OUTDIR [BLACKBOX..]
+#
+# Writes OUTDIR/TOP.v, TOP.log, TOP.port_paths and TOP.summary. The summary
+# holds the figures of the run as "name value" lines; a figure that the log
+# lacks fails the run.
 set -euo pipefail
 top=$1
 filelist=$2
@@ -19,13 +23,44 @@ for macro in fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46
   libs+=("$lib_dir/$macro.lib")
 done
 
-lib_args=()
-for lib in "${libs[@]}"; do
-  lib_args+=(--lib "$lib")
-done
-
 mkdir -p "$out"
-gatesyn --top "$top" "${lib_args[@]}" \
-  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --sdc "$sdc" --same-polarity --threads "$(nproc)" \
-  -o "$out/$top.v" "$@" -f "$filelist" 2>&1 | tee "$out/$top.log"
+rm -f "$out/$top.summary" "$out/$top.port_paths"
+log=$out/$top.log
+
+SYNTH_TOP=$top SYNTH_FILES=$filelist SYNTH_SDC=$sdc SYNTH_OUT=$out \
+  SYNTH_LIBS="${libs[*]}" SYNTH_BLACKBOX="$*" SYNTH_THREADS=${SYNTH_THREADS:-$(nproc)} \
+  gatesyn "$(dirname "$0")/synth.tcl" 2>&1 | tee "$log"
+
+# figures of report_results and of the layout estimate (FLOW-040)
+figure() {
+  local value
+  value=$(sed -n "s/^$1 \([-0-9.]*\)\$/\1/p" "$log" | tail -n 1)
+  [[ -n $value ]] || { echo "synth.sh: no '$1' in $log" >&2; exit 1; }
+  echo "$value"
+}
+
+estimate=$(grep '\[FLOW-040\]' "$log" | tail -n 1)
+[[ -n $estimate ]] || { echo "synth.sh: no layout estimate in $log" >&2; exit 1; }
+if [[ $estimate =~ met\ with\ ([0-9.]+)\ ps ]]; then
+  estimate_slack=${BASH_REMATCH[1]}
+elif [[ $estimate =~ (missed|late|short)\ by\ ([0-9.]+)\ ps ]]; then
+  estimate_slack=-${BASH_REMATCH[2]}
+else
+  echo "synth.sh: layout estimate not understood: $estimate" >&2
+  exit 1
+fi
+
+paths=$(sed -n 's/^paths \([0-9]*\)$/\1/p' "$out/$top.port_paths")
+[[ -n $paths ]] || { echo "synth.sh: $out/$top.port_paths is cut short" >&2; exit 1; }
+
+{
+  echo "unit $top"
+  echo "cells $(figure cells)"
+  echo "registers $(figure registers)"
+  echo "area $(figure area)"
+  echo "slack $estimate_slack"
+  echo "slack_ideal $(figure 'worst slack')"
+  echo "port_paths $paths"
+  echo "blackbox ${*:-none}"
+} >"$out/$top.summary"
+cat "$out/$top.summary"

@@ -1,0 +1,64 @@
+# gatesyn script of tools/synth.sh, which sets the SYNTH_* variables
+set top    $env(SYNTH_TOP)
+set out    $env(SYNTH_OUT)
+set boxes  $env(SYNTH_BLACKBOX)
+
+foreach lib $env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+
+# plain file lists only, so that nothing in them is skipped unread
+set files {}
+set list [open $env(SYNTH_FILES)]
+foreach line [split [read $list] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+    continue
+  }
+  if {[string match "-*" $line] || [string match "+*" $line]} {
+    error "file list entry not supported: $line"
+  }
+  lappend files $line
+}
+close $list
+
+set options [list -top $top]
+foreach box $boxes {
+  lappend options -blackbox $box
+}
+set_thread_count $env(SYNTH_THREADS)
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_design_rules -same_polarity
+
+read_rtl {*}$options {*}$files
+read_sdc $env(SYNTH_SDC)
+
+synthesize
+report_results
+report_checks -path_count 20 -format end
+report_checks
+write_netlist $out/$top.v
+
+# Combinational paths from an input port to an output port, one line per
+# pair, closed by a count so that a cut file is seen.
+set outputs [dict create]
+foreach port [all_outputs] {
+  dict set outputs [get_full_name $port] 1
+}
+set pairs 0
+set report [open $out/$top.port_paths w]
+foreach port [all_inputs -no_clocks] {
+  foreach end [get_fanout -from $port -endpoints_only] {
+    set name [get_full_name $end]
+    if {[dict exists $outputs $name]} {
+      puts $report "[get_full_name $port] $name"
+      incr pairs
+    }
+  }
+}
+puts $report "paths $pairs"
+close $report
+puts "port-to-port paths: $pairs"
+if {$pairs > 0} {
+  report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 100 -format end
+}
