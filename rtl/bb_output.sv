@@ -200,7 +200,9 @@ module bb_output
   assign held = occupancy - OCC_W'(pop);
   assign drop = s3_valid && (affected || (held > OCC_W'(DATA_LIMIT)));
   assign keep = s3_valid && !drop;
-  assign bypass = keep && (occupancy == '0);
+  // An empty buffer has no head to pop, so the bypass leaves TREADY out and
+  // TVALID has no path from it.
+  assign bypass = s3_valid && !affected && (occupancy == '0);
   assign append_data = keep && !(bypass && m_axis_llr_tready);
   assign marker_due = drop && s3_entry.last;
 
