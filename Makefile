@@ -108,11 +108,51 @@ elab: tools-check
 
 # ---------------------------------------------------------------------------
 # synthesis at 480 MHz, ASAP7 slow corner (outside CI)
-synth:
-	$(call synth_cmd,$(TOP),$(RTL_F),syn/bb_mimo_top.sdc,$(BUILD)/synth)
+# The whole design is about ten million cells, so every distinct unit is
+# synthesized alone and the top is synthesized with the K-best levels as
+# black boxes. One level stands for all sixteen (synth-level).
+SDC          := syn/bb_mimo_top.sdc
+SYNTH_DIR    := $(BUILD)/synth
+SYNTH_UNITS  := bb_qr bb_rotation bb_chan_mem bb_output bb_ingest bb_desc_queue bb_regs \
+                bb_timebase bb_survivor_mem bb_llr_unit
+SYNTH_BOXES  := bb_kbest_level
+PORT_PATHS   := $(SYNTH_DIR)/$(TOP)/$(TOP).port_paths
+
+.PHONY: synth-units synth-top synth-ports synth-table
+synth: synth-units synth-top synth-table synth-ports
+
+synth-units:
+	for unit in $(SYNTH_UNITS); do \
+	  $(call synth_cmd,$$unit,$(RTL_F),$(SDC),$(SYNTH_DIR)/$$unit) || exit 1; \
+	done
+
+synth-top:
+	$(call synth_cmd,$(TOP),$(RTL_F),$(SDC),$(SYNTH_DIR)/$(TOP),$(SYNTH_BOXES))
 
 synth-level:
-	$(call synth_cmd,bb_kbest_level,rtl/bb_kbest_level.f,syn/bb_mimo_top.sdc,$(BUILD)/synth_level)
+	$(call synth_cmd,bb_kbest_level,rtl/bb_kbest_level.f,$(SDC),$(BUILD)/synth_level)
+
+# figures of every summary found, the level's included if it was run
+synth-table:
+	@printf '%-18s %10s %10s %12s %10s %10s\n' unit cells registers 'area um2' 'slack ps' 'port paths'
+	@cat $(SYNTH_DIR)/*/*.summary $(wildcard $(BUILD)/synth_level/*.summary) | awk \
+	  '$$1 == "unit" { unit = $$2 } $$1 == "cells" { cells = $$2 } \
+	   $$1 == "registers" { regs = $$2 } $$1 == "area" { area = $$2 } \
+	   $$1 == "slack" { slack = $$2 } \
+	   $$1 == "port_paths" { printf "%-18s %10s %10s %12s %10s %10s\n", unit, cells, regs, area, slack, $$2 }'
+
+# no combinational path may run from an input port to an output port of the top
+synth-ports:
+	@test -f $(PORT_PATHS) || { echo "synth-ports: $(PORT_PATHS) is missing"; exit 1; }
+	@count=$$(sed -n 's/^paths \([0-9]*\)$$/\1/p' $(PORT_PATHS)); \
+	test -n "$$count" || { echo "synth-ports: $(PORT_PATHS) has no count"; exit 1; }; \
+	test "$$(grep -vc '^paths ' $(PORT_PATHS))" = "$$count" \
+	  || { echo "synth-ports: $(PORT_PATHS) does not match its count"; exit 1; }; \
+	if [ "$$count" != 0 ]; then \
+	  sed -n 's/^\([^ ]*\) \([^ ]*\)$$/  \1 -> \2/p' $(PORT_PATHS); \
+	  echo "synth-ports: $$count input-to-output paths"; exit 1; \
+	fi; \
+	echo "synth-ports: no path from an input port to an output port"
 
 # ---------------------------------------------------------------------------
 # accuracy: RTL bit error rate against the float K-best (outside CI)
