@@ -35,6 +35,7 @@ read_sdc $env(SYNTH_SDC)
 
 synthesize
 report_results
+report_estimate -path_count 4
 report_checks -path_count 20 -format end
 report_checks
 write_netlist $out/$top.v

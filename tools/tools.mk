@@ -12,7 +12,7 @@ sim_random_init = --two-state=random:$(1) --two-state-module $(2)
 # synthesis lint of the whole design: $(call elab_cmd,top,trusted model files,file list)
 elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches $(foreach model,$(2),--ours $(model)) -f $(3)
 
-# synthesis: $(call synth_cmd,top,file list,sdc,output folder,extra)
+# synthesis: $(call synth_cmd,top,file list,sdc,output folder,black-box modules)
 synth_cmd = bash $(TOOLS_DIR)/synth.sh $(1) $(2) $(3) $(4) $(5)
 
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
