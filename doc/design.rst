@@ -115,7 +115,10 @@ make each of the nine steps 18 stages long and the QR latency about 173 cycles,
 over the 150-cycle limit. With two, a step is 11 stages and the latency 110.
 The vectoring cell runs one iteration ahead of the rotation cells, so each
 rotation stage takes its two direction bits from its own registers, and its
-critical path is two chained 24-bit add-subtracts.
+critical path is two chained 24-bit add-subtracts. Synthesis meets 480 MHz on
+it at the slow corner even with the adders built for area (``make synth``).
+Note that it merges the per-cell copies of the direction registers, which
+are equal, so layout has to buffer those nets again.
 
 Because the QR only needs one matrix every second cycle, a matrix travels as
 two half-matrices on consecutive cycles, the H columns first and the Q^H
@@ -204,7 +207,9 @@ Output
 ``bb_output`` merges the lanes, forms the timestamp over two stages (one
 32-bit carry chain each), and writes a 65-slot buffer (``bb_ram_1r1w``) that
 is read one beat ahead behind two head registers. An arrival passes straight
-through when the buffer is empty. A data beat is written only with two slots
+through when the buffer is empty. That decision looks only at the arrival,
+the drop span and the occupancy, because an empty buffer has nothing to pop,
+so TVALID never depends on TREADY. A data beat is written only with two slots
 free, so a slot is always left for a marker. The drop decision counts every
 held beat, including the presented one, less a beat accepted in the same
 cycle. The newest marker is extended wherever it sits unless it is the beat on
