@@ -150,7 +150,7 @@ synth-ports:
 	test "$$(grep -vc '^paths ' $(PORT_PATHS))" = "$$count" \
 	  || { echo "synth-ports: $(PORT_PATHS) does not match its count"; exit 1; }; \
 	if [ "$$count" != 0 ]; then \
-	  sed -n 's/^\([^ ]*\) \([^ ]*\)$$/  \1 -> \2/p' $(PORT_PATHS); \
+	  grep -v '^paths ' $(PORT_PATHS) | sed 's/^\([^ ]*\) \([^ ]*\)$$/  \1 -> \2/'; \
 	  echo "synth-ports: $$count input-to-output paths"; exit 1; \
 	fi; \
 	echo "synth-ports: no path from an input port to an output port"
