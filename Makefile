@@ -120,7 +120,12 @@ SYNTH_BOXES  := bb_kbest_level
 PORT_PATHS   := $(SYNTH_DIR)/$(TOP)/$(TOP).port_paths
 
 .PHONY: synth-units synth-top synth-ports synth-table
-synth: synth-units synth-top synth-table synth-ports
+# one synthesis at a time, also under make -j
+synth:
+	$(MAKE) synth-units
+	$(MAKE) synth-top
+	$(MAKE) synth-table
+	$(MAKE) synth-ports
 
 synth-units:
 	for unit in $(SYNTH_UNITS); do \
