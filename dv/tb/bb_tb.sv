@@ -79,9 +79,14 @@ module bb_tb
   logic [103:0] llr_tuser;
   logic         llr_tlast;
 
+  // A netlist has no CFG parameter, so BB_NETLIST names its top instead.
+`ifdef BB_NETLIST
+  `BB_NETLIST u_dut (
+`else
   bb_mimo_top #(
       .CFG(CFG)
   ) u_dut (
+`endif
       .clk                (clk),
       .rst_n              (rst_n),
       .paddr              (paddr),
