@@ -12,6 +12,15 @@ sim_param = $(foreach assignment,$(1),-G $(assignment))
 # random start state of the named modules, drawn from the seed
 sim_random_init = --two-state=random:$(1) $(foreach module,$(2),--two-state-module $(module))
 
+# macros of the simulation: $(call sim_define,NAME=VALUE ...)
+sim_define = $(foreach define,$(1),-D $(define))
+
+# Netlist simulation from X with the kit's cell models, their specify blocks
+# off: $(call gls_sim_cmd,file lists,sources,top,seed,plusargs,cell models,defines)
+# The cell models set their own timescale, so the bench gets the same one.
+gls_sim_cmd = poppy sim -nospecify --timescale 1ns/10ps $(call sim_define,$(7)) \
+  $(foreach cell,$(6),-v $(cell)) $(foreach list,$(1),-f $(list)) $(2) --top $(3) --seed $(4) $(5)
+
 # synthesis lint of the whole design: $(call elab_cmd,top,trusted model files,file list)
 elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches $(foreach model,$(2),--ours $(model)) -f $(3)
 
