@@ -387,6 +387,14 @@ timestamp: the value of the time base in the vector's input cycle (see Input
 slices), which is the cycle of its port transfer unless it waited at the join.
 TLAST copies the input TLAST of the vector.
 
+The timestamp is formed when the vector is written into the output buffer,
+132 cycles after its input cycle, as the time base value in that cycle minus
+132. Without a time base load in between this is the time base of the input
+cycle. A vector in flight while the time base is loaded carries a timestamp in
+the loaded count: with a load to value V taking effect in cycle c, a vector
+whose input cycle is t < c and whose buffer write cycle t + 132 is at or after
+c is stamped V + (t + 132 - c) - 132.
+
 Latency
 ~~~~~~~
 
@@ -418,8 +426,9 @@ symbol's TLAST vector (dropped too) a marker is due:
   when the newest entry is data or the newest marker is being presented.
 
 A marker beat has TLAST high, the marker flag, subcarrier 0, the last
-affected packet id and symbol in TUSER, and as timestamp the input cycle of
-the TLAST vector that closed it (of the last one, if extended). Its TDATA is:
+affected packet id and symbol in TUSER, and as timestamp that of the TLAST
+vector that closed it (of the last one, if extended), formed as for a data
+beat. Its TDATA is:
 
 .. list-table::
    :header-rows: 1
