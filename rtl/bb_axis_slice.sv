@@ -68,7 +68,12 @@ module bb_axis_slice #(
 
 `ifndef SYNTHESIS
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !in_ready && !out_valid);
+  assert property (@(posedge clk) !rst_n |-> !in_ready);
+
+  // The head flop is cleared by the first edge in reset, because a reset that
+  // is already low when the simulation starts gives no falling edge.
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |=> rst_n || !out_valid);
 
   a_skid_behind_head :
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> head_valid_q);
