@@ -44,7 +44,8 @@ TEST_CMD_unit_lane     = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb
 # top-level tests
 TOP_TESTS := $(shell sed -n 's/^\([a-z_0-9]\+\).*/\1/p' dv/tb/bb_tests.txt)
 TEST_NAMES += $(addprefix top_,$(TOP_TESTS))
-top_cmd = $(call sim_cmd,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,$(MODEL),bb_tb,$(SEED),+TEST=$(1) $(if $(filter random-init,$(shell sed -n 's/^$(1)[[:space:]]\+//p' dv/tb/bb_tests.txt)),$(call sim_random_init,$(SEED),$(TOP))))
+top_args = $(shell sed -n 's/^$(1)[[:space:]]\+//p' dv/tb/bb_tests.txt)
+top_cmd = $(call sim_cmd,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,$(MODEL),bb_tb,$(SEED),+TEST=$(1) $(filter +%,$(call top_args,$(1))) $(if $(filter random-init,$(call top_args,$(1))),$(call sim_random_init,$(SEED),$(TOP))))
 $(foreach test,$(TOP_TESTS),$(eval TEST_CMD_top_$(test) = $$(call top_cmd,$(test))))
 
 # The whole recipe is expanded before it runs, so the folder is made during
@@ -69,7 +70,7 @@ VLT_DIR   := $(BUILD)/vlt
 VLT_TESTS ?= qpsk_4x2 back_to_back reset_mid_packet random_init apriori errors all_modulations
 VLT_FLAGS := --cc --exe --main --timing --assert -Wno-lint -Wno-style \
   --x-assign fast --x-initial unique --top-module bb_tb -o bb_tb
-vlt_cmd = $(VLT_DIR)/obj/bb_tb +verilator+seed+$(SEED) +TEST=$(1) $(if $(filter random-init,$(shell sed -n 's/^$(1)[[:space:]]\+//p' dv/tb/bb_tests.txt)),+verilator+rand+reset+2)
+vlt_cmd = $(VLT_DIR)/obj/bb_tb +verilator+seed+$(SEED) +TEST=$(1) $(filter +%,$(call top_args,$(1))) $(if $(filter random-init,$(shell sed -n 's/^$(1)[[:space:]]\+//p' dv/tb/bb_tests.txt)),+verilator+rand+reset+2)
 
 .PHONY: test-verilator
 $(VLT_DIR)/obj/bb_tb: FORCE
