@@ -1,0 +1,191 @@
+// Cover points of the test plan, included in the testbench module
+/* verilator lint_off WIDTHEXPAND */  // counts mix int and longint on purpose
+
+// Hit counts per bin, printed at the end of the run as one line per cover
+// point: "COVER point bin=hits bin=hits ...". Verilator returns no figure
+// from get_coverage(), so the bench keeps its own counts next to the
+// covergroups.
+class bb_cover_table;
+  string       point_of[$];
+  string       bin_of  [$];
+  int unsigned hits    [$];
+
+  function int find(input string point, input string bin);
+    foreach (point_of[k]) if (point_of[k] == point && bin_of[k] == bin) return k;
+    return -1;
+  endfunction
+
+  function void declare(input string point, input string bin);
+    if (find(point, bin) >= 0) return;
+    point_of.push_back(point);
+    bin_of.push_back(bin);
+    hits.push_back(0);
+  endfunction
+
+  function void hit(input string point, input string bin);
+    int k;
+    k = find(point, bin);
+    if (k < 0) begin
+      fail($sformatf("cover point %s has no bin %s", point, bin));
+      return;
+    end
+    hits[k]++;
+  endfunction
+
+  function void report();
+    string done[$];
+    foreach (point_of[k]) begin
+      string line;
+      bit seen;
+      seen = 1'b0;
+      foreach (done[d]) if (done[d] == point_of[k]) seen = 1'b1;
+      if (seen) continue;
+      done.push_back(point_of[k]);
+      line = {"COVER ", point_of[k]};
+      foreach (point_of[n])
+      if (point_of[n] == point_of[k])
+        line = {line, $sformatf(" %s=%0d", bin_of[n], hits[n])};
+      $display("%s", line);
+    end
+  endfunction
+endclass
+
+bb_cover_table cover_table = new();
+bit            cover_active;
+
+string mod_names[5] = '{"qpsk", "qam16", "qam64", "qam256", "qam1024"};
+string overrun_position_names[3] = '{"symbol_start", "symbol_middle", "symbol_end"};
+string reset_position_names[6] = '{
+    "idle", "channel", "data_first_third", "data_middle_third", "data_last_third", "output_drain"
+};
+string stall_names[3] = '{"below", "equal", "above"};
+string prior_names[4] = '{"used", "older_dropped", "newer_alone", "timeout"};
+
+// sampled values
+int cov_streams;
+int cov_mod;
+int cov_norm;
+int cov_mode;
+int cov_event;
+int cov_overrun_position;
+int cov_reset_position;
+int cov_stall;
+int cov_prior;
+
+covergroup bb_cg_shape;
+  streams: coverpoint cov_streams {bins s1 = {1}; bins s2 = {2}; bins s3 = {3}; bins s4 = {4};}
+  modulation: coverpoint cov_mod {
+    bins qpsk = {0}; bins qam16 = {1}; bins qam64 = {2}; bins qam256 = {3}; bins qam1024 = {4};
+  }
+  shape_x_modulation: cross streams, modulation;
+endgroup
+
+covergroup bb_cg_settings;
+  norm: coverpoint cov_norm {bins l2 = {0}; bins linf = {1};}
+  llr_mode: coverpoint cov_mode {bins aposteriori = {0}; bins extrinsic = {1};}
+  norm_x_llr_mode: cross norm, llr_mode;
+endgroup
+
+covergroup bb_cg_event;
+  event_code: coverpoint cov_event {
+    bins not_ready = {0}; bins framing_drop = {1}; bins channel_drop = {2};
+    bins deadline_miss = {3}; bins index_error = {4}; bins channel_length = {5};
+    bins apriori_error = {6}; bins overrun = {7}; bins queue_overflow = {8};
+    bins desc_invalid = {9}; bins packet_skipped = {10};
+  }
+endgroup
+
+covergroup bb_cg_overrun;
+  overrun_position: coverpoint cov_overrun_position {
+    bins symbol_start = {0}; bins symbol_middle = {1}; bins symbol_end = {2};
+  }
+endgroup
+
+covergroup bb_cg_reset;
+  reset_position: coverpoint cov_reset_position {
+    bins idle = {0}; bins channel = {1}; bins data_first_third = {2};
+    bins data_middle_third = {3}; bins data_last_third = {4}; bins output_drain = {5};
+  }
+endgroup
+
+covergroup bb_cg_stall;
+  stall_length: coverpoint cov_stall {bins below = {0}; bins equal = {1}; bins above = {2};}
+endgroup
+
+covergroup bb_cg_prior;
+  apriori_outcome: coverpoint cov_prior {
+    bins used = {0}; bins older_dropped = {1}; bins newer_alone = {2}; bins timeout = {3};
+  }
+endgroup
+
+bb_cg_shape cg_shape = new();
+bb_cg_settings cg_settings = new();
+bb_cg_event cg_event = new();
+bb_cg_overrun cg_overrun = new();
+bb_cg_reset cg_reset = new();
+bb_cg_stall cg_stall = new();
+bb_cg_prior cg_prior = new();
+
+function automatic void cover_declare();
+  for (int n = 1; n <= 4; n++)
+    foreach (mod_names[m]) cover_table.declare("shape_x_modulation", $sformatf("4x%0d_%s", n, mod_names[m]));
+  for (int norm = 0; norm < 2; norm++)
+    for (int mode = 0; mode < 2; mode++)
+      cover_table.declare("norm_x_llr_mode", $sformatf("%s_%s", norm ? "linf" : "l2",
+                                                       mode ? "extrinsic" : "aposteriori"));
+  foreach (event_names[n]) cover_table.declare("event_code", event_names[n]);
+  foreach (overrun_position_names[k]) cover_table.declare("overrun_position", overrun_position_names[k]);
+  foreach (reset_position_names[k]) cover_table.declare("reset_position", reset_position_names[k]);
+  foreach (stall_names[k]) cover_table.declare("stall_length", stall_names[k]);
+  foreach (prior_names[k]) cover_table.declare("apriori_outcome", prior_names[k]);
+  cover_active = 1'b1;
+endfunction
+
+function automatic void cover_shape(input int n_s, input int mod);
+  cov_streams = n_s;
+  cov_mod     = mod;
+  cg_shape.sample();
+  cover_table.hit("shape_x_modulation", $sformatf("4x%0d_%s", n_s, mod_names[mod]));
+endfunction
+
+function automatic void cover_settings(input bit norm_linf, input bit extrinsic);
+  cov_norm = norm_linf;
+  cov_mode = extrinsic;
+  cg_settings.sample();
+  cover_table.hit("norm_x_llr_mode", $sformatf("%s_%s", norm_linf ? "linf" : "l2",
+                                              extrinsic ? "extrinsic" : "aposteriori"));
+endfunction
+
+function automatic void cover_event(input int code);
+  cov_event = code;
+  cg_event.sample();
+  cover_table.hit("event_code", event_names[code]);
+endfunction
+
+function automatic void cover_overrun(input int position);
+  cov_overrun_position = position;
+  cg_overrun.sample();
+  cover_table.hit("overrun_position", overrun_position_names[position]);
+endfunction
+
+function automatic void cover_reset(input int position);
+  cov_reset_position = position;
+  cg_reset.sample();
+  cover_table.hit("reset_position", reset_position_names[position]);
+endfunction
+
+function automatic void cover_stall(input int length);
+  cov_stall = (length < 64) ? 0 : (length == 64) ? 1 : 2;
+  cg_stall.sample();
+  cover_table.hit("stall_length", stall_names[cov_stall]);
+endfunction
+
+function automatic void cover_prior(input int outcome);
+  cov_prior = outcome;
+  cg_prior.sample();
+  cover_table.hit("apriori_outcome", prior_names[outcome]);
+endfunction
+
+// The report also comes out of a run that ends in $fatal, so the flow sees
+// what a failing test reached.
+final if (cover_active) cover_table.report();
