@@ -720,6 +720,8 @@ module bb_tb;
   endtask
 
   `include "bb_tb_tests.svh"
+  `include "bb_tb_cov.svh"
+  `include "bb_tb_random.svh"
 
   initial begin
     longint unsigned value;

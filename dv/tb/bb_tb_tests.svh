@@ -702,6 +702,9 @@ task automatic run_test(input string name);
     "errors":           test_errors();
     "all_modulations":  test_all_modulations();
     "accuracy":         test_accuracy();
-    default:            $fatal(1, "FAIL: unknown test %s", name);
+    // random_<suffix>: one seed of the random test, the seed from +SEED
+    default:
+    if (name.len() > 7 && name.substr(0, 6) == "random_") test_random();
+    else $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask
