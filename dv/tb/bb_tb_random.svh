@@ -3,8 +3,6 @@
 /* verilator lint_off BLKSEQ */  // the monitors keep their own state at the falling edge
 
 localparam int unsigned STALL_TOLERANCE = 64;
-localparam int unsigned PRIOR_WAIT_RESET = 256;
-localparam logic [11:0] REG_PRIOR_WAIT = 12'h00C;
 
 // a-priori outcome of a flagged vector, as cover_prior numbers them
 localparam int PRIOR_USED = 0;
