@@ -628,7 +628,9 @@ task automatic episode_errors();
   k = chan_tlast_cycles.size();
   if (a_has_channel) queue_chan(group[0], chan_pace());
   foreach (bogus[n]) u_chan_src.push(bogus[n]);
-  queue_chan(group[1], chan_pace(), -1, rng.below(2) ? rng.range(1, 3) : 0);
+  // B's channel ends early or late
+  if (rng.below(2) == 0) queue_chan(group[1], chan_pace(), -1, rng.range(1, 3));
+  else queue_chan(group[1], chan_pace(), rng.range(0, group[1].n_s * group[1].n_sc - 2));
   queue_chan(group[2], chan_pace());
 
   data_at = cyc + 600;
