@@ -223,6 +223,7 @@ module bb_tb
 
   // host-side state the monitor keeps for the model
   bit                  time_loaded;
+  bit                  events_cleared;  // LAST_EVENT may outlive a cleared count and bit
   bb_desc_t            staged;
   int                  push_results      [        $];
   longint              status_base       [BB_EVENTS];
@@ -265,11 +266,13 @@ module bb_tb
     })
       REG_CTRL: begin
         // the model clears its own counts, STATUS keeps its bits
-        if (data[1])
+        if (data[1]) begin
+          events_cleared = 1'b1;
           for (int n = 0; n < BB_EVENTS; n++) begin
             if (bb_model_events(n) > status_base[n]) status_sticky[n] = 1'b1;
             status_base[n] = 0;
           end
+        end
         bb_model_enable(data);
       end
       REG_SETTINGS: begin
@@ -293,6 +296,7 @@ module bb_tb
         end
       end
       REG_STATUS: begin
+        if (data[BB_EVENTS-1:0] != 0) events_cleared = 1'b1;
         for (int n = 0; n < BB_EVENTS; n++)
         if (data[n]) begin
           status_base[n]   = bb_model_events(n);
@@ -312,6 +316,7 @@ module bb_tb
     staged        = '0;
     irq_enable    = '0;
     time_loaded   = 1'b0;
+    events_cleared = 1'b0;
     for (int n = 0; n < BB_EVENTS; n++) begin
       status_base[n]   = 0;
       status_sticky[n] = 1'b0;
@@ -696,7 +701,8 @@ module bb_tb
     apb_read(REG_LAST_EVENT, last_event);
     if (last_event[31:16] != 0 || last_event[7:4] != 0 || last_event[3:0] >= BB_EVENTS)
       fail($sformatf("LAST_EVENT %h has bad fields", last_event));
-    else if (status != 0 && known[last_event[3:0]] && counts_read[last_event[3:0]] == 0 &&
+    else if (!events_cleared && status != 0 && known[last_event[3:0]] &&
+             counts_read[last_event[3:0]] == 0 &&
              !status[last_event[3:0]])
       fail($sformatf("LAST_EVENT names %s, which never happened", event_names[last_event[3:0]]));
     wait_cycles(2);
