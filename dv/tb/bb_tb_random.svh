@@ -101,6 +101,7 @@ function automatic void random_state_reset();
   out_of_symbol.delete();
   prior_plan.delete();
   markers_seen.delete();
+  arrivals.delete();
   deadline_total      = 0;
   deadline_clear_base = 0;
   deadline_w1c_base   = 0;
@@ -589,6 +590,7 @@ task automatic episode_errors();
   bb_beat bogus[$];
   bb_packet stray;
   longint data_at;
+  longint t;
   int k;
   wait_quiet();
 
@@ -626,14 +628,22 @@ task automatic episode_errors();
   stray         = new_packet(3, 1, 1, '{0, 0, 0, 0});
   stray.chan_beats(bogus, rng, chan_pace());
   k = chan_tlast_cycles.size();
-  if (a_has_channel) queue_chan(group[0], chan_pace());
+  if (a_has_channel) begin
+    queue_chan(group[0], chan_pace());
+    k++;
+  end
   foreach (bogus[n]) u_chan_src.push(bogus[n]);
   // B's channel ends early or late
   if (rng.below(2) == 0) queue_chan(group[1], chan_pace(), -1, rng.range(1, 3));
   else queue_chan(group[1], chan_pace(), rng.range(0, group[1].n_s * group[1].n_sc - 2));
   queue_chan(group[2], chan_pace());
 
-  data_at = cyc + 600;
+  // Every vector comes once its channel is READY, or is not ready by any
+  // timing, because the model counts NOT_READY only where the QR time
+  // cannot decide it.
+  wait_chan_last(k + 1, t);
+  data_at = qr_ready_cycle(group[1], t) + 10;
+  if (qr_ready_cycle(group[0], t) + 10 > data_at) data_at = qr_ready_cycle(group[0], t) + 10;
   bogus.delete();
   stray.symbol_beats(bogus, rng, line_pace(), 1, 1, 1'b0);
   foreach (bogus[n]) begin
@@ -644,7 +654,9 @@ task automatic episode_errors();
   queue_symbols(group[1], 0, group[1].n_sym - 1, line_pace());
   queue_symbols(group[1], group[1].n_sym - 1, 1, line_pace(), -1, 1'b0, -1,
                 group[1].n_sc + rng.range(1, 3));
-  if (c_has_data) queue_symbols(group[2], 0, group[2].n_sym, line_pace());
+  wait_chan_last(k + 2, t);
+  if (c_has_data) queue_symbols(group[2], 0, group[2].n_sym, line_pace(),
+                                qr_ready_cycle(group[2], t) + 10);
   queue_symbols(group[3], 0, group[3].n_sym, line_pace());
 
   // D's channel once its data is all in
