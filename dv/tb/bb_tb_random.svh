@@ -102,6 +102,9 @@ function automatic void random_state_reset();
   prior_plan.delete();
   markers_seen.delete();
   arrivals.delete();
+  // stalls are kept by cycle number, which restarts at reset
+  stall_start.delete();
+  stall_length.delete();
   deadline_total      = 0;
   deadline_clear_base = 0;
   deadline_w1c_base   = 0;
