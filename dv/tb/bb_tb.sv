@@ -222,7 +222,7 @@ module bb_tb
   endfunction
 
   // host-side state the monitor keeps for the model
-  bit                  time_loaded;
+  logic        [ 63:0] time_staged;
   bit                  events_cleared;  // LAST_EVENT may outlive a cleared count and bit
   bb_desc_t            staged;
   int                  push_results      [        $];
@@ -304,10 +304,9 @@ module bb_tb
         end
       end
       REG_IRQ_ENABLE: irq_enable = data;
-      REG_TIME_CMD: begin
-        // the model's cycle numbers no longer match the time base
-        if (data[0]) time_loaded = 1'b1;
-      end
+      REG_TIME_LOAD_LO: time_staged[31:0] = data;
+      REG_TIME_LOAD_HI: time_staged[63:32] = data;
+      REG_TIME_CMD: if (data[0]) sb.time_load(cyc + 1, longint'(time_staged));
       default: ;
     endcase
   endfunction
@@ -315,7 +314,7 @@ module bb_tb
   function automatic void host_reset();
     staged        = '0;
     irq_enable    = '0;
-    time_loaded   = 1'b0;
+    time_staged   = '0;
     events_cleared = 1'b0;
     for (int n = 0; n < BB_EVENTS; n++) begin
       status_base[n]   = 0;
@@ -401,7 +400,6 @@ module bb_tb
 
       // received vectors
       if (rx_tvalid && rx_tready) begin
-        if (time_loaded) fail("vector accepted after a time base load");
         bb_model_rx_beat(rx_tdata, rx_tuser, rx_tlast, cyc);
         if (!rx_in_symbol) first_vector_cycle.push_back(cyc);
         rx_in_symbol = !rx_tlast;

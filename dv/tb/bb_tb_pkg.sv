@@ -413,8 +413,34 @@ package bb_tb_pkg;
       bounded  = 0;
     endfunction
 
+    // time base loads, each from the cycle it shows in
+    longint       load_cycle         [$];
+    longint       load_value         [$];
+
+    function void time_load(input longint cycle, input longint value);
+      load_cycle.push_back(cycle);
+      load_value.push_back(value);
+    endfunction
+
+    // the time base in a cycle, the cycle number itself until a load
+    function longint stamp_of(input longint cycle);
+      for (int k = load_cycle.size() - 1; k >= 0; k--)
+        if (cycle >= load_cycle[k]) return load_value[k] + (cycle - load_cycle[k]);
+      return cycle;
+    endfunction
+
+    // the cycle of a vector's range whose time base is the stamp, -1 if none
+    function longint stamp_cycle(input bb_accepted_t a, input logic [63:0] timestamp);
+      if ($isunknown(timestamp)) return -1;
+      for (longint c = a.earliest; c <= a.cycle; c++)
+        if (64'(stamp_of(c)) == timestamp) return c;
+      return -1;
+    endfunction
+
     // block reset: vectors in flight are gone
     function void reset();
+      load_cycle.delete();
+      load_value.delete();
       accepted.delete();
       last_handoff = -1000;
     endfunction
@@ -437,9 +463,7 @@ package bb_tb_pkg;
     // The input cycle is exact unless the join model gave a range, where any
     // stamp in it is taken and the latency counts from the stamp.
     function bit stamp_ok(input bb_accepted_t a, input logic [63:0] timestamp);
-      if (a.earliest == a.cycle) return timestamp === 64'(a.cycle);
-      return !$isunknown(timestamp) && longint'(timestamp) >= a.earliest &&
-          longint'(timestamp) <= a.cycle;
+      return stamp_cycle(a, timestamp) >= 0;
     endfunction
 
     function void beat_out(input logic [319:0] data, input logic [103:0] user_bits,
@@ -511,7 +535,8 @@ package bb_tb_pkg;
              ));
 
       // latency: L when the buffer is empty, else right after the previous beat
-      if (a.earliest != a.cycle && stamp_ok(a, user.timestamp)) a.cycle = longint'(user.timestamp);
+      if (a.earliest != a.cycle && stamp_ok(a, user.timestamp))
+        a.cycle = stamp_cycle(a, user.timestamp);
       latency        = first_cycle - a.cycle;
       expected_first = a.cycle + LATENCY;
       if (last_handoff + 1 > expected_first) expected_first = last_handoff + 1;
@@ -543,6 +568,7 @@ package bb_tb_pkg;
              ));
         return;
       end
+      model_user[103:40] = 64'(stamp_of(longint'(model_user[103:40])));
       if (data === model_data && user_bits_eq(user, model_user) && last === model_last) return;
       alt                 = bb_llr_user_t'(model_user);
       alt.flags.not_ready = 1'b1;
