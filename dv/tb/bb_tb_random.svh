@@ -286,7 +286,7 @@ function automatic bb_random_plan plan_packet(input bit stall = 1'b0, input bit 
     plan.early_deadline = (rng.below(8) == 0);
   end
   if (plan.early_deadline) plan.packet.desc.deadline = '0;
-  else if (rng.below(2) == 0) plan.packet.desc.deadline = 64'(cyc + 200000);
+  else if (rng.below(2) == 0) plan.packet.desc.deadline = 64'(sb.stamp_of(cyc) + 1_000_000_000);
   if (plan.iterative) plan_feed(plan);
   return plan;
 endfunction
@@ -476,6 +476,7 @@ task automatic launch(input bb_random_plan plan, input bit wait_channel = 1'b1);
   int k;
   int first_beat;
   longint channel_end;
+  longint deadline_cycle;
   p = plan.packet;
   while (stall_busy) @(negedge clk);
   if (plan.stall) begin
@@ -487,7 +488,8 @@ task automatic launch(input bb_random_plan plan, input bit wait_channel = 1'b1);
   if (rng.below(3) == 0) change_settings();
   remember(p);
   if (plan.early_deadline) begin
-    p.desc.deadline = 64'(cyc + rng.range(50, 150));
+    deadline_cycle  = cyc + rng.range(50, 150);
+    p.desc.deadline = 64'(sb.stamp_of(deadline_cycle));
     deadline_total++;
   end
   push_packet(p);
@@ -496,7 +498,7 @@ task automatic launch(input bb_random_plan plan, input bit wait_channel = 1'b1);
   first_beat = u_chan_src.pending.size();
   queue_chan(p, plan.channel_pace, plan.tlast_beat, plan.extra_beats);
   if (plan.early_deadline)
-    u_chan_src.pending[first_beat].at_cycle = longint'(p.desc.deadline) + rng.range(5, 60);
+    u_chan_src.pending[first_beat].at_cycle = deadline_cycle + rng.range(5, 60);
   if (plan.iterative) begin
     plan.ticket = next_ticket;
     next_ticket++;
@@ -741,51 +743,72 @@ task automatic episode_reset(input int target);
   else apb_check(REG_PRIOR_WAIT, PRIOR_WAIT_RESET, "PRIOR_WAIT after reset");
 endtask
 
-// Time base loads against deadlines and TIME_LO, then a reset to bring the
-// model's cycle numbers back in line with the time base
+// Load the time base and read it back. The load shows in the cycle after
+// the access cycle, a read returns the value of its setup cycle.
+task automatic load_time_base(input longint unsigned value);
+  longint c;
+  longint t;
+  longint unsigned expected;
+  apb_write(REG_TIME_LOAD_LO, value[31:0]);
+  apb_write(REG_TIME_LOAD_HI, value[63:32]);
+  wait_cycles(1);
+  c = cyc;
+  apb_write(REG_TIME_CMD, 32'h1);
+  wait_cycles(1);
+  t        = cyc;
+  expected = value + 64'(t + 1 - (c + 3));
+  apb_check(REG_TIME_LO, expected[31:0], "TIME_LO after a load");
+  apb_check(REG_TIME_HI, expected[63:32], "TIME_HI after a load");
+endtask
+
+// A load while a packet's vectors are under way: the vectors before it keep
+// their stamps, the ones after count from the loaded value
+task automatic episode_load_under_traffic();
+  bb_random_plan plan;
+  bb_packet p;
+  longint unsigned value;
+  plan = plan_packet(1'b0, 1'b1);
+  p    = plan.packet;
+  launch(plan);
+  do @(negedge clk);
+  while (!(rx_count.exists(p.id()) && rx_count[p.id()] * 2 >= p.n_sc * p.n_sym) &&
+         !(launches_active == 0 && u_rx_src.idle()));
+  value = 64'(sb.stamp_of(cyc)) + 64'(rng.range(0, 1_000_000));
+  if (rng.below(2) == 0 && value > 2_000_000) value -= 64'd2_000_000;
+  load_time_base(value);
+endtask
+
+// At the end, loads against deadlines: one past a pending deadline, one
+// before a deadline that the counting then reaches, one far beyond
 task automatic episode_time_load();
   bb_desc_t d;
   bit accepted;
   logic [31:0] value;
   longint c;
-  longint t;
   longint unsigned loaded;
-  longint unsigned expected;
   wait_quiet();
 
   // TIME_LO returns the value in the setup cycle
   wait_cycles(1);
   c = cyc;
   apb_read(REG_TIME_LO, value);
-  require(longint'(value) == c + 1, $sformatf("TIME_LO %0d, read with setup in cycle %0d", value,
-                                              c + 1));
+  require(value == 32'(sb.stamp_of(c + 1)), $sformatf(
+          "TIME_LO %0d, read with setup in cycle %0d", value, c + 1));
 
-  // a load past a pending deadline
   d          = group_desc_template();
-  d.deadline = 64'(cyc + 5000);
+  d.deadline = 64'(sb.stamp_of(cyc) + 5000);
   push_desc(d, accepted);
   require(accepted, "time load: the model refused a descriptor");
-  loaded = 64'(cyc + 100000) | (64'(rng.below(4)) << 32);
-  apb_write(REG_TIME_LOAD_LO, loaded[31:0]);
-  apb_write(REG_TIME_LOAD_HI, loaded[63:32]);
-  wait_cycles(1);
-  c = cyc;
-  apb_write(REG_TIME_CMD, 32'h1);
+  loaded = 64'(sb.stamp_of(cyc) + 100000) | (64'(rng.below(4)) << 32);
+  load_time_base(loaded);
   deadline_total++;
-  wait_cycles(1);
-  t = cyc;
-  // loaded in cycle c + 3, read with setup in cycle t + 1
-  expected = loaded + 64'(t + 1 - (c + 3));
-  apb_check(REG_TIME_LO, expected[31:0], "TIME_LO after a load");
-  apb_check(REG_TIME_HI, expected[63:32], "TIME_HI after a load");
 
-  // a deadline reached by counting from the loaded value, one far beyond it
   d          = group_desc_template();
-  d.deadline = loaded + 64'(t - c + 300);
+  d.deadline = 64'(sb.stamp_of(cyc) + 300);
   push_desc(d, accepted);
   deadline_total++;
   d          = group_desc_template();
-  d.deadline = loaded + 64'd1_000_000_000;
+  d.deadline = 64'(sb.stamp_of(cyc) + 1_000_000_000);
   push_desc(d, accepted);
   wait_cycles(400);
   check_random_events();
@@ -797,6 +820,7 @@ task automatic test_random();
   int unsigned episodes[$];
   int unsigned resets;
   int unsigned stalls;
+  int unsigned loads;
   int unsigned first_reset;
   int unsigned first_stall;
   int unsigned stall_index;
@@ -806,17 +830,19 @@ task automatic test_random();
   packets     = arg("PACKETS", 10);
   resets      = arg("RESETS", 3);
   stalls      = arg("STALLS", 3);
+  loads       = arg("LOADS", 2);
   first_reset = arg("FIRST_RESET", rng.below(6));
   first_stall = rng.below(2);
   stall_index = 0;
 
-  // episode list: 0 packet, 1 stall, 2 errors, 3 reset, 4 check
+  // episode list: 0 packet, 1 stall, 2 errors, 3 reset, 4 check, 5 time load
   for (int n = 0; n < int'(packets); n++) episodes.push_back(0);
   for (int n = 0; n < int'(stalls); n++) episodes.push_back(1);
   episodes.push_back(2);
   for (int n = 0; n < int'(resets); n++) episodes.push_back(3);
   episodes.push_back(4);
   episodes.push_back(4);
+  for (int n = 0; n < int'(loads); n++) episodes.push_back(5);
   for (int n = episodes.size() - 1; n > 0; n--) begin
     int unsigned other;
     int unsigned swap;
@@ -846,7 +872,8 @@ task automatic test_random();
         episode_reset(first_reset);
         first_reset = (first_reset + 1) % 6;
       end
-      default: episode_check();
+      4: episode_check();
+      default: episode_load_under_traffic();
     endcase
   end
 
