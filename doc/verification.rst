@@ -1,0 +1,221 @@
+Butterbur-MIMO verification
+===========================
+
+We verify the block from ``doc/interface.rst`` alone. The top-level testbench
+(``dv/tb``) drives the four ports of ``bb_mimo_top`` with models of the
+channel estimator, the FFT source, the LDPC decoder and the APB host, and
+every expected value comes from the bit-exact reference model in
+``dv/model`` (C++, called through DPI-C). The model was written from the
+specification, without the RTL. A handful of units that are hard to reach
+from the ports (QR, K-best level, lane, output buffer, registers, input
+slice, RAM wrapper) also have a bench of their own.
+
+Testbench
+---------
+
+Each input port has a source that plays a queue of beats, with a gap before
+any beat and an optional earliest cycle. The sink drives ``m_axis_llr_tready``
+from a ready percentage and a list of stalls. The host does APB4 accesses and
+keeps the staged descriptor, STATUS bases and IRQ_ENABLE that the checks need.
+
+A monitor at the falling clock edge passes every transfer and register write
+to the model in the order the block sees them. The model steps the input
+slices and the join once an edge, so it knows when each vector is joined and
+what its input cycle is. The bench compares the data and a-priori TREADY
+with the model's slice occupancy at every edge.
+
+The scoreboard takes each joined vector from the model and checks every
+output beat against it:
+
+* order, framing (subcarrier, symbol, packet id, TLAST) and the timestamp;
+* latency, which is L = 134 cycles from the input cycle when the output
+  buffer is empty, else the cycle after the previous beat left;
+* TDATA and TUSER bit-exact against the model's beat. Where the QR timing
+  leaves a vector's readiness open, the model allows the not-ready form as
+  well;
+* overrun markers, whose count, first and last packet and symbol must match
+  the vectors the scoreboard holds.
+
+At the end of a test the bench drains the output, checks that nothing is
+left in the scoreboard or the model, and compares every event counter,
+STATUS and ``irq`` with the model. The model leaves DEADLINE_MISS and
+OVERRUN open, so tests that raise them check those counts themselves.
+
+Random test
+-----------
+
+``top_random_s1`` to ``top_random_s5`` run the same test on the seeds 1 to 5
+(``+SEED``). Seeds 4 and 5 load no time base under traffic and run 14
+packets instead of 10, so they keep checking everything else while seeds 1
+to 3 fail on the timestamp fault listed in the README. The test shuffles a list of episodes and runs them with
+the sources, the sink and the host all active:
+
+* packets of random shape (4x1 to 4x4), per-stream modulation, N_sc from 1
+  to 96 and one or two symbols, each with new settings (norm, LLR mode,
+  shift, clip, a-priori scale) about a third of the time. The channel of the
+  next packet is sent while the current one is detected. Line pacing with
+  gaps on every input, or full rate;
+* iterative packets, whose second pass is flagged. Their a-priori beats are
+  on time, late within PRIOR_WAIT, late past it, missing, or preceded by a
+  stale beat, and the last one is sometimes missing. Faults are kept two
+  beats apart, so the bench knows the outcome of every flagged vector and
+  checks its flags against it;
+* early TLAST, late TLAST, vectors past N_sc and early deadlines;
+* three checked stalls per seed on full-rate packets, one over the 64-beat
+  tolerance and one each below and at it. The stall is placed so that a
+  chosen vector is the 65th one presented during it, which puts the drop at
+  the start, in the middle or at the end of a symbol. A marker must come
+  exactly when more than 64 vectors are presented during the stall, and its
+  first dropped vector must be the 65th;
+* random TREADY (50 to 100 percent) between the checked stalls;
+* an error episode with a full queue: bad descriptors, a push to the full
+  queue, a channel side skip, a data side skip, a channel that comes after
+  its data, a stray channel packet and stray vectors;
+* three resets in mid-traffic, at chosen places of a packet (idle, during
+  its channel, in each third of its data, while its output drains), with a
+  register access in the first cycle after each;
+* quiet points, where the counters, STATUS and ``irq`` are checked and
+  STATUS is cleared, the counters cleared, and IRQ_ENABLE and PRIOR_WAIT
+  written at random;
+* two time base loads while a packet's vectors are under way, forward or
+  back. The scoreboard follows each load, so the vectors joined before it
+  keep their stamps and the later ones count from the loaded value;
+* at the end, time base loads against deadlines: one past a pending
+  deadline, one before a deadline that the counting then reaches and one
+  far before its deadline, checked through TIME_LO, TIME_HI and DEADLINE_MISS, then
+  a reset and one last packet.
+
+Settings and PRIOR_WAIT are written only at safe points. SETTINGS is written
+once every channel beat has been taken and before the next channel is
+queued, because the copy into the packet context happens when the start beat
+leaves its input slice, which can be some cycles after its port transfer.
+PRIOR_WAIT is written only when no flagged vector is in flight.
+
+A seed runs about 7,000 to 12,000 cycles and takes one to two and a half
+minutes in the simulator. ``+PACKETS``, ``+STALLS``, ``+RESETS`` and
+``+LOADS`` change the number of episodes, and ``+FIRST_RESET`` the place of
+the first reset.
+
+Cover points
+------------
+
+The random test samples these cover points from the bench's own view of the
+traffic, never from RTL signals. Each is a covergroup in
+``dv/tb/bb_tb_cov.svh`` that builds in the simulator and in Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Cover point
+     - Bins
+     - Sampled when
+   * - ``shape_x_modulation``
+     - 4x1 to 4x4 crossed with QPSK to 1024-QAM (20)
+     - the first ready beat of a packet leaves, once per present stream
+   * - ``norm_x_llr_mode``
+     - l2 and l-infinity crossed with a-posteriori and extrinsic (4)
+     - the first ready beat of a packet leaves
+   * - ``event_code``
+     - the 11 event codes
+     - a counter read shows the event counted since the last check
+   * - ``overrun_position``
+     - ``symbol_start``, ``symbol_middle``, ``symbol_end``
+     - a marker leaves, by the place of the first dropped vector
+   * - ``reset_position``
+     - ``idle``, ``channel``, ``data_first_third``, ``data_middle_third``,
+       ``data_last_third``, ``output_drain``
+     - a reset is asserted
+   * - ``stall_length``
+     - ``below``, ``equal``, ``above`` the tolerance of 64
+     - a checked stall has been checked
+   * - ``apriori_outcome``
+     - ``used``, ``older_dropped``, ``newer_alone``, ``timeout``
+     - a flagged vector leaves with the flags its plan predicts
+
+Verilator returns nothing from ``get_coverage()``, so the bench also counts
+the hits itself and prints one line per cover point when the simulation
+ends, even after a failure::
+
+   COVER stall_length below=1 equal=1 above=1
+
+The rule for the coverage target is that the hits of a bin are summed over
+the tests that passed, and every bin of every cover point must reach at
+least one. A bin left at zero, or a cover point that no passing test
+reports, fails the target.
+
+Features against tests
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Feature or rule of the specification
+     - Tests
+     - Cover points
+   * - shapes 4x1 to 4x4, modulation per stream, LLRs bit-exact
+     - ``top_qpsk_4x2``, ``top_back_to_back``, ``top_all_modulations``,
+       ``top_random_s*``; ``unit_qr``, ``unit_qr_exact``, ``unit_kbest``,
+       ``unit_lane``
+     - ``shape_x_modulation``
+   * - norms, LLR modes, shift, clip, a-priori scale
+     - ``top_all_modulations``, ``top_apriori``, ``top_random_s*``
+     - ``norm_x_llr_mode``
+   * - shadowed settings taken at the channel start, written while packets
+       are under way
+     - ``top_random_s*``
+     -
+   * - latency L from the input cycle, order, timestamps
+     - every top-level test; ``top_full_rate_4096`` over 4,096 vectors
+     -
+   * - input slices, TREADY, the join and the input cycle
+     - every top-level test; ``unit_slice``
+     -
+   * - a-priori join (equal, older, newer) and PRIOR_WAIT
+     - ``top_apriori``, ``top_all_modulations``, ``top_random_s*``
+     - ``apriori_outcome``
+   * - framing from TUSER, queue, skips, dropped channel, length and index
+       errors
+     - ``top_errors``, ``top_reset_mid_packet``, ``top_random_s*``;
+       ``unit_front``
+     - ``event_code``
+   * - deadlines and the time base, loads included
+     - ``top_errors``, ``top_random_s*``
+     - ``event_code``
+   * - output buffer, 64-beat stall tolerance, overrun markers
+     - ``top_stall_tolerance``, ``top_random_s*``; ``unit_output``,
+       ``unit_output_props``
+     - ``stall_length``, ``overrun_position``
+   * - reset in mid-traffic, access in the first cycle after reset, random
+       start state
+     - ``top_reset_mid_packet``, ``top_random_init``, ``top_random_s*``
+     - ``reset_position``
+   * - registers, W1C, counter clear, ``irq``, PSLVERR
+     - ``top_errors``, ``top_random_s*``; ``unit_regs``
+     - ``event_code``
+   * - QR within 2 N + 200 cycles, one matrix every second cycle
+     - ``top_qr_time``
+     -
+   * - one vector per clock
+     - ``top_full_rate_4096``
+     -
+
+Running the suite
+-----------------
+
+``make test`` runs every unit bench and top-level test in the simulator and
+prints a summary. ``make test ONLY='top_random'`` runs the five seeds alone.
+Tests listed in ``dv/known_failures.txt`` are reported but do not fail the
+run. A new seed is a new line in ``dv/tb/bb_tests.txt``, for example
+``random_s4 +SEED=4``. ``SEED=n`` changes the simulator's seed, not the
+bench's.
+
+What is run and what is not
+---------------------------
+
+In the simulator every test of ``make test`` runs, the five random seeds
+included. In Verilator (``make test-verilator``) only the seven tests of
+``VLT_TESTS`` in the Makefile have run, and the random test has not. No tool
+of this version reads the ``COVER`` lines yet, so the coverage target above
+is not checked in CI.
