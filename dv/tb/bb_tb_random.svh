@@ -414,8 +414,8 @@ task automatic check_stall(input bb_random_plan plan);
     marker = markers_seen[m];
     found  = 1'b1;
   end
-  $display("stall of %0d cycles at %0d: %0d vectors presented, marker %0b", plan.stall_length,
-           start, presented, found);
+  $display("stall of %0d cycles at %0d, first vector at %0d, target %0d: %0d vectors presented, marker %0b",
+           plan.stall_length, start, first, plan.stall_target, presented, found);
   if (presented > int'(STALL_TOLERANCE)) begin
     if (!found) fail($sformatf("stall of %0d cycles: %0d vectors in it but no marker",
                                plan.stall_length, presented));
@@ -515,19 +515,23 @@ task automatic launch(input bb_random_plan plan, input bit wait_channel = 1'b1);
   if (wait_channel) wait_chan_last(k, channel_end);
 endtask
 
-function automatic bb_random_plan stall_plan(input int length_class);
+// Checked stalls of a run, in this order: over the tolerance with the first
+// drop at the start, in the middle and at the end of a symbol, then below
+// and at the tolerance
+function automatic bb_random_plan stall_plan(input int kind);
   bb_random_plan plan;
   int unsigned n_sc;
   plan = plan_packet(1'b1);
   n_sc = plan.packet.n_sc;
-  case (length_class)
-    0: plan.stall_length = rng.range(8, 63);
-    1: plan.stall_length = STALL_TOLERANCE;
-    default: plan.stall_length = rng.range(65, 150);
+  case (kind)
+    3: plan.stall_length = rng.range(8, STALL_TOLERANCE - 1);
+    4: plan.stall_length = STALL_TOLERANCE;
+    default: plan.stall_length = rng.range(STALL_TOLERANCE + 1, 150);
   endcase
-  case (rng.below(4))
+  case (kind)
     0: plan.stall_target = n_sc;
-    1: plan.stall_target = n_sc - 1;
+    1: plan.stall_target = rng.range(STALL_TOLERANCE, n_sc - 2);
+    2: plan.stall_target = n_sc - 1;
     default: plan.stall_target = rng.range(STALL_TOLERANCE, 2 * n_sc - 2);
   endcase
   return plan;
@@ -628,8 +632,9 @@ task automatic episode_errors();
 
   // A is skipped by the channel side or served, B is served, C's data is
   // skipped, D's data ends before its channel starts
+  // at least one of the two skips
   a_has_channel = rng.below(2);
-  c_has_data    = rng.below(2);
+  c_has_data    = a_has_channel ? 1'b0 : rng.below(2);
   stray         = new_packet(3, 1, 1, '{0, 0, 0, 0});
   stray.chan_beats(bogus, rng, chan_pace());
   k = chan_tlast_cycles.size();
@@ -695,6 +700,8 @@ task automatic episode_reset(input int target);
   longint beats_before;
   int k;
   wait_quiet();
+  // the counters before the reset clears them
+  check_random_events();
   do plan = plan_packet(1'b0, 1'b1); while (plan.packet.n_s * plan.packet.n_sc < 8);
   p    = plan.packet;
   total = p.n_sc * p.n_sym;
@@ -822,17 +829,15 @@ task automatic test_random();
   int unsigned stalls;
   int unsigned loads;
   int unsigned first_reset;
-  int unsigned first_stall;
   int unsigned stall_index;
 
   cover_declare();
   random_state_reset();
   packets     = arg("PACKETS", 10);
   resets      = arg("RESETS", 3);
-  stalls      = arg("STALLS", 3);
+  stalls      = arg("STALLS", 5);
   loads       = arg("LOADS", 2);
   first_reset = arg("FIRST_RESET", rng.below(6));
-  first_stall = rng.below(2);
   stall_index = 0;
 
   // episode list: 0 packet, 1 stall, 2 errors, 3 reset, 4 check, 5 time load
@@ -863,8 +868,7 @@ task automatic test_random();
     case (episodes[e])
       0: launch(plan_packet());
       1: begin
-        // the first stall of a run is over the tolerance
-        launch(stall_plan((stall_index == 0) ? 2 : (first_stall + stall_index) % 2));
+        launch(stall_plan(stall_index % 5));
         stall_index++;
       end
       2: episode_errors();
