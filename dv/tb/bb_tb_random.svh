@@ -73,6 +73,8 @@ bb_marker_seen_t markers_seen[$];
 logic [31:0]     current_settings;
 int unsigned     prior_wait;
 
+int unsigned     single_stream_mod;
+
 // pipeline bookkeeping
 int unsigned     launches_active;
 int unsigned     next_ticket;
@@ -258,6 +260,11 @@ function automatic bb_random_plan plan_packet(input bit stall = 1'b0, input bit 
   plan = new;
   n_s  = rng.range(1, 4);
   random_mods(n_s, mods);
+  // one stream samples one modulation per packet, so take them in turn
+  if (n_s == 1) begin
+    mods[0] = single_stream_mod % 5;
+    single_stream_mod++;
+  end
   // an absent stream's modulation field is not checked
   for (int j = int'(n_s); j < BB_STREAMS; j++) if (rng.below(4) == 0) mods[j] = rng.range(5, 7);
 
@@ -447,8 +454,11 @@ task automatic run_data(input bb_random_plan plan, input int k);
   start = qr_ready_cycle(p, t) + rng.range(0, 30);
   if (plan.cancelled) return;
   if (plan.stall) begin
-    // the buffer must be empty when the stall begins
-    do @(negedge clk); while (sb.accepted.size() != 0 || !u_rx_src.idle());
+    // The buffer must be empty when the stall begins, and no flagged vector
+    // may still wait at the join, which would hold the stream.
+    do @(negedge clk);
+    while (sb.accepted.size() != 0 || !u_rx_src.idle() || bb_model_held(1) != 0 ||
+           serving_ticket != next_ticket);
     if (start < cyc + 2) start = cyc + 2;
   end
   if (plan.index_extra == 0) begin
@@ -724,7 +734,7 @@ task automatic episode_reset(input int target);
     default: begin
       int unsigned goal;
       launch(plan);
-      goal = (total * unsigned'(target - 2)) / 3 + rng.range(1, (total + 2) / 3);
+      goal = (total * unsigned'(target - 2)) / 3 + total / 6 + 1;
       if (goal >= total) goal = total - 1;
       if (goal == 0) goal = 1;
       do @(negedge clk);
@@ -833,6 +843,7 @@ task automatic test_random();
 
   cover_declare();
   random_state_reset();
+  single_stream_mod = rng.below(5);
   packets     = arg("PACKETS", 10);
   resets      = arg("RESETS", 3);
   stalls      = arg("STALLS", 5);
