@@ -73,7 +73,7 @@ bb_marker_seen_t markers_seen[$];
 logic [31:0]     current_settings;
 int unsigned     prior_wait;
 
-int unsigned     single_stream_mod;
+int unsigned     shape_mod[BB_STREAMS];
 
 // pipeline bookkeeping
 int unsigned     launches_active;
@@ -260,11 +260,10 @@ function automatic bb_random_plan plan_packet(input bit stall = 1'b0, input bit 
   plan = new;
   n_s  = rng.range(1, 4);
   random_mods(n_s, mods);
-  // one stream samples one modulation per packet, so take them in turn
-  if (n_s == 1) begin
-    mods[0] = single_stream_mod % 5;
-    single_stream_mod++;
-  end
+  // stream 0 takes the modulations in turn for each shape, so that every
+  // shape meets every modulation within a run
+  mods[0] = shape_mod[n_s-1] % 5;
+  shape_mod[n_s-1]++;
   // an absent stream's modulation field is not checked
   for (int j = int'(n_s); j < BB_STREAMS; j++) if (rng.below(4) == 0) mods[j] = rng.range(5, 7);
 
@@ -843,7 +842,7 @@ task automatic test_random();
 
   cover_declare();
   random_state_reset();
-  single_stream_mod = rng.below(5);
+  foreach (shape_mod[n]) shape_mod[n] = rng.below(5);
   packets     = arg("PACKETS", 10);
   resets      = arg("RESETS", 3);
   stalls      = arg("STALLS", 5);
