@@ -126,13 +126,22 @@ bb_cg_reset cg_reset = new();
 bb_cg_stall cg_stall = new();
 bb_cg_prior cg_prior = new();
 
+// The bin name is built with if and else, because Verilator pads the arms
+// of a ?: between string literals to one width.
+function automatic string settings_bin(input bit norm_linf, input bit extrinsic);
+  string name;
+  if (norm_linf) name = "linf_";
+  else name = "l2_";
+  if (extrinsic) name = {name, "extrinsic"};
+  else name = {name, "aposteriori"};
+  return name;
+endfunction
+
 function automatic void cover_declare();
   for (int n = 1; n <= 4; n++)
     foreach (mod_names[m]) cover_table.declare("shape_x_modulation", $sformatf("4x%0d_%s", n, mod_names[m]));
   for (int norm = 0; norm < 2; norm++)
-    for (int mode = 0; mode < 2; mode++)
-      cover_table.declare("norm_x_llr_mode", $sformatf("%s_%s", norm ? "linf" : "l2",
-                                                       mode ? "extrinsic" : "aposteriori"));
+    for (int mode = 0; mode < 2; mode++) cover_table.declare("norm_x_llr_mode", settings_bin(norm, mode));
   foreach (event_names[n]) cover_table.declare("event_code", event_names[n]);
   foreach (overrun_position_names[k]) cover_table.declare("overrun_position", overrun_position_names[k]);
   foreach (reset_position_names[k]) cover_table.declare("reset_position", reset_position_names[k]);
@@ -152,8 +161,7 @@ function automatic void cover_settings(input bit norm_linf, input bit extrinsic)
   cov_norm = norm_linf;
   cov_mode = extrinsic;
   cg_settings.sample();
-  cover_table.hit("norm_x_llr_mode", $sformatf("%s_%s", norm_linf ? "linf" : "l2",
-                                              extrinsic ? "extrinsic" : "aposteriori"));
+  cover_table.hit("norm_x_llr_mode", settings_bin(norm_linf, extrinsic));
 endfunction
 
 function automatic void cover_event(input int code);
@@ -186,6 +194,6 @@ function automatic void cover_prior(input int outcome);
   cover_table.hit("apriori_outcome", prior_names[outcome]);
 endfunction
 
-// The report also comes out of a run that ends in $fatal, so the flow sees
-// what a failing test reached.
+// In the simulator the report also comes out of a run that ends in $fatal,
+// where Verilator aborts without running final blocks.
 final if (cover_active) cover_table.report();
