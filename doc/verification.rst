@@ -46,44 +46,48 @@ Random test
 
 ``top_random_s1`` to ``top_random_s5`` run the same test on the seeds 1 to 5
 (``+SEED``). Seeds 4 and 5 load no time base under traffic and run 14
-packets instead of 10, so they keep checking everything else while seeds 1
-to 3 fail on the timestamp fault listed in the README. The test shuffles a list of episodes and runs them with
-the sources, the sink and the host all active:
+packets instead of 10. They keep checking everything else while seeds 1 to
+3 fail on the timestamp fault listed in the README. The test shuffles a list
+of episodes and runs them with the sources, the sink and the host all
+active:
 
 * packets of random shape (4x1 to 4x4), per-stream modulation, N_sc from 1
   to 96 and one or two symbols, each with new settings (norm, LLR mode,
   shift, clip, a-priori scale) about a third of the time. The channel of the
-  next packet is sent while the current one is detected. Line pacing with
-  gaps on every input, or full rate;
+  next packet is sent while the current one is detected. Stream 0 takes
+  the five modulations in turn for every shape, the other streams draw
+  theirs. Line pacing with gaps on every input, or full rate;
 * iterative packets, whose second pass is flagged. Their a-priori beats are
   on time, late within PRIOR_WAIT, late past it, missing, or preceded by a
   stale beat, and the last one is sometimes missing. Faults are kept two
   beats apart, so the bench knows the outcome of every flagged vector and
   checks its flags against it;
 * early TLAST, late TLAST, vectors past N_sc and early deadlines;
-* three checked stalls per seed on full-rate packets, one over the 64-beat
-  tolerance and one each below and at it. The stall is placed so that a
-  chosen vector is the 65th one presented during it, which puts the drop at
-  the start, in the middle or at the end of a symbol. A marker must come
-  exactly when more than 64 vectors are presented during the stall, and its
+* five checked stalls per seed on full-rate packets of two symbols. Three
+  are over the 64-beat tolerance, placed so that the 65th vector presented
+  during the stall is the first of a symbol, one in its middle or its last.
+  One stall is shorter than the tolerance and one is exactly 64 cycles. The
+  bench counts the vectors presented during each stall from their input
+  cycles. A marker must come exactly when there are more than 64, and its
   first dropped vector must be the 65th;
 * random TREADY (50 to 100 percent) between the checked stalls;
 * an error episode with a full queue: bad descriptors, a push to the full
   queue, a channel side skip, a data side skip, a channel that comes after
   its data, a stray channel packet and stray vectors;
 * three resets in mid-traffic, at chosen places of a packet (idle, during
-  its channel, in each third of its data, while its output drains), with a
-  register access in the first cycle after each;
+  its channel, in each third of its data, while its output drains), with
+  the counters checked before and a register access in the first cycle
+  after each;
 * quiet points, where the counters, STATUS and ``irq`` are checked and
   STATUS is cleared, the counters cleared, and IRQ_ENABLE and PRIOR_WAIT
   written at random;
 * two time base loads while a packet's vectors are under way, forward or
   back. The scoreboard follows each load, so the vectors joined before it
   keep their stamps and the later ones count from the loaded value;
-* at the end, time base loads against deadlines: one past a pending
-  deadline, one before a deadline that the counting then reaches and one
-  far before its deadline, checked through TIME_LO, TIME_HI and DEADLINE_MISS, then
-  a reset and one last packet.
+* at the end, time base loads against three pending deadlines. The load
+  passes the first, the counting then reaches the second and the third
+  stays far ahead. TIME_LO, TIME_HI and DEADLINE_MISS are checked, then
+  come a reset and one last packet.
 
 Settings and PRIOR_WAIT are written only at safe points. SETTINGS is written
 once every channel beat has been taken and before the next channel is
@@ -91,8 +95,8 @@ queued, because the copy into the packet context happens when the start beat
 leaves its input slice, which can be some cycles after its port transfer.
 PRIOR_WAIT is written only when no flagged vector is in flight.
 
-A seed runs about 7,000 to 12,000 cycles and takes one to two and a half
-minutes in the simulator. ``+PACKETS``, ``+STALLS``, ``+RESETS`` and
+A seed took three to four minutes in the simulator, on a machine that was
+running other jobs. ``+PACKETS``, ``+STALLS``, ``+RESETS`` and
 ``+LOADS`` change the number of episodes, and ``+FIRST_RESET`` the place of
 the first reset.
 
@@ -101,7 +105,7 @@ Cover points
 
 The random test samples these cover points from the bench's own view of the
 traffic, never from RTL signals. Each is a covergroup in
-``dv/tb/bb_tb_cov.svh`` that builds in the simulator and in Verilator.
+``dv/tb/bb_tb_cov.svh``, which compiles in the simulator and in Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -128,21 +132,23 @@ traffic, never from RTL signals. Each is a covergroup in
      - a reset is asserted
    * - ``stall_length``
      - ``below``, ``equal``, ``above`` the tolerance of 64
-     - a checked stall has been checked
+     - the bench has checked a stall
    * - ``apriori_outcome``
      - ``used``, ``older_dropped``, ``newer_alone``, ``timeout``
      - a flagged vector leaves with the flags its plan predicts
 
 Verilator returns nothing from ``get_coverage()``, so the bench also counts
 the hits itself and prints one line per cover point when the simulation
-ends, even after a failure::
+ends. The simulator prints them after a failure too, Verilator does not::
 
    COVER stall_length below=1 equal=1 above=1
 
 The rule for the coverage target is that the hits of a bin are summed over
 the tests that passed, and every bin of every cover point must reach at
 least one. A bin left at zero, or a cover point that no passing test
-reports, fails the target.
+reports, fails the target. Known failures do not count, so today the
+target rests on ``top_random_s4`` and ``top_random_s5``, which hit every
+bin between them.
 
 Features against tests
 ----------------------
@@ -173,7 +179,8 @@ Features against tests
      - every top-level test; ``unit_slice``
      -
    * - a-priori join (equal, older, newer) and PRIOR_WAIT
-     - ``top_apriori``, ``top_all_modulations``, ``top_random_s*``
+     - ``top_apriori``, ``top_prior_wait``, ``top_all_modulations``,
+       ``top_random_s*``
      - ``apriori_outcome``
    * - framing from TUSER, queue, skips, dropped channel, length and index
        errors
@@ -189,7 +196,8 @@ Features against tests
      - ``stall_length``, ``overrun_position``
    * - reset in mid-traffic, access in the first cycle after reset, random
        start state
-     - ``top_reset_mid_packet``, ``top_random_init``, ``top_random_s*``
+     - ``top_reset_mid_packet``, ``top_random_init``, ``top_first_cycle``,
+       ``top_random_s*``
      - ``reset_position``
    * - registers, W1C, counter clear, ``irq``, PSLVERR
      - ``top_errors``, ``top_random_s*``; ``unit_regs``
@@ -205,10 +213,10 @@ Running the suite
 -----------------
 
 ``make test`` runs every unit bench and top-level test in the simulator and
-prints a summary. ``make test ONLY='top_random'`` runs the five seeds alone.
+prints a summary. ``make test ONLY='top_random_s'`` runs the five seeds alone.
 Tests listed in ``dv/known_failures.txt`` are reported but do not fail the
 run. A new seed is a new line in ``dv/tb/bb_tests.txt``, for example
-``random_s4 +SEED=4``. ``SEED=n`` changes the simulator's seed, not the
+``random_s6 +SEED=6``. ``SEED=n`` changes the simulator's seed, not the
 bench's.
 
 What is run and what is not
