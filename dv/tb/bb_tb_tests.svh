@@ -156,8 +156,10 @@ task automatic test_qr_time();
             ),
             n_sc
             ));
+    // The QR takes one beat every second cycle after the first two, and the
+    // two-entry input slice lets the port run two beats further ahead.
     if (streams[s] == 1)
-      require(last_beat - first_beat_cycle + 1 >= 2 * n_sc - 2,
+      require(last_beat - first_beat_cycle + 1 >= 2 * n_sc - 4,
               "qr_time: 4x1 channel taken faster than one beat every second cycle");
   end
 endtask
@@ -492,13 +494,13 @@ task automatic test_errors();
   // the access cycle follows the setup, the load shows in the cycle after it
   c = apb_setup_cycle + 2;
   apb_read(REG_TIME_LO, value);
-  require(longint'(value) - 64'h8000_0000 == apb_setup_cycle - c, $sformatf(
-          "TIME_LO after a load %h, setup %0d cycles after the load", value, apb_setup_cycle - c));
+  offset = apb_setup_cycle - c;
+  require(longint'(value) - 64'h8000_0000 == offset, $sformatf(
+          "TIME_LO after a load %h, setup %0d cycles after the load", value, offset));
   apb_check(REG_TIME_HI, 32'h1, "TIME_HI after a load");
 
   // TIME_HI keeps bits 63:32 of the TIME_LO read's setup cycle, here the
   // last one before the carry into bit 32
-  offset = apb_setup_cycle - c;
   apb_write(REG_TIME_LOAD_LO, 32'hFFFF_FFFF - 32'(offset));
   apb_write(REG_TIME_LOAD_HI, 32'h0);
   apb_write(REG_TIME_CMD, 32'h1);
@@ -986,11 +988,16 @@ endtask
 // 14. every input offered in the first cycle after reset
 task automatic test_first_cycle();
   bb_packet p;
+  bb_packet q;
+  bb_packet r;
+  longint bounded;
   bb_beat beats[$];
   bb_seen_t seen;
   logic [31:0] value;
   longint start;
   longint push_edge;
+  longint enable_edge;
+  longint seen_vectors;
   longint t;
   int k;
   int unsigned n_sc;
@@ -1008,12 +1015,16 @@ task automatic test_first_cycle();
   foreach (beats[n]) u_chan_src.push(beats[n]);
   send_vector(p, 0, 0, 1'b1, 1'b0, 0);
   send_prior(p, 0, 0, 0);
-  do @(negedge clk); while (next_cycle != 0);
-  apb_read(REG_TIME_LO, value);
-  require(apb_setup_cycle == 0 && value == 0, $sformatf(
-          "first cycle: TIME_LO %0d read with its setup in cycle %0d", value, apb_setup_cycle));
+
+  // the read's setup phase is the last reset cycle, its access the first after
+  apb_read(REG_ID, value);
+  require(apb_setup_cycle == -1 && value == ID_VALUE, $sformatf(
+          "first cycle: ID %h read with its setup in cycle %0d", value, apb_setup_cycle));
   require(first_cycle_seen == 4'b1111, $sformatf(
-          "first cycle: transfers %b (APB, a-priori, data, channel), expected all", first_cycle_seen));
+          "first cycle: transfers %b (APB access, a-priori, data, channel), expected all", first_cycle_seen));
+  apb_read(REG_TIME_LO, value);
+  require(value == apb_setup_cycle, $sformatf(
+          "first cycle: TIME_LO %0d read with its setup in cycle %0d", value, apb_setup_cycle));
   apb_check(REG_SETTINGS, SETTINGS_RESET, "SETTINGS in the first cycles after reset");
   push_packet(p);
   push_edge = apb_setup_cycle + 1;
@@ -1030,6 +1041,58 @@ task automatic test_first_cycle();
           seen.transfer, seen.stamp, push_edge, seen.flags));
   require(sb.ready_of(p.id()) == 2 * n_sc - 1, $sformatf(
           "first cycle: %0d of %0d later vectors ready", sb.ready_of(p.id()), 2 * n_sc - 1));
+
+  // With the enable low both start beats wait in their slices. The opening
+  // vector is joined at the edge after the write that sets the enable again.
+  apb_write(REG_CTRL, 32'h0);
+  seen_vectors = sb.vectors_in;
+  q = new_packet(n_sc, 1, 1, '{0, 0, 0, 0});
+  push_packet(q);
+  k = chan_tlast_cycles.size();
+  queue_chan(q, full_rate());
+  send_vector(q, 0, 0, 1'b0, 1'b0);
+  wait_cycles(40);
+  require(chan_tlast_cycles.size() == k && bb_model_held(1) == 1 && seen_vectors == sb.vectors_in,
+          "first cycle: a start beat went ahead with the enable low");
+  apb_write(REG_CTRL, 32'h1);
+  enable_edge = apb_setup_cycle + 1;
+  wait_chan_last(k, t);
+  start = qr_ready_cycle(q, t);
+  for (int unsigned sc = 1; sc < n_sc; sc++)
+    send_vector(q, 0, sc, 1'b0, sc == n_sc - 1, (sc == 1) ? start : -1);
+  drain();
+  seen = sb.seen_of(q.id(), 0, 0);
+  require(seen.stamp == enable_edge && seen.flags.not_ready, $sformatf(
+          "enable: opening vector stamp %0d, enable set at %0d, flags %b", seen.stamp,
+          enable_edge, seen.flags));
+  require(sb.ready_of(q.id()) == n_sc - 1, "enable: the later vectors are not all ready");
+
+  // A flagged opening vector with no beat waits for its descriptor. Whether
+  // the a-priori wait runs meanwhile is not specified, so its stamp is only
+  // checked to lie between the push and the push plus W. The channel comes
+  // later, so the vector is not ready in either reading.
+  apb_write(REG_PRIOR_WAIT, 10);
+  r = new_packet(n_sc, 1, 1, '{1, 0, 0, 0});
+  send_vector(r, 0, 0, 1'b1, 1'b0);
+  wait_cycles(30);
+  bounded = sb.bounded;
+  push_packet(r);
+  push_edge = apb_setup_cycle + 1;
+  wait_cycles(20);
+  k = chan_tlast_cycles.size();
+  queue_chan(r, full_rate());
+  wait_chan_last(k, t);
+  start = qr_ready_cycle(r, t);
+  for (int unsigned sc = 1; sc < n_sc; sc++)
+    send_vector(r, 0, sc, 1'b0, sc == n_sc - 1, (sc == 1) ? start : -1);
+  drain();
+  seen = sb.seen_of(r.id(), 0, 0);
+  $display("flagged opening vector: stamp %0d cycles after the push, flags %b",
+           seen.stamp - push_edge, seen.flags);
+  require(sb.bounded == bounded + 1 && seen.stamp >= push_edge && seen.stamp <= push_edge + 10 &&
+              seen.flags.apriori_err && seen.flags.not_ready,
+          "flagged opening vector: stamp or flags out of range");
+  expect_count(BB_EV_APRIORI_ERROR, 1);
 endtask
 
 task automatic run_test(input string name);
