@@ -1115,6 +1115,9 @@ task automatic run_test(input string name);
     "saturation":       test_saturation();
     "ties":             test_ties();
     "shape_switch":     test_shape_switch();
-    default:            $fatal(1, "FAIL: unknown test %s", name);
+    // random_<suffix>: one seed of the random test, the seed from +SEED
+    default:
+    if (name.len() > 7 && name.substr(0, 6) == "random_") test_random();
+    else $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask
