@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work, by working concrete cases through
 it and keeping only the faults that could be shown. A second reading of the
-plan against the requirements added the cases S1 to S5. The table keeps each
+plan against the requirements added the cases S1 to S5. A review of the
+landed RTL and benches added the cases C1 to C12, and the cases C3 to C5 were
+found by the tests written for C2 and the first-cycle accesses. The table keeps each
 finding, its severity, what we did about it and the test or run that covers
 it. Test names are those of ``make test`` (``top_*`` are top-level tests,
 ``unit_*`` unit benches), and every test named here passes on this version.
@@ -172,3 +174,97 @@ Runs that have not been made are said so in their row.
        slot instead.
      - ``unit_output`` (marker held on the port while a later symbol
        overruns); the AXI stability assertion of the output.
+   * - C1
+     - ``s_axis_rx_tready`` was computed in the same cycle from
+       ``s_axis_rx_tuser`` and from ``s_axis_prior_tvalid`` and its TUSER,
+       the other two TREADYs from their own TUSER and the queue match, and
+       ``prdata`` from ``paddr``. With 600 ps input and output delays these
+       paths chain the neighbours' timing through the block.
+     - high
+     - Every stream input enters through a two-entry register slice whose
+       TREADY is a flop (gated by the synchronized reset). APB read data and
+       PSLVERR are captured in the setup phase. The slice adds one cycle, so
+       L is 134.
+     - ``unit_slice`` (random valid and ready on both sides, full rate,
+       TREADY unchanged when the inputs move within a cycle); ``unit_regs``;
+       every top-level test at L = 134; ``top_full_rate_4096``; the
+       input-to-output path list of ``make synth``.
+   * - C2
+     - A flagged vector waits without limit for an a-priori beat that never
+       comes, so one decoder fault hangs the data input and every packet
+       behind it.
+     - high
+     - PRIOR_WAIT (0x00C, reset 256) bounds the wait. When it runs out the
+       vector is joined alone with zero a-priori LLRs, the a-priori error
+       flag and APRIORI_ERROR, and the late beat is then dropped as older.
+     - ``top_prior_wait`` (last beat never sent, beat one cycle before and
+       after the limit, W = 0 and W = 65535, unflagged vectors never wait);
+       ``unit_front``.
+   * - C3
+     - With W = 0, at the edge where an older a-priori beat is dropped the
+       count is already at W, so the vector went alone instead of joining its
+       own beat at the next edge, and every later vector of the symbol was
+       flagged.
+     - medium
+     - The wait only runs out at an edge with no beat at the join.
+     - ``top_prior_wait``; ``unit_front``.
+   * - C4
+     - A read whose setup phase falls in the last cycle of reset returned
+       zero without PSLVERR in the first cycle after reset.
+     - medium
+     - The read-data and PSLVERR capture flops run in reset too (they have
+       no reset, and reset values are what they capture).
+     - ``unit_regs`` (reads across reset); ``top_first_cycle``.
+   * - C5
+     - DESC_PUSH reached the queue one cycle after the write took effect, so
+       an opening vector waiting for its descriptor was joined and stamped one
+       cycle late.
+     - low
+     - The push is decoded in the access cycle.
+     - ``top_first_cycle``; ``unit_regs``.
+   * - C6
+     - The top-level bench switched every design assertion off from reset
+       until 32 cycles after it, exactly where the first-cycle accesses are
+       tested. With them on, the rank, merge, expansion, CORDIC and RAM checks
+       fired from a random start, and the lane phase check at each reset
+       release.
+     - high
+     - Every check uses the synchronized reset in ``disable iff`` and checks
+       datapath values only where a valid bit that reset clears marks them.
+       Units without reset check from an input to its output a fixed number of
+       cycles later. No bench switches assertions off, and the unit benches
+       run from a random start state.
+     - ``top_random_init``, ``top_reset_mid_packet``, ``top_first_cycle``
+       and every other test with all assertions on.
+   * - C7
+     - The overrun marker's 32-bit drop count wraps after 2^32 drops.
+     - low
+     - The count saturates at 2^32 - 1, for new and extended markers.
+     - ``unit_output`` (boundary cases: exact, one over, far over).
+   * - C8
+     - Reads of the flop arrays of non-power-of-two depth in the RAM wrappers
+       could pass the array end, and ``make elab`` only warned.
+     - low
+     - The read is guarded by the depth. ``make elab`` fails on any warning
+       that is not accepted with its reason, and none is accepted.
+     - ``make elab``.
+   * - C10
+     - The K-best level refused any configuration but K = 16, so the reduced
+       build did not elaborate, and no proof or reduced-size layout could
+       cover the lanes.
+     - medium
+     - The level, its parts, the engine, the survivor memory and the lane
+       take K (2 to 16) and the window (1 to K) from the configuration, with
+       the level latency fixed by it. The product is unchanged bit for bit.
+     - ``unit_kbest_k2``, ``unit_kbest_k4_w3``, ``unit_kbest_k8_w5``,
+       ``unit_lane_k2``, ``top_reduced``; ``make lint`` and ``make elab`` on
+       both builds.
+   * - C12
+     - The corner cases of the requirements (rank-deficient and zero-column
+       channels, full-scale inputs, exact ties, a 4x2 packet followed by a
+       mixed multi-user 4x4 packet) ran only in unit benches.
+     - medium
+     - Top-level tests bit-exact against the model, with the LLR signs checked
+       against the model's best path.
+     - ``top_rank_deficient``, ``top_saturation``, ``top_ties``,
+       ``top_shape_switch``.

@@ -227,7 +227,8 @@ module bb_tb
   endfunction
 
   // host-side state the monitor keeps for the model
-  bit                  time_loaded;
+  logic        [ 63:0] time_staged;
+  bit                  events_cleared;  // LAST_EVENT may outlive a cleared count and bit
   bb_desc_t            staged;
   int                  push_results      [        $];
   longint              status_base       [BB_EVENTS];
@@ -270,11 +271,13 @@ module bb_tb
     })
       REG_CTRL: begin
         // the model clears its own counts, STATUS keeps its bits
-        if (data[1])
+        if (data[1]) begin
+          events_cleared = 1'b1;
           for (int n = 0; n < BB_EVENTS; n++) begin
             if (bb_model_events(n) > status_base[n]) status_sticky[n] = 1'b1;
             status_base[n] = 0;
           end
+        end
         bb_model_enable(data);
       end
       REG_SETTINGS: begin
@@ -298,6 +301,7 @@ module bb_tb
         end
       end
       REG_STATUS: begin
+        if (data[BB_EVENTS-1:0] != 0) events_cleared = 1'b1;
         for (int n = 0; n < BB_EVENTS; n++)
         if (data[n]) begin
           status_base[n]   = bb_model_events(n);
@@ -305,10 +309,9 @@ module bb_tb
         end
       end
       REG_IRQ_ENABLE: irq_enable = data;
-      REG_TIME_CMD: begin
-        // the model's cycle numbers no longer match the time base
-        if (data[0]) time_loaded = 1'b1;
-      end
+      REG_TIME_LOAD_LO: time_staged[31:0] = data;
+      REG_TIME_LOAD_HI: time_staged[63:32] = data;
+      REG_TIME_CMD: if (data[0]) sb.time_load(cyc + 1, longint'(time_staged));
       default: ;
     endcase
   endfunction
@@ -316,7 +319,8 @@ module bb_tb
   function automatic void host_reset();
     staged        = '0;
     irq_enable    = '0;
-    time_loaded   = 1'b0;
+    time_staged   = '0;
+    events_cleared = 1'b0;
     for (int n = 0; n < BB_EVENTS; n++) begin
       status_base[n]   = 0;
       status_sticky[n] = 1'b0;
@@ -401,7 +405,6 @@ module bb_tb
 
       // received vectors
       if (rx_tvalid && rx_tready) begin
-        if (time_loaded) fail("vector accepted after a time base load");
         bb_model_rx_beat(rx_tdata, rx_tuser, rx_tlast, cyc);
         if (!rx_in_symbol) first_vector_cycle.push_back(cyc);
         rx_in_symbol = !rx_tlast;
@@ -689,7 +692,8 @@ module bb_tb
     apb_read(REG_LAST_EVENT, last_event);
     if (last_event[31:16] != 0 || last_event[7:4] != 0 || last_event[3:0] >= BB_EVENTS)
       fail($sformatf("LAST_EVENT %h has bad fields", last_event));
-    else if (status != 0 && known[last_event[3:0]] && counts_read[last_event[3:0]] == 0 &&
+    else if (!events_cleared && status != 0 && known[last_event[3:0]] &&
+             counts_read[last_event[3:0]] == 0 &&
              !status[last_event[3:0]])
       fail($sformatf("LAST_EVENT names %s, which never happened", event_names[last_event[3:0]]));
     wait_cycles(2);
@@ -735,6 +739,8 @@ module bb_tb
   endtask
 
   `include "bb_tb_tests.svh"
+  `include "bb_tb_cov.svh"
+  `include "bb_tb_random.svh"
 
   initial begin
     longint unsigned value;

@@ -1003,12 +1003,10 @@ task automatic test_first_cycle();
   int unsigned n_sc;
   n_sc = arg("NSC", 16);
 
-  // The design's assertions are on from the reset itself. The flagged
-  // opening vector and the channel wait in their slices for the descriptor,
-  // the a-priori beat waits for the vector.
+  // The flagged opening vector and the channel wait in their slices for the
+  // descriptor, the a-priori beat waits for the vector.
   p = new_packet(n_sc, 2, 2, '{1, 1, 0, 0});
   do_reset(2);
-  $asserton(0, u_dut);
   k = chan_tlast_cycles.size();
   p.chan_beats(beats, rng, full_rate());
   beats[0].at_cycle = 0;
@@ -1117,6 +1115,9 @@ task automatic run_test(input string name);
     "saturation":       test_saturation();
     "ties":             test_ties();
     "shape_switch":     test_shape_switch();
-    default:            $fatal(1, "FAIL: unknown test %s", name);
+    // random_<suffix>: one seed of the random test, the seed from +SEED
+    default:
+    if (name.len() > 7 && name.substr(0, 6) == "random_") test_random();
+    else $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask
