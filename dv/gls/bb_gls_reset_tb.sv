@@ -1,5 +1,4 @@
 // Reset of the block from an unknown start state, for netlists
-/* verilator lint_off UNUSEDSIGNAL */
 
 `ifndef BB_NETLIST
 `define BB_NETLIST bb_mimo_top_reduced
