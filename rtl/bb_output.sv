@@ -377,13 +377,15 @@ module bb_output
   end
 
   // stream out
+  // TLAST is gated by TVALID, so it is known from the first cycle after reset
+  // while the buffer and the bypass stage still hold unwritten data.
   entry_t presented;
 
   assign presented         = head0_valid ? head0 : s3_entry;
   assign m_axis_llr_tvalid = head0_valid || bypass;
   assign m_axis_llr_tdata  = presented.data;
   assign m_axis_llr_tuser  = presented.user;
-  assign m_axis_llr_tlast  = presented.last;
+  assign m_axis_llr_tlast  = m_axis_llr_tvalid && presented.last;
 
 `ifndef SYNTHESIS
   a_one_lane :

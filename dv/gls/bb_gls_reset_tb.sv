@@ -130,7 +130,8 @@ module bb_gls_reset_tb;
     unknown_cycles[index]++;
   endfunction
 
-  // In reset the ready and valid outputs are low, after it every output is known.
+  // In reset the ready and valid outputs are low. After it every control
+  // output is known, and the LLR payload whenever TVALID is high.
   always @(negedge clk) begin
     if (in_reset) begin
       if (reset_low !== '0)
@@ -146,8 +147,11 @@ module bb_gls_reset_tb;
       known(6, llr_tvalid);
       known(7, llr_tlast);
       known(8, prdata);
-      known(9, llr_tdata);
-      known(10, llr_tuser);
+      // TDATA and TUSER carry meaning only with TVALID high
+      if (llr_tvalid !== 1'b0) begin
+        known(9, llr_tdata);
+        known(10, llr_tuser);
+      end
     end
     cycle++;
   end
