@@ -7,20 +7,23 @@ PYTHON ?= python3
 include tools/tools.mk
 
 TOP      := bb_mimo_top
+REDUCED  := bb_mimo_top_reduced
 RTL_F    := rtl/bb_mimo_top.f
 MACRO_F  := rtl/macros/bb_macros.f
 LINT_CFG := rtl/bb_lint.vlt
 MODEL    := dv/model/bb_model.cpp dv/model/bb_model_dpi.cpp
 MACROS   := $(shell sed -n 's/^\(rtl\/macros\/.*\.sv\)$$/\1/p' $(MACRO_F))
 
-.PHONY: all lint test elab synth synth-level test-model clean
+.PHONY: all lint test elab synth synth-level synth-ingest synth-regs test-model clean
 all: lint test elab
 
 # ---------------------------------------------------------------------------
-# lint: Verilator and slang on every shipped build
+# lint: Verilator and slang on every shipped build, product and reduced
 lint:
 	verilator --lint-only -Wall $(LINT_CFG) -f $(RTL_F) -f $(MACRO_F) --top-module $(TOP)
 	slang --top $(TOP) -f $(RTL_F) -f $(MACRO_F)
+	verilator --lint-only -Wall $(LINT_CFG) -f $(RTL_F) -f $(MACRO_F) --top-module $(REDUCED)
+	slang --top $(REDUCED) -f $(RTL_F) -f $(MACRO_F)
 
 # ---------------------------------------------------------------------------
 # test: unit benches and top-level tests in the simulator
@@ -28,23 +31,32 @@ TAB := $(shell printf '\t')
 
 TEST_NAMES :=
 
-# unit benches
-TEST_NAMES += unit_ram unit_output unit_output_props unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_lane_units unit_lane
-TEST_CMD_unit_ram      = $(call sim_cmd,dv/ram/bb_ram_tb.f,,bb_ram_tb,$(SEED),+SEED=$(SEED))
-TEST_CMD_unit_output   = $(call sim_cmd,dv/back/bb_output_tb.f,,bb_output_tb,$(SEED),)
-TEST_CMD_unit_output_props = $(call sim_cmd,dv/formal/bb_output_formal_tb.f,,bb_output_formal_tb,$(SEED),)
-TEST_CMD_unit_regs     = $(call sim_cmd,dv/back/bb_regs_tb.f,,bb_regs_tb,$(SEED),)
-TEST_CMD_unit_front    = $(call sim_cmd,dv/front/front.f,,bb_front_tb,$(SEED),)
-TEST_CMD_unit_qr       = $(PYTHON) dv/qr/qr_ref.py --out $(BUILD)/test/qr && $(call sim_cmd,dv/qr/bb_qr_tb.f,,bb_qr_tb,$(SEED),+CASES=$(BUILD)/test/qr)
-TEST_CMD_unit_qr_exact = $(call sim_cmd,dv/qr_exact/bb_qr_exact_tb.f,$(MODEL),bb_qr_exact_tb,$(SEED),)
-TEST_CMD_unit_kbest    = mkdir -p $(BUILD)/test/kbest && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cases/kbest_engine.json $(BUILD)/test/kbest/cases.txt && $(call sim_cmd,dv/kbest/bb_kbest_engine_tb.f,,bb_kbest_engine_tb,$(SEED),+cases=$(BUILD)/test/kbest/cases.txt)
-TEST_CMD_unit_lane_units = $(call sim_cmd,dv/lane_units/lane_units.f,,bb_lane_units_tb,$(SEED),+cases=dv/tests/cases/lane_llr_traceback.hex)
-TEST_CMD_unit_lane     = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb,$(SEED),)
+# unit benches, each from a random start state of the units it tests
+TEST_NAMES += unit_ram unit_slice unit_output unit_output_props unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_kbest_k2 unit_kbest_k4_w3 unit_kbest_k8_w5 unit_lane_units unit_lane unit_lane_k2
+unit_init = $(call sim_random_init,$(SEED),$(1))
+TEST_CMD_unit_ram      = $(call sim_cmd,dv/ram/bb_ram_tb.f,,bb_ram_tb,$(SEED),+SEED=$(SEED) $(call unit_init,bb_ram_1p bb_ram_1r1w))
+TEST_CMD_unit_slice    = $(call sim_cmd,dv/slice/bb_axis_slice_tb.f,,bb_axis_slice_tb,$(SEED),$(call unit_init,bb_axis_slice))
+TEST_CMD_unit_output   = $(call sim_cmd,dv/back/bb_output_tb.f,,bb_output_tb,$(SEED),$(call unit_init,bb_output))
+TEST_CMD_unit_output_props = $(call sim_cmd,dv/formal/bb_output_formal_tb.f,,bb_output_formal_tb,$(SEED),$(call unit_init,bb_output))
+TEST_CMD_unit_regs     = $(call sim_cmd,dv/back/bb_regs_tb.f,,bb_regs_tb,$(SEED),$(call unit_init,bb_regs bb_timebase))
+TEST_CMD_unit_front    = $(call sim_cmd,dv/front/front.f,,bb_front_tb,$(SEED),$(call unit_init,bb_ingest bb_chan_mem bb_rotation))
+TEST_CMD_unit_qr       = $(PYTHON) dv/qr/qr_ref.py --out $(BUILD)/test/qr && $(call sim_cmd,dv/qr/bb_qr_tb.f,,bb_qr_tb,$(SEED),+CASES=$(BUILD)/test/qr $(call unit_init,bb_qr))
+TEST_CMD_unit_qr_exact = $(call sim_cmd,dv/qr_exact/bb_qr_exact_tb.f,$(MODEL),bb_qr_exact_tb,$(SEED),$(call unit_init,bb_qr))
+TEST_CMD_unit_kbest    = mkdir -p $(BUILD)/test/kbest && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cases/kbest_engine.json $(BUILD)/test/kbest/cases.txt && $(call sim_cmd,dv/kbest/bb_kbest_engine_tb.f,,bb_kbest_engine_tb,$(SEED),+cases=$(BUILD)/test/kbest/cases.txt $(call unit_init,bb_kbest_engine))
+# the engine at other sizes: $(call kbest_cmd,name,K,window)
+kbest_cmd = mkdir -p $(BUILD)/test/$(1) && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cases/kbest_engine.json $(BUILD)/test/$(1)/cases.txt --k $(2) --window $(3) && $(call sim_cmd,dv/kbest/bb_kbest_engine_tb.f,,bb_kbest_engine_tb,$(SEED),+cases=$(BUILD)/test/$(1)/cases.txt $(call sim_param,K_BEST=$(2) WINDOW=$(3)) $(call unit_init,bb_kbest_engine))
+TEST_CMD_unit_kbest_k2    = $(call kbest_cmd,kbest_k2,2,2)
+TEST_CMD_unit_kbest_k4_w3 = $(call kbest_cmd,kbest_k4_w3,4,3)
+TEST_CMD_unit_kbest_k8_w5 = $(call kbest_cmd,kbest_k8_w5,8,5)
+TEST_CMD_unit_lane_units = $(call sim_cmd,dv/lane_units/lane_units.f,,bb_lane_units_tb,$(SEED),+cases=dv/tests/cases/lane_llr_traceback.hex $(call unit_init,bb_lane))
+TEST_CMD_unit_lane     = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb,$(SEED),$(call unit_init,bb_lane))
+TEST_CMD_unit_lane_k2  = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb,$(SEED),$(call sim_param,K_BEST=2 WINDOW=2) $(call unit_init,bb_lane))
 
 # top-level tests
 TOP_TESTS := $(shell sed -n 's/^\([a-z_0-9]\+\).*/\1/p' dv/tb/bb_tests.txt)
 TEST_NAMES += $(addprefix top_,$(TOP_TESTS))
-top_cmd = $(call sim_cmd,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,$(MODEL),bb_tb,$(SEED),+TEST=$(1) $(if $(filter random-init,$(shell sed -n 's/^$(1)[[:space:]]\+//p' dv/tb/bb_tests.txt)),$(call sim_random_init,$(SEED),$(TOP))))
+top_marks = $(shell sed -n 's/^$(1)[[:space:]]\+//p' dv/tb/bb_tests.txt)
+top_cmd = $(call sim_cmd,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,$(MODEL),$(if $(filter reduced,$(call top_marks,$(1))),bb_tb_reduced,bb_tb),$(SEED),+TEST=$(1) $(filter +%,$(call top_marks,$(1))) $(if $(filter random-init,$(call top_marks,$(1))),$(call sim_random_init,$(SEED),$(TOP))))
 $(foreach test,$(TOP_TESTS),$(eval TEST_CMD_top_$(test) = $$(call top_cmd,$(test))))
 
 # The whole recipe is expanded before it runs, so the folder is made during
@@ -174,17 +186,113 @@ formal:
 	sby -f -j 8 --prefix $(BUILD)/formal/bb_output dv/formal/bb_output.sby
 
 # ---------------------------------------------------------------------------
-# elab: synthesis reads the whole design, no latch, loop or driver fault
+# elab: synthesis reads the whole design in both builds, no latch, loop or
+# driver fault, and no warning that tools/ does not accept with its reason
 elab: tools-check
-	$(call elab_cmd,$(TOP),$(MACROS),$(RTL_F))
+	$(elab_check) $(call elab_cmd,$(TOP),$(MACROS),$(RTL_F))
+	$(elab_check) $(call elab_cmd,$(REDUCED),$(MACROS),$(RTL_F))
 
 # ---------------------------------------------------------------------------
 # synthesis at 480 MHz, ASAP7 slow corner (outside CI)
+# The whole design is about ten million cells, so every distinct unit is
+# synthesized alone and the top is synthesized with the K-best levels as
+# black boxes. One level stands for all sixteen (synth-level).
+SDC          := syn/bb_mimo_top.sdc
+SYNTH_DIR    := $(BUILD)/synth
+SYNTH_UNITS  := bb_qr bb_rotation bb_chan_mem bb_output bb_ingest bb_desc_queue bb_regs \
+                bb_timebase bb_survivor_mem bb_llr_unit
+SYNTH_BOXES  := bb_kbest_level
+PORT_PATHS   := $(SYNTH_DIR)/$(TOP)/$(TOP).port_paths
+
+.PHONY: synth-units synth-top synth-ports synth-table
+# one synthesis at a time, also under make -j
 synth:
-	$(call synth_cmd,$(TOP),$(RTL_F),syn/bb_mimo_top.sdc,$(BUILD)/synth)
+	$(MAKE) synth-units
+	$(MAKE) synth-top
+	$(MAKE) synth-table
+	$(MAKE) synth-ports
+
+synth-units:
+	for unit in $(SYNTH_UNITS); do \
+	  $(call synth_cmd,$$unit,$(RTL_F),$(SDC),$(SYNTH_DIR)/$$unit) || exit 1; \
+	done
+
+synth-top:
+	$(call synth_cmd,$(TOP),$(RTL_F),$(SDC),$(SYNTH_DIR)/$(TOP),$(SYNTH_BOXES))
 
 synth-level:
-	$(call synth_cmd,bb_kbest_level,rtl/bb_kbest_level.f,syn/bb_mimo_top.sdc,$(BUILD)/synth_level)
+	$(call synth_cmd,bb_kbest_level,rtl/bb_kbest_level.f,$(SDC),$(BUILD)/synth_level)
+
+# figures of every summary found, the level's included if it was run
+synth-table:
+	@printf '%-18s %10s %10s %12s %10s %10s\n' unit cells registers 'area um2' 'slack ps' 'port paths'
+	@cat $(SYNTH_DIR)/*/*.summary $(wildcard $(BUILD)/synth_level/*.summary) | awk \
+	  '$$1 == "unit" { unit = $$2 } $$1 == "cells" { cells = $$2 } \
+	   $$1 == "registers" { regs = $$2 } $$1 == "area" { area = $$2 } \
+	   $$1 == "slack" { slack = $$2 } \
+	   $$1 == "port_paths" { printf "%-18s %10s %10s %12s %10s %10s\n", unit, cells, regs, area, slack, $$2 }'
+
+# no combinational path may run from an input port to an output port of the top
+synth-ports:
+	@test -f $(PORT_PATHS) || { echo "synth-ports: $(PORT_PATHS) is missing"; exit 1; }
+	@count=$$(sed -n 's/^paths \([0-9]*\)$$/\1/p' $(PORT_PATHS)); \
+	test -n "$$count" || { echo "synth-ports: $(PORT_PATHS) has no count"; exit 1; }; \
+	test "$$(grep -vc '^paths ' $(PORT_PATHS))" = "$$count" \
+	  || { echo "synth-ports: $(PORT_PATHS) does not match its count"; exit 1; }; \
+	if [ "$$count" != 0 ]; then \
+	  grep -v '^paths ' $(PORT_PATHS) | sed 's/^\([^ ]*\) \([^ ]*\)$$/  \1 -> \2/'; \
+	  echo "synth-ports: $$count input-to-output paths"; exit 1; \
+	fi; \
+	echo "synth-ports: no path from an input port to an output port"
+
+# ingest with its slices and queue, and the register block, each on its own
+synth-ingest:
+	$(call synth_cmd,bb_ingest,rtl/bb_ingest.f,syn/bb_mimo_top.sdc,$(BUILD)/synth_ingest)
+
+synth-regs:
+	$(call synth_cmd,bb_regs,rtl/bb_regs.f,syn/bb_mimo_top.sdc,$(BUILD)/synth_regs)
+
+# ---------------------------------------------------------------------------
+# gls: the synthesized netlist in the simulator from X, with the kit's cell
+# models (outside CI). The full design is about ten million cells, so the
+# reduced build stands in for it. The qpsk and reset benches also run on the
+# RTL, to tell a synthesis fault from a design one.
+GLS_TOP      ?= $(REDUCED)
+GLS_BENCH    := $(if $(filter $(REDUCED),$(GLS_TOP)),bb_tb_reduced,bb_tb)
+GLS_NSC      ?= 16
+GLS_DIR      := $(BUILD)/gls
+GLS_NETLIST  := $(GLS_DIR)/synth/$(GLS_TOP).v
+GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS    := $(wildcard $(GLS_CELL_DIR)/*_RVT_*.v) $(GLS_CELL_DIR)/empty.v
+GLS_PACKAGES := rtl/bb_pkg.sv rtl/bb_qr_pkg.sv rtl/bb_kbest_pkg.sv
+GLS_QPSK     := +TEST=qpsk_4x2 +NSC=$(GLS_NSC)
+
+gls_cmd = $(call gls_sim_cmd,$(1),$(GLS_PACKAGES) $(GLS_NETLIST) $(2),$(3),$(SEED),$(4),$(GLS_CELLS) $(MACROS),BB_NETLIST=$(GLS_TOP))
+
+GLS_TESTS := gls_qpsk_4x2 gls_reset_x gls_rtl_qpsk_4x2 gls_rtl_reset_x $(if $(filter $(REDUCED),$(GLS_TOP)),gls_reduced)
+TEST_CMD_gls_qpsk_4x2     = $(call gls_cmd,dv/tb/bb_tb.f,$(MODEL),$(GLS_BENCH),$(GLS_QPSK))
+TEST_CMD_gls_reduced      = $(call gls_cmd,dv/tb/bb_tb.f,$(MODEL),$(GLS_BENCH),+TEST=reduced)
+TEST_CMD_gls_reset_x      = $(call gls_cmd,,dv/gls/bb_gls_reset_tb.sv,bb_gls_reset_tb,)
+TEST_CMD_gls_rtl_qpsk_4x2 = $(call sim_cmd,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,$(MODEL),$(GLS_BENCH),$(SEED),$(GLS_QPSK))
+TEST_CMD_gls_rtl_reset_x  = $(call sim_cmd,$(RTL_F) $(MACRO_F),dv/gls/bb_gls_reset_tb.sv,bb_gls_reset_tb,$(SEED),$(call sim_define,BB_NETLIST=$(GLS_TOP)))
+
+.PHONY: gls gls-cells
+gls: tools-check gls-cells $(GLS_NETLIST) $(GLS_DIR)/tests.list
+	$(PYTHON) dv/run_suite.py --list $(GLS_DIR)/tests.list --known dv/known_failures.txt --jobs 2 \
+	  --logs $(GLS_DIR)/test $(if $(ONLY),--only '$(ONLY)')
+
+gls-cells:
+	@test -n "$(FLOW_HOME)" && test -f $(GLS_CELL_DIR)/empty.v && test -n "$(filter-out $(GLS_CELL_DIR)/empty.v,$(GLS_CELLS))" \
+	  || { echo "gls: no cell models in '$(GLS_CELL_DIR)', FLOW_HOME must name the flow scripts"; exit 1; }
+
+# one synthesis at the slow corner, redone when the RTL or the constraints change
+$(GLS_NETLIST): $(shell cat $(RTL_F)) $(SDC)
+	$(call synth_cmd,$(GLS_TOP),$(RTL_F),$(SDC),$(GLS_DIR)/synth) || { rm -f $@; exit 1; }
+
+$(GLS_DIR)/tests.list: FORCE
+	$(shell mkdir -p $(GLS_DIR))
+	$(file > $@,# generated by the Makefile)
+	$(foreach name,$(GLS_TESTS),$(file >> $@,$(name)$(TAB)$(TEST_CMD_$(name))))
 
 # ---------------------------------------------------------------------------
 # accuracy: RTL bit error rate against the float K-best (outside CI)

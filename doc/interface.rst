@@ -274,10 +274,9 @@ and counted (FRAMING_DROP). Within an open packet, beats are placed by count,
 and the subcarrier and column fields of beats after the first are not checked.
 
 The sorted QR accepts one matrix every second cycle, so with N_s = 1 the
-channel input is held off to one beat every second cycle. A one-beat buffer
-in front of the QR lets the first two beats of a burst pass in consecutive
-cycles. The last QR row of a
-packet is written within 2 N_sc + 200 cycles of its last channel beat, and
+channel input is held off to one beat every second cycle. The input slice and
+a one-beat buffer in front of the QR let the first three beats of a burst pass
+the port in consecutive cycles. The last QR row of a packet is written within 2 N_sc + 200 cycles of its last channel beat, and
 then the bank is READY.
 
 Length errors raise CHANNEL_LENGTH:
@@ -305,7 +304,7 @@ TREADY low. Within an open packet, symbols are delimited by TLAST, and the
 packet is finished after N_sym TLASTs. TUSER symbol and packet id are carried
 to the output but not checked after the opening vector.
 
-Each vector is checked when it is accepted:
+Each vector is checked when it is joined:
 
 * subcarrier index not below N_sc: zero LLRs, index error flag, INDEX_ERROR;
 * the packet's channel rows for this subcarrier are not written (bank not
@@ -339,7 +338,9 @@ A vector without the flag never waits for the a-priori input. Beats on
 
 While no a-priori beat is at the join, a flagged vector waits, for at most
 PRIOR_WAIT cycles (register 0x00C, W below). The wait is counted in the
-edges at which the vector is at the join and no a-priori beat is. Edges at
+edges at which the vector is at the join and no a-priori beat is, also while
+the vector is held for another reason (an opening vector waiting for its
+descriptor, or enable low). Edges at
 which an older beat is dropped are not counted, and the count starts again
 for every vector. At the edge where the count would exceed W, the vector is
 joined alone with zero a-priori LLRs, the a-priori error flag and
@@ -386,6 +387,14 @@ timestamp: the value of the time base in the vector's input cycle (see Input
 slices), which is the cycle of its port transfer unless it waited at the join.
 TLAST copies the input TLAST of the vector.
 
+The timestamp is formed when the vector is written into the output buffer,
+132 cycles after its input cycle, as the time base value in that cycle minus
+132. Without a time base load in between this is the time base of the input
+cycle. A vector in flight while the time base is loaded carries a timestamp in
+the loaded count: with a load to value V taking effect in cycle c, a vector
+whose input cycle is t < c and whose buffer write cycle t + 132 is at or after
+c is stamped V + (t + 132 - c) - 132.
+
 Latency
 ~~~~~~~
 
@@ -417,8 +426,9 @@ symbol's TLAST vector (dropped too) a marker is due:
   when the newest entry is data or the newest marker is being presented.
 
 A marker beat has TLAST high, the marker flag, subcarrier 0, the last
-affected packet id and symbol in TUSER, and as timestamp the input cycle of
-the TLAST vector that closed it (of the last one, if extended). Its TDATA is:
+affected packet id and symbol in TUSER, and as timestamp that of the TLAST
+vector that closed it (of the last one, if extended), formed as for a data
+beat. Its TDATA is:
 
 .. list-table::
    :header-rows: 1

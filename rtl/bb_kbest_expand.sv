@@ -7,29 +7,31 @@ module bb_kbest_expand
   import bb_pkg::*;
   import bb_kbest_pkg::*;
 #(
-    parameter bb_cfg_t CFG = BB_CFG_PRODUCT
+    parameter bb_cfg_t CFG    = BB_CFG_PRODUCT,
+    parameter type     cand_t = bb_kbest_cand_t
 ) (
-    input  logic                                            clk,
+    input  logic                                           clk,
     // slice stage
-    input  logic                                            in_valid,
-    input  logic           [            3:0]                in_parent,
-    input  logic signed    [   BB_RES_W-1:0]                in_b,
-    input  logic           [BB_METRIC_W-1:0]                in_c,
-    input  logic           [BB_METRIC_W-1:0]                in_a,
-    input  logic           [            2:0]                in_bits,       // bits per axis, 1..5
-    input  logic                                            in_zero_diag,
-    input  logic                                            in_pass,
-    input  logic           [  KB_POINTS-1:0][KB_MULT_W-1:0] in_thresh,     // r * i
+    input  logic                                           in_valid,
+    input  logic        [$clog2(CFG.k)-1:0]                in_parent,
+    input  logic signed [     BB_RES_W-1:0]                in_b,
+    input  logic        [  BB_METRIC_W-1:0]                in_c,
+    input  logic        [  BB_METRIC_W-1:0]                in_a,
+    input  logic        [              2:0]                in_bits,       // bits per axis, 1..5
+    input  logic                                           in_zero_diag,
+    input  logic                                           in_pass,
+    input  logic        [    KB_POINTS-1:0][KB_MULT_W-1:0] in_thresh,     // r * i
     // residual stage
-    input  logic           [     KB_ODD-1:0][KB_MULT_W-1:0] res_odd,       // r * (2o + 1)
-    input  logic           [  KB_POINTS-1:0][  KB_PI_W-1:0] res_pi,
-    input  logic           [            2:0]                res_scale,
+    input  logic        [       KB_ODD-1:0][KB_MULT_W-1:0] res_odd,       // r * (2o + 1)
+    input  logic        [    KB_POINTS-1:0][  KB_PI_W-1:0] res_pi,
+    input  logic        [              2:0]                res_scale,
     // metric stage
-    input  logic                                            met_linf,
-    output bb_kbest_cand_t [ CFG.window-1:0]                out_cand
+    input  logic                                           met_linf,
+    output cand_t       [   CFG.window-1:0]                out_cand
 );
 
   localparam int unsigned Children = CFG.window;
+  localparam int unsigned ParentW = $clog2(CFG.k);
   localparam int unsigned Thresh = 2 * KB_POINTS - 1;
   localparam int unsigned CountW = $clog2(Thresh + 1);
   localparam int unsigned CmpW = KB_MULT_W + 1;
@@ -128,7 +130,7 @@ module bb_kbest_expand
     end
   end
 
-  logic        [            3:0]           s1_parent;
+  logic        [    ParentW-1:0]           s1_parent;
   logic signed [   BB_RES_W-1:0]           s1_b;
   logic        [BB_METRIC_W-1:0]           s1_c;
   logic        [BB_METRIC_W-1:0]           s1_a;
@@ -177,7 +179,7 @@ module bb_kbest_expand
     end
   end
 
-  logic [            3:0]                  s2_parent;
+  logic [    ParentW-1:0]                  s2_parent;
   logic [BB_METRIC_W-1:0]                  s2_c;
   logic [   Children-1:0][       IdxW-1:0] s2_p;
   logic [   Children-1:0]                  s2_valid;
@@ -206,7 +208,7 @@ module bb_kbest_expand
     end
   end
 
-  logic [            3:0]                  s3_parent;
+  logic [    ParentW-1:0]                  s3_parent;
   logic [BB_METRIC_W-1:0]                  s3_c;
   logic [   Children-1:0][       IdxW-1:0] s3_p;
   logic [   Children-1:0]                  s3_valid;
@@ -227,7 +229,7 @@ module bb_kbest_expand
   // ---------------------------------------------------------------- metric
   // With l2, usat20(usat20(c + dc) + a') equals usat20(c + a' + dc) because
   // a' is never negative, so the key is one add after the square.
-  bb_kbest_cand_t [Children-1:0] cand;
+  cand_t [Children-1:0] cand;
 
   always_comb begin
     for (int j = 0; j < Children; j++) begin
@@ -261,38 +263,32 @@ module bb_kbest_expand
   end
 
 `ifndef SYNTHESIS
+  // The unit has no reset, so each check follows one parent from the input
+  // to its children four cycles later and holds from any start state.
   localparam int unsigned Stages = 4;
 
-  logic [Stages-1:0]                  check_valid;
   logic [Stages-1:0][BB_METRIC_W-1:0] check_c;
   logic [Stages-1:0][BB_METRIC_W-1:0] check_a;
 
   always_ff @(posedge clk) begin
-    check_valid <= {check_valid[Stages-2:0], in_valid};
-    check_c     <= {check_c[Stages-2:0], in_c};
-    check_a     <= {check_a[Stages-2:0], in_a};
+    check_c <= {check_c[Stages-2:0], in_c};
+    check_a <= {check_a[Stages-2:0], in_a};
   end
-
-  logic [BB_METRIC_W-1:0] s4_c_parent;
-  logic [BB_METRIC_W-1:0] s4_a_parent;
-
-  assign s4_c_parent = check_c[Stages-1];
-  assign s4_a_parent = check_a[Stages-1];
 
   // metrics never decrease from parent to child
   for (genvar j = 0; j < Children; j++) begin : g_monotone
     assert property (@(posedge clk)
-                     check_valid[Stages-1] && !out_cand[j].invalid |-> out_cand[j].c >= s4_c_parent)
+                     in_valid |-> ##Stages out_cand[j].invalid || out_cand[j].c >= check_c[Stages-1])
     else $error("child channel metric below its parent");
     assert property (@(posedge clk)
-                     check_valid[Stages-1] && !out_cand[j].invalid |-> out_cand[j].a >= s4_a_parent)
+                     in_valid |-> ##Stages out_cand[j].invalid || out_cand[j].a >= check_a[Stages-1])
     else $error("child a-priori metric below its parent");
-    assert property (@(posedge clk) !check_valid[Stages-1] |-> out_cand[j].invalid)
+    assert property (@(posedge clk) !in_valid |-> ##Stages out_cand[j].invalid)
     else $error("child of an invalid parent");
   end
 
   // a valid parent always has its first child
-  assert property (@(posedge clk) check_valid[Stages-1] |-> !out_cand[0].invalid)
+  assert property (@(posedge clk) in_valid |-> ##Stages !out_cand[0].invalid)
   else $error("valid parent without children");
 `endif
 

@@ -200,7 +200,9 @@ module bb_output
   assign held = occupancy - OCC_W'(pop);
   assign drop = s3_valid && (affected || (held > OCC_W'(DATA_LIMIT)));
   assign keep = s3_valid && !drop;
-  assign bypass = keep && (occupancy == '0);
+  // An empty buffer has no head to pop, so the bypass leaves TREADY out and
+  // TVALID has no path from it.
+  assign bypass = s3_valid && !affected && (occupancy == '0);
   assign append_data = keep && !(bypass && m_axis_llr_tready);
   assign marker_due = drop && s3_entry.last;
 
@@ -212,14 +214,25 @@ module bb_output
   assign new_marker = marker_due && !extend;
   assign append = append_data || new_marker;
 
+  // Drop counts saturate at 2^32 - 1: the carry out of a sum forces all ones.
+  function automatic logic [COUNT_W-1:0] saturate(input logic [COUNT_W:0] sum);
+    return sum[COUNT_W-1:0] | {COUNT_W{sum[COUNT_W]}};
+  endfunction
+
+  logic [COUNT_W:0] symbol_total;
+  logic [COUNT_W:0] extended_total;
+
+  assign symbol_total   = {1'b0, symbol_drops} + (COUNT_W + 1)'(1);
+  assign extended_total = {1'b0, marker.count} + {1'b0, symbol_drops} + (COUNT_W + 1)'(1);
+
   always_comb begin
     marker_next = marker;
     if (new_marker) begin
-      marker_next.count        = symbol_drops + COUNT_W'(1);
+      marker_next.count        = saturate(symbol_total);
       marker_next.first_pkt    = affected ? symbol_first_pkt : s3_entry.user.pkt_id;
       marker_next.first_symbol = affected ? symbol_first_symbol : s3_entry.user.symbol;
     end else if (extend) begin
-      marker_next.count = marker.count + symbol_drops + COUNT_W'(1);
+      marker_next.count = saturate(extended_total);
     end
     if (marker_due) begin
       marker_next.last_pkt    = s3_entry.user.pkt_id;
@@ -291,6 +304,7 @@ module bb_output
       .DEPTH(SLOTS)
   ) u_skid_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (to_ram || (extend && tail_in_ram)),
       .wr_addr(to_ram ? write_addr : tail_addr),
       .wr_data(to_ram ? append_word : marker_word),
@@ -335,7 +349,7 @@ module bb_output
       symbol_drops <= '0;
     end else if (drop) begin
       affected     <= !s3_entry.last;
-      symbol_drops <= s3_entry.last ? '0 : symbol_drops + COUNT_W'(1);
+      symbol_drops <= s3_entry.last ? '0 : saturate(symbol_total);
     end
   end
 
@@ -363,30 +377,21 @@ module bb_output
   end
 
   // stream out
+  // TLAST is gated by TVALID, so it is known from the first cycle after reset
+  // while the buffer and the bypass stage still hold unwritten data.
   entry_t presented;
 
   assign presented         = head0_valid ? head0 : s3_entry;
   assign m_axis_llr_tvalid = head0_valid || bypass;
   assign m_axis_llr_tdata  = presented.data;
   assign m_axis_llr_tuser  = presented.user;
-  assign m_axis_llr_tlast  = presented.last;
+  assign m_axis_llr_tlast  = m_axis_llr_tvalid && presented.last;
 
 `ifndef SYNTHESIS
-  // Checks start two cycles after reset, so that $past and |=> never
-  // compare against the state held in reset.
-  logic [1:0] assert_armed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_armed <= '0;
-    end else begin
-      assert_armed <= {assert_armed[0], 1'b1};
-    end
-  end
   a_one_lane :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) !(lane0_valid && lane1_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(lane0_valid && lane1_valid));
   a_stable :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
                    m_axis_llr_tvalid && !m_axis_llr_tready |=> m_axis_llr_tvalid
                    && $stable(
       m_axis_llr_tdata
@@ -396,21 +401,26 @@ module bb_output
       m_axis_llr_tlast
   ));
   a_occupancy_bound :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) occupancy <= OCC_W'(SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= OCC_W'(SLOTS));
   a_occupancy_parts :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) occupancy == OCC_W'(head0_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy == OCC_W'(head0_valid)
                    + OCC_W'(head1_valid) + OCC_W'(read_pending) + ram_count);
   a_head_first :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) !head0_valid |-> occupancy == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !head0_valid |-> occupancy == '0);
   a_data_room :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) append_data |-> held <= OCC_W'(DATA_LIMIT));
+  assert property (@(posedge clk) disable iff (!rst_n) append_data |-> held <= OCC_W'(DATA_LIMIT));
   a_marker_room :
-  assert property (@(posedge clk) disable iff (!assert_armed[1]) new_marker |-> held < OCC_W'(SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n) new_marker |-> held < OCC_W'(SLOTS));
   a_marker_last :
-  assert property (@(posedge clk) disable iff (!assert_armed[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
                    m_axis_llr_tvalid && m_axis_llr_tuser.flags.marker |-> m_axis_llr_tlast);
+  // Reset clears TVALID at once. A simulation that starts in reset clears the
+  // registers only at the first clock edge, so the second check starts one
+  // edge into the reset and the first covers a reset that falls later.
+  a_no_valid_at_reset :
+  assert property (@(posedge clk) $fell(rst_n) |-> !m_axis_llr_tvalid);
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_llr_tvalid);
+  assert property (@(posedge clk) !rst_n |=> rst_n || !m_axis_llr_tvalid);
 `endif
 
 endmodule

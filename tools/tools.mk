@@ -6,13 +6,28 @@ TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 # simulation: $(call sim_cmd,file lists,C++ sources,top,seed,plusargs)
 sim_cmd = poppy sim $(foreach list,$(1),-f $(list)) $(2) --top $(3) --seed $(4) $(5)
 
-# random start state of the named module, drawn from the seed
-sim_random_init = --two-state=random:$(1) --two-state-module $(2)
+# parameters of the simulation top: $(call sim_param,NAME=VALUE ...)
+sim_param = $(foreach assignment,$(1),-G $(assignment))
+
+# random start state of the named modules, drawn from the seed
+sim_random_init = --two-state=random:$(1) $(foreach module,$(2),--two-state-module $(module))
+
+# macros of the simulation: $(call sim_define,NAME=VALUE ...)
+sim_define = $(foreach define,$(1),-D $(define))
+
+# Netlist simulation from X with the kit's cell models, their specify blocks
+# off: $(call gls_sim_cmd,file lists,sources,top,seed,plusargs,cell models,defines)
+# The cell models set their own timescale, so the bench gets the same one.
+gls_sim_cmd = poppy sim -nospecify --timescale 1ns/10ps $(call sim_define,$(7)) \
+  $(foreach cell,$(6),-v $(cell)) $(foreach list,$(1),-f $(list)) $(2) --top $(3) --seed $(4) $(5)
 
 # synthesis lint of the whole design: $(call elab_cmd,top,trusted model files,file list)
 elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches $(foreach model,$(2),--ours $(model)) -f $(3)
 
-# synthesis: $(call synth_cmd,top,file list,sdc,output folder,extra)
+# runs a lint command and fails on a warning not listed in elab_accepted.txt with its reason
+elab_check = $(or $(PYTHON),python3) $(TOOLS_DIR)/elab_check.py --accepted $(TOOLS_DIR)/elab_accepted.txt --
+
+# synthesis: $(call synth_cmd,top,file list,sdc,output folder,black-box modules)
 synth_cmd = bash $(TOOLS_DIR)/synth.sh $(1) $(2) $(3) $(4) $(5)
 
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
