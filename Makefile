@@ -97,19 +97,21 @@ vlt_build = verilator $(VLT_FLAGS) $(5) --top-module $(3) -o $(3) --Mdir $(1) \
   $(foreach list,$(2),-f $(list)) $(4) -CFLAGS -I$(CURDIR)/dv/model && \
   $(MAKE) -C $(1) -f V$(3).mk -j $(VLT_JOBS) OPT_FAST=$(VLT_OPT) OPT_SLOW=-O0 $(3)
 
-# $(call vlt_bench,bench,file lists,top,C++ sources)
+# $(call vlt_bench,bench,file lists,top,C++ sources,top parameters)
 define vlt_bench
 VLT_BENCHES += $(1)
 VLT_TOP_$(1) := $(3)
 $$(VLT_DIR)/$(1)/$(3): $$(VLT_SOURCES)
-	$$(call vlt_build,$$(VLT_DIR)/$(1),$(2),$(3),$(4),)
+	$$(call vlt_build,$$(VLT_DIR)/$(1),$(2),$(3),$(4),$(addprefix -G,$(5)))
 $$(COV_DIR)/$(1)/$(3): $$(VLT_SOURCES)
-	$$(call vlt_build,$$(COV_DIR)/$(1),$(2),$(3),$(4),$$(COV_FLAGS))
+	$$(call vlt_build,$$(COV_DIR)/$(1),$(2),$(3),$(4),$(addprefix -G,$(5)) $$(COV_FLAGS))
 endef
 
 VLT_BENCHES :=
 $(eval $(call vlt_bench,top,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,bb_tb,$(MODEL)))
+$(eval $(call vlt_bench,top_reduced,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,bb_tb_reduced,$(MODEL)))
 $(eval $(call vlt_bench,unit_ram,dv/ram/bb_ram_tb.f,bb_ram_tb,))
+$(eval $(call vlt_bench,unit_slice,dv/slice/bb_axis_slice_tb.f,bb_axis_slice_tb,))
 $(eval $(call vlt_bench,unit_output,dv/back/bb_output_tb.f,bb_output_tb,))
 $(eval $(call vlt_bench,unit_output_props,dv/formal/bb_output_formal_tb.f,bb_output_formal_tb,))
 $(eval $(call vlt_bench,unit_regs,dv/back/bb_regs_tb.f,bb_regs_tb,))
@@ -117,13 +119,18 @@ $(eval $(call vlt_bench,unit_front,dv/front/front.f,bb_front_tb,))
 $(eval $(call vlt_bench,unit_qr,dv/qr/bb_qr_tb.f,bb_qr_tb,))
 $(eval $(call vlt_bench,unit_qr_exact,dv/qr_exact/bb_qr_exact_tb.f,bb_qr_exact_tb,$(MODEL)))
 $(eval $(call vlt_bench,unit_kbest,dv/kbest/bb_kbest_engine_tb.f,bb_kbest_engine_tb,))
+$(eval $(call vlt_bench,unit_kbest_k2,dv/kbest/bb_kbest_engine_tb.f,bb_kbest_engine_tb,,K_BEST=2 WINDOW=2))
+$(eval $(call vlt_bench,unit_kbest_k4_w3,dv/kbest/bb_kbest_engine_tb.f,bb_kbest_engine_tb,,K_BEST=4 WINDOW=3))
+$(eval $(call vlt_bench,unit_kbest_k8_w5,dv/kbest/bb_kbest_engine_tb.f,bb_kbest_engine_tb,,K_BEST=8 WINDOW=5))
 $(eval $(call vlt_bench,unit_lane_units,dv/lane_units/lane_units.f,bb_lane_units_tb,))
 $(eval $(call vlt_bench,unit_lane,dv/lane/bb_lane_tb.f,bb_lane_tb,$(MODEL)))
-VLT_UNITS := $(filter-out top,$(VLT_BENCHES))
+$(eval $(call vlt_bench,unit_lane_k2,dv/lane/bb_lane_tb.f,bb_lane_tb,$(MODEL),K_BEST=2 WINDOW=2))
+VLT_UNITS := $(filter unit_%,$(VLT_BENCHES))
 
 # run commands: $(call vlt_run_<test>,build folder,case folder,plusargs)
 vlt_bin = timeout $(VLT_LIMIT) $(1)/$(2)/$(VLT_TOP_$(2)) +verilator+seed+$(SEED)
 vlt_run_unit_ram          = $(call vlt_bin,$(1),unit_ram) +SEED=$(SEED) $(3)
+vlt_run_unit_slice        = $(call vlt_bin,$(1),unit_slice) $(3)
 vlt_run_unit_output       = $(call vlt_bin,$(1),unit_output) $(3)
 vlt_run_unit_output_props = $(call vlt_bin,$(1),unit_output_props) $(3)
 vlt_run_unit_regs         = $(call vlt_bin,$(1),unit_regs) $(3)
@@ -131,10 +138,15 @@ vlt_run_unit_front        = $(call vlt_bin,$(1),unit_front) $(3)
 vlt_run_unit_qr           = $(PYTHON) dv/qr/qr_ref.py --out $(2)/qr && $(call vlt_bin,$(1),unit_qr) +CASES=$(2)/qr $(3)
 vlt_run_unit_qr_exact     = $(call vlt_bin,$(1),unit_qr_exact) $(3)
 vlt_run_unit_kbest        = mkdir -p $(2)/kbest && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cases/kbest_engine.json $(2)/kbest/cases.txt && $(call vlt_bin,$(1),unit_kbest) +cases=$(2)/kbest/cases.txt $(3)
+vlt_kbest = mkdir -p $(2)/$(3) && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cases/kbest_engine.json $(2)/$(3)/cases.txt --k $(4) --window $(5) && $(call vlt_bin,$(1),unit_$(3)) +cases=$(2)/$(3)/cases.txt
+vlt_run_unit_kbest_k2     = $(call vlt_kbest,$(1),$(2),kbest_k2,2,2) $(3)
+vlt_run_unit_kbest_k4_w3  = $(call vlt_kbest,$(1),$(2),kbest_k4_w3,4,3) $(3)
+vlt_run_unit_kbest_k8_w5  = $(call vlt_kbest,$(1),$(2),kbest_k8_w5,8,5) $(3)
 vlt_run_unit_lane_units   = $(call vlt_bin,$(1),unit_lane_units) +cases=dv/tests/cases/lane_llr_traceback.hex $(3)
 vlt_run_unit_lane         = $(call vlt_bin,$(1),unit_lane) $(3)
+vlt_run_unit_lane_k2      = $(call vlt_bin,$(1),unit_lane_k2) $(3)
 vlt_top_args = $(shell sed -n 's/^$(1)[[:space:]]\+//p' dv/tb/bb_tests.txt)
-$(foreach test,$(TOP_TESTS),$(eval vlt_run_top_$(test) = $$(call vlt_bin,$$(1),top) +TEST=$(test) \
+$(foreach test,$(TOP_TESTS),$(eval vlt_run_top_$(test) = $$(call vlt_bin,$$(1),$(if $(filter reduced,$(call vlt_top_args,$(test))),top_reduced,top)) +TEST=$(test) \
   $$(filter +%,$$(call vlt_top_args,$(test))) $$(if $$(filter random-init,$$(call vlt_top_args,$(test))),+verilator+rand+reset+2) $$(3)))
 # the long top-level tests start first, so that they set the run time
 VLT_LONG  := top_full_rate_4096 top_qr_time top_stall_tolerance
