@@ -1036,14 +1036,10 @@ module bb_lane_tb #(
       level_latency[s] = -1;
       level_latency_bad[s] = 0;
     end
-    // The datapath has no reset, so its checks wait until the pipelines have
-    // flushed. A two-state start (Verilator) fires them otherwise.
-    $assertoff(0, dut);
     // Release reset just after a rising edge, as the reset synchronizer does
     repeat (reset_cycles) @(posedge clk);
     rst_n <= 1'b1;
-    repeat (32) @(negedge clk);
-    $asserton(0, dut);
+    repeat (4) @(negedge clk);
 
     exact_ties();
     contrary_prior_1024();
