@@ -218,16 +218,11 @@ module bb_kbest_engine_tb #(
     if (!$value$plusargs("gaps=%d", seed)) seed = 1;
     load(path);
 
-    // The datapath has no reset, so its checks wait until the pipelines have
-    // flushed. A two-state start (Verilator) fires them otherwise.
-    $assertoff(0, dut);
     rst_n    = 1'b0;
     in_valid = 1'b0;
     in_req   = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    repeat (32) @(posedge clk);
-    $asserton(0, dut);
 
     // vectors go in phase-low cycles
     v = 0;
