@@ -1094,6 +1094,7 @@ task automatic test_first_cycle();
 endtask
 
 `include "bb_tb_corner.svh"
+`include "bb_tb_holes.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -1115,6 +1116,7 @@ task automatic run_test(input string name);
     "saturation":       test_saturation();
     "ties":             test_ties();
     "shape_switch":     test_shape_switch();
+    "coverage_holes":   test_coverage_holes();
     // random_<suffix>: one seed of the random test, the seed from +SEED
     default:
     if (name.len() > 7 && name.substr(0, 6) == "random_") test_random();
