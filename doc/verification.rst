@@ -208,6 +208,11 @@ Features against tests
    * - one vector per clock
      - ``top_full_rate_4096``
      -
+   * - a READY bank released before any vector read it (data side skip,
+       vectors past N_sc), one-vector symbols, modulation codes above 4 on
+       present and absent streams
+     - ``top_coverage_holes``
+     -
 
 Running the suite
 -----------------
