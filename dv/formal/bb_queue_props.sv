@@ -1,0 +1,194 @@
+// Descriptor ownership by the two sides, bound into bb_desc_queue
+module bb_queue_props #(
+    parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
+    // width of one queue entry: the descriptor, the tag, then FLAG_W flags
+    parameter int unsigned ENTRY_W = 1,
+    localparam int unsigned DEPTH = CFG.desc_depth,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned TAG_W = $clog2(2 * DEPTH),
+    localparam int unsigned IDX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              desc_push,
+    input bb_pkg::bb_desc_t                  desc,
+    input logic   [  DEPTH-1:0]              valid_q,
+    input logic   [  DEPTH-1:0][ENTRY_W-1:0] entry_q,
+    input logic   [COUNT_W-1:0]              count_q,
+    input logic                              chan_take,
+    input logic                              chan_hit,
+    input logic   [  IDX_W-1:0]              chan_idx,
+    input logic   [  DEPTH-1:0]              chan_skip,
+    input logic                              chan_take_drop,
+    input logic                              chan_take_bank,
+    input logic                              data_take,
+    input logic                              data_hit,
+    input logic   [  IDX_W-1:0]              data_idx,
+    input logic   [  DEPTH-1:0]              data_skip,
+    input logic                              data_finish,
+    input logic                              data_release,
+    input logic   [  TAG_W-1:0]              data_release_tag,
+    input logic   [        1:0]              bank_release,
+    input logic   [  DEPTH-1:0]              leave
+);
+
+  import bb_pkg::*;
+
+  localparam int unsigned FLAG_W = 17;
+  localparam int unsigned DESC_W = $bits(bb_desc_t);
+  // flag positions from the low end of an entry
+  localparam int unsigned DATA_DONE_BIT = 12;
+  localparam int unsigned DATA_RELEASED_BIT = 11;
+
+  // The entry is passed as bits, because a bind cannot name the queue's own
+  // entry type. A changed entry layout stops the elaboration here.
+  if (ENTRY_W != DESC_W + TAG_W + FLAG_W) begin : g_bad_entry
+    $error("bb_queue_props: entry of %0d bits does not match its layout", ENTRY_W);
+  end
+
+  // a push the specification accepts
+  logic desc_valid;
+  logic push_taken;
+
+  always_comb begin
+    desc_valid = (desc.n_sc != '0) && (desc.n_sc <= BB_NSC_W'(CFG.subcarriers)) &&
+        (desc.n_sym != '0) && (desc.n_streams != '0) && (desc.n_streams <= 3'(BB_STREAMS));
+    for (int j = 0; j < BB_STREAMS; j++) begin
+      if ((3'(j) < desc.n_streams) && (desc.mods[j] > BB_MOD_W'(BB_QAM1024))) begin
+        desc_valid = 1'b0;
+      end
+    end
+  end
+
+  assign push_taken = desc_push && (count_q < COUNT_W'(DEPTH)) && desc_valid;
+
+  // Our own record of every queued descriptor. It follows the queue's
+  // compaction, because tags can repeat among the entries.
+  typedef struct packed {
+    bb_desc_t desc;
+    logic     chan_seen;
+    logic     chan_done;
+    logic     bank_held;
+    logic     bank;
+    logic     data_seen;
+    logic     data_open;
+    logic     data_done;
+  } record_t;
+
+  logic    [DEPTH-1:0] shadow_valid_q;
+  record_t [DEPTH-1:0] shadow_q;
+  record_t [DEPTH-1:0] shadow_upd;
+  logic    [DEPTH-1:0] shadow_valid_next;
+  record_t [DEPTH-1:0] shadow_next;
+
+  // what each side does to each entry in this cycle
+  logic [DEPTH-1:0] reached_twice;
+  logic [DEPTH-1:0] left_early;
+  logic [DEPTH-1:0] release_match;
+
+  always_comb begin
+    for (int s = 0; s < DEPTH; s++) begin
+      logic chan_hit_here;
+      logic data_hit_here;
+      logic chan_reach;
+      logic data_reach;
+      chan_hit_here = chan_hit && (chan_idx == IDX_W'(s));
+      data_hit_here = data_hit && (data_idx == IDX_W'(s));
+      chan_reach = chan_take && (chan_skip[s] || chan_hit_here);
+      data_reach = data_take && (data_skip[s] || data_hit_here);
+
+      shadow_upd[s] = shadow_q[s];
+      if (chan_reach) begin
+        shadow_upd[s].chan_seen = 1'b1;
+      end
+      if (chan_take && (chan_skip[s] || (chan_hit_here && chan_take_drop))) begin
+        shadow_upd[s].chan_done = 1'b1;
+      end
+      if (chan_take && chan_hit_here && !chan_take_drop) begin
+        shadow_upd[s].bank_held = 1'b1;
+        shadow_upd[s].bank      = chan_take_bank;
+      end
+      if (shadow_q[s].bank_held && bank_release[shadow_q[s].bank]) begin
+        shadow_upd[s].bank_held = 1'b0;
+        shadow_upd[s].chan_done = 1'b1;
+      end
+      if (data_reach) begin
+        shadow_upd[s].data_seen = 1'b1;
+      end
+      if (data_take && (data_skip[s] || (data_hit_here && data_finish))) begin
+        shadow_upd[s].data_done = 1'b1;
+      end
+      if (data_take && data_hit_here && !data_finish) begin
+        shadow_upd[s].data_open = 1'b1;
+      end
+      if (!data_take && data_finish && shadow_q[s].data_open) begin
+        shadow_upd[s].data_open = 1'b0;
+        shadow_upd[s].data_done = 1'b1;
+      end
+
+      reached_twice[s] = shadow_valid_q[s] && ((chan_reach && shadow_q[s].chan_seen)
+          || (data_reach && shadow_q[s].data_seen));
+      left_early[s] = shadow_valid_q[s] && leave[s]
+          && !(shadow_upd[s].chan_done && shadow_upd[s].data_done);
+      release_match[s] = valid_q[s] && (entry_q[s][FLAG_W+:TAG_W] == data_release_tag)
+          && entry_q[s][DATA_DONE_BIT] && !entry_q[s][DATA_RELEASED_BIT];
+    end
+  end
+
+  always_comb begin
+    int unsigned kept;
+    shadow_next = '0;
+    shadow_valid_next = '0;
+    kept = 0;
+    for (int s = 0; s < DEPTH; s++) begin
+      if (shadow_valid_q[s] && !leave[s]) begin
+        shadow_next[kept] = shadow_upd[s];
+        shadow_valid_next[kept] = 1'b1;
+        kept++;
+      end
+    end
+    if (push_taken && kept < DEPTH) begin
+      shadow_next[kept] = '0;
+      shadow_next[kept].desc = desc;
+      shadow_valid_next[kept] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valid_q <= '0;
+      shadow_q       <= '0;
+    end else begin
+      shadow_valid_q <= shadow_valid_next;
+      shadow_q       <= shadow_next;
+    end
+  end
+
+  logic [DEPTH-1:0] desc_differs;
+
+  always_comb begin
+    for (int s = 0; s < DEPTH; s++) begin
+      desc_differs[s] = shadow_valid_q[s] && (entry_q[s][FLAG_W+TAG_W+:DESC_W] != shadow_q[s].desc);
+    end
+  end
+
+  // A push into a queue that is not full is taken behind the older entries,
+  // and every entry keeps its descriptor.
+  a_entries_follow :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q == shadow_valid_q
+                   && desc_differs == '0);
+
+  // each side reaches a descriptor once, by a take or a skip
+  a_reach_once :
+  assert property (@(posedge clk) disable iff (!rst_n) reached_twice == '0);
+
+  // an entry leaves only once both sides are done with it
+  a_leave_when_done :
+  assert property (@(posedge clk) disable iff (!rst_n) left_early == '0);
+
+  // Tags can repeat in the queue, but a data release names at most one entry.
+  a_release_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !data_release || (release_match & (release_match - 1'b1)) == '0);
+
+endmodule
