@@ -4,3 +4,7 @@ dv/tb/bb_tb_pkg.sv
 dv/tb/bb_tb_source.sv
 dv/tb/bb_tb.sv
 dv/tb/bb_tb_reduced.sv
+dv/formal/bb_top_props.sv
+dv/formal/bb_bank_props.sv
+dv/formal/bb_queue_props.sv
+dv/formal/bb_props_bind.sv
