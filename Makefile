@@ -106,11 +106,20 @@ mutants:
 mutants-prove:
 	$(PYTHON) dv/mutants/prove.py
 
-# proofs of the LLR output at skid depths 4 and 2, every task must pass
-.PHONY: formal
+# proofs: the LLR output at skid depths 4 and 2, and the reduced top with its
+# datapath cut; every task must pass, and the two files run side by side
+FORMAL_JOBS ?= 4
+.PHONY: formal formal-output formal-top
 formal:
+	$(MAKE) -j2 formal-output formal-top
+
+formal-output:
 	mkdir -p $(BUILD)/formal
-	sby -f -j 8 --prefix $(BUILD)/formal/bb_output dv/formal/bb_output.sby
+	sby -f -j $(FORMAL_JOBS) --prefix $(BUILD)/formal/bb_output dv/formal/bb_output.sby
+
+formal-top:
+	mkdir -p $(BUILD)/formal
+	sby -f -j $(FORMAL_JOBS) --prefix $(BUILD)/formal/bb_mimo dv/formal/bb_mimo.sby
 
 # ---------------------------------------------------------------------------
 # elab: synthesis reads the whole design, no latch, loop or driver fault, in both builds

@@ -1,0 +1,92 @@
+# Vector path, bank ownership and descriptor queue of the reduced top
+[tasks]
+vector
+bank_prove
+queue_prove
+
+[options]
+mode bmc
+vector: depth 140
+bank_prove: mode prove
+queue_prove: mode prove
+timeout 900
+
+[engines]
+vector: abc bmc3
+bank_prove: abc pdr
+queue_prove: abc pdr
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL --top bb_mimo_formal fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv bb_pkg.sv bb_qr_pkg.sv bb_kbest_pkg.sv bb_reset_sync.sv bb_ram_1p.sv bb_ram_1r1w.sv bb_regs.sv bb_timebase.sv bb_axis_slice.sv bb_desc_queue.sv bb_ingest_chan.sv bb_ingest_data.sv bb_ingest.sv bb_cordic_gain.sv bb_cordic_vec.sv bb_cordic_rot.sv bb_qr_delay.sv bb_qr_scale.sv bb_qr_sort.sv bb_qr_op.sv bb_qr_row.sv bb_qr.sv bb_chan_mem.sv bb_rotation.sv bb_kbest_expand.sv bb_kbest_rank.sv bb_kbest_merge.sv bb_kbest_update.sv bb_kbest_level.sv bb_kbest_engine.sv bb_survivor_mem.sv bb_llr_unit.sv bb_lane.sv bb_output.sv bb_mimo_top.sv bb_mimo_top_reduced.sv bb_top_props.sv bb_bank_props.sv bb_queue_props.sv bb_props_bind.sv bb_mimo_formal.sv
+hierarchy -top bb_mimo_formal
+
+# datapath: QR matrices and rows, channel rows, rotation, K-best search and LLRs
+cutpoint w:u_dut.u_top.u_qr.scale_a w:u_dut.u_top.u_qr.scale_norm w:u_dut.u_top.u_qr.step_data w:u_dut.u_top.u_qr.row
+cutpoint w:u_dut.u_top.u_chan_mem.rdata w:u_dut.u_top.u_rotation.ytil_q w:u_dut.u_top.g_lane*.u_lane.llr
+
+# The vector path is checked for every answer of the queue and the banks,
+# so the data side may open a packet at any time.
+vector: cutpoint w:u_dut.u_top.u_ingest.data_ahead w:u_dut.u_top.u_ingest.data_hit w:u_dut.u_top.u_ingest.data_hit_desc w:u_dut.u_top.u_ingest.data_hit_has_bank w:u_dut.u_top.u_ingest.data_hit_bank w:u_dut.u_top.u_ingest.data_hit_tag w:u_dut.u_top.u_ingest.data_open_has_bank w:u_dut.u_top.u_ingest.data_open_bank w:u_dut.u_top.u_ingest.data_open_tag
+vector: cutpoint w:u_dut.u_top.bank_ready w:u_dut.u_top.bank_rows w:u_dut.u_top.bank_settings
+
+# Banks and queue are checked for every push, setting and time base, so the
+# register block is cut. The queue is also checked for every row stream of the QR.
+bank_prove: cutpoint w:u_dut.u_top.desc_push w:u_dut.u_top.desc w:u_dut.u_top.enable w:u_dut.u_top.settings w:u_dut.u_top.prior_wait w:u_dut.u_top.time_base
+queue_prove: cutpoint w:u_dut.u_top.desc_push w:u_dut.u_top.desc w:u_dut.u_top.enable w:u_dut.u_top.settings w:u_dut.u_top.prior_wait w:u_dut.u_top.time_base
+queue_prove: cutpoint w:u_dut.u_top.qr_out_valid w:u_dut.u_top.qr_out_rsp w:u_dut.u_top.qr_in_ready
+bank_prove: cutpoint w:u_dut.u_top.qr_out_valid w:u_dut.u_top.qr_out_rsp w:u_dut.u_top.qr_in_ready
+
+vector: chformal -remove c:*u_bank_props* c:*u_queue_props*
+bank_prove: chformal -remove c:*u_top_props* c:*u_queue_props* c:*a_write_held c:*a_no_write_after_read
+queue_prove: chformal -remove c:*u_top_props* c:*u_bank_props*
+opt_clean
+prep -top bb_mimo_formal
+
+[files]
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeram7_64x256.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/bb_pkg.sv
+rtl/bb_qr_pkg.sv
+rtl/bb_kbest_pkg.sv
+rtl/bb_reset_sync.sv
+rtl/bb_ram_1p.sv
+rtl/bb_ram_1r1w.sv
+rtl/bb_regs.sv
+rtl/bb_timebase.sv
+rtl/bb_axis_slice.sv
+rtl/bb_desc_queue.sv
+rtl/bb_ingest_chan.sv
+rtl/bb_ingest_data.sv
+rtl/bb_ingest.sv
+rtl/bb_cordic_gain.sv
+rtl/bb_cordic_vec.sv
+rtl/bb_cordic_rot.sv
+rtl/bb_qr_delay.sv
+rtl/bb_qr_scale.sv
+rtl/bb_qr_sort.sv
+rtl/bb_qr_op.sv
+rtl/bb_qr_row.sv
+rtl/bb_qr.sv
+rtl/bb_chan_mem.sv
+rtl/bb_rotation.sv
+rtl/bb_kbest_expand.sv
+rtl/bb_kbest_rank.sv
+rtl/bb_kbest_merge.sv
+rtl/bb_kbest_update.sv
+rtl/bb_kbest_level.sv
+rtl/bb_kbest_engine.sv
+rtl/bb_survivor_mem.sv
+rtl/bb_llr_unit.sv
+rtl/bb_lane.sv
+rtl/bb_output.sv
+rtl/bb_mimo_top.sv
+rtl/bb_mimo_top_reduced.sv
+dv/formal/bb_top_props.sv
+dv/formal/bb_bank_props.sv
+dv/formal/bb_queue_props.sv
+dv/formal/bb_props_bind.sv
+dv/formal/bb_mimo_formal.sv
