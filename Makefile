@@ -108,18 +108,19 @@ mutants-prove:
 
 # proofs: the LLR output at skid depths 4 and 2, and the reduced top with its
 # datapath cut; every task must pass, and the two files run side by side
-FORMAL_JOBS ?= 4
+# The output file's timeout covers the whole run, so all eight of its tasks
+# must start at once.
 .PHONY: formal formal-output formal-top
 formal:
 	$(MAKE) -j2 formal-output formal-top
 
 formal-output:
 	mkdir -p $(BUILD)/formal
-	sby -f -j $(FORMAL_JOBS) --prefix $(BUILD)/formal/bb_output dv/formal/bb_output.sby
+	sby -f -j 8 --prefix $(BUILD)/formal/bb_output dv/formal/bb_output.sby
 
 formal-top:
 	mkdir -p $(BUILD)/formal
-	sby -f -j $(FORMAL_JOBS) --prefix $(BUILD)/formal/bb_mimo dv/formal/bb_mimo.sby
+	sby -f -j 3 --prefix $(BUILD)/formal/bb_mimo dv/formal/bb_mimo.sby
 
 # ---------------------------------------------------------------------------
 # elab: synthesis reads the whole design, no latch, loop or driver fault, in both builds
