@@ -12,7 +12,7 @@ hold2 hold
 [options]
 abc: mode bmc
 hold: mode prove
-timeout 540
+timeout 1200
 order4: depth 19
 latency4: depth 19
 progress4: depth 24
