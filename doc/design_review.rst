@@ -4,8 +4,10 @@ Design review
 The plan was reviewed before design work, by working concrete cases through
 it and keeping only the faults that could be shown. A second reading of the
 plan against the requirements added the cases S1 to S5. A review of the
-landed RTL and benches added the cases C1 to C12, and the cases C3 to C5 were
-found by the tests written for C2 and the first-cycle accesses. The table keeps each
+landed RTL and benches added the cases C1 to C17. The cases C3 to C5 were
+found by the tests written for C2 and the first-cycle accesses, C13 by the
+constrained-random test, C14 by the gate-level reset check and C17 by a
+proof. The table keeps each
 finding, its severity, what we did about it and the test or run that covers
 it. Test names are those of ``make test`` (``top_*`` are top-level tests,
 ``unit_*`` unit benches), and every test named here passes on this version.
@@ -117,8 +119,8 @@ Runs that have not been made are said so in their row.
      - low
      - Sized from 792 bits. Each bank is one 792 x 4096 array, tiled from
        2048x39 macros.
-     - ``make elab`` reads the wrapper mapping; the synthesis memory report
-       is not yet run for the full design.
+     - ``make elab`` reads the wrapper mapping; ``make synth`` maps the
+       channel memory alone to 84 macros.
    * - R11
      - A timestamp taken as the time base at buffer write minus L is one or
        two cycles early.
@@ -143,9 +145,8 @@ Runs that have not been made are said so in their row.
      - high
      - The join is ordered by (symbol, subcarrier). A matching beat joins,
        an older beat is dropped, and a newer beat is held while the vector
-       passes with zero a-priori LLRs and the error flag. A flagged vector
-       still waits while the a-priori input presents no beat at all, which
-       is listed as a known issue.
+       passes with zero a-priori LLRs and the error flag. The wait for a beat
+       that never comes is bounded by PRIOR_WAIT (C2).
      - ``top_apriori`` (missing beat, stale beat); ``unit_front``.
    * - S3
      - A zero column sits on the last two levels with r = 0, so every child
@@ -248,6 +249,20 @@ Runs that have not been made are said so in their row.
      - The read is guarded by the depth. ``make elab`` fails on any warning
        that is not accepted with its reason, and none is accepted.
      - ``make elab``.
+   * - C9
+     - Only one K-best level had been synthesized. The QR's CORDIC stages
+       chain two 24-bit iterations, and the rotation's adder tree, the
+       ingest join, the channel-memory read and the output merge had never
+       been timed at 480 MHz, and TREADY of the LLR output reached its TVALID
+       through the output bypass.
+     - high
+     - Every distinct unit synthesized alone at full size and the top with
+       the K-best levels as black boxes, because the whole block does not fit
+       the 24 GB machine in one run. Every unit meets 480 MHz by the
+       synthesis estimate of the layout. The output bypass no longer reads
+       TREADY, so no input-to-output path remains.
+     - ``make synth`` (per-unit table in the README, input-to-output path
+       list empty); ``make synth-level``.
    * - C10
      - The K-best level refused any configuration but K = 16, so the reduced
        build did not elaborate, and no proof or reduced-size layout could
@@ -259,6 +274,20 @@ Runs that have not been made are said so in their row.
      - ``unit_kbest_k2``, ``unit_kbest_k4_w3``, ``unit_kbest_k8_w5``,
        ``unit_lane_k2``, ``top_reduced``; ``make lint`` and ``make elab`` on
        both builds.
+   * - C11
+     - No proof covered the block beyond the output unit, so ordering,
+       exactly-once delivery, bank ownership and the descriptor queue rested
+       on simulation alone.
+     - high
+     - Checkers bound into the top, the channel memory and the descriptor
+       queue, each a clocked assertion of one expression over shadow state,
+       run in every top-level test and proved on the reduced top with its
+       datapath cut. Bank claims and reads and the queue are proved
+       unbounded. The vector path is proved to depth 140, short of the 152
+       that one reduced packet needs, and the QR write rules of the banks run
+       in simulation only. Both are listed as known issues.
+     - ``make formal`` (``vector``, ``bank_prove``, ``queue_prove`` and the
+       output unit's tasks); every top-level test.
    * - C12
      - The corner cases of the requirements (rank-deficient and zero-column
        channels, full-scale inputs, exact ties, a 4x2 packet followed by a
@@ -268,3 +297,46 @@ Runs that have not been made are said so in their row.
        against the model's best path.
      - ``top_rank_deficient``, ``top_saturation``, ``top_ties``,
        ``top_shape_switch``.
+   * - C13
+     - A time base load while vectors are in flight gave them a timestamp in
+       the loaded count, while the specification asked for the time base of
+       their input cycle, which would take a 64-bit register per vector in
+       every lane stage.
+     - low
+     - The specification now defines the timestamp as formed at the output
+       buffer write, 132 cycles after the input cycle, minus 132, which is
+       what the architecture planned. The testbench follows loads with that
+       rule.
+     - ``top_random_s1`` to ``top_random_s3`` (time base loads under
+       traffic).
+   * - C14
+     - After a reset from X, ``m_axis_llr_tlast`` stayed unknown while the
+       output was idle, because the output buffer has no reset.
+     - medium
+     - TLAST is gated by TVALID. TDATA and TUSER stay unknown until the
+       first beat, while TVALID is low.
+     - ``make gls`` (``gls_reset_x`` on the reduced netlist,
+       ``gls_rtl_reset_x`` on the RTL).
+   * - C15
+     - No random test ran at the top level, so mixes of shapes, settings
+       written under traffic, late and missing a-priori beats, stalls,
+       errors, time base loads and resets were never seen together.
+     - medium
+     - A constrained-random top-level test on five named seeds with cover
+       points for the test plan (``doc/verification.rst``).
+     - ``top_random_s1`` to ``top_random_s5``.
+   * - C16
+     - Several regions of the RTL were reached by no test: a READY bank
+       released before any vector read it, a packet whose opening vector is
+       also its symbol's TLAST.
+     - low
+     - Directed phases that reach them, checked bit-exact.
+     - ``top_coverage_holes``.
+   * - C17
+     - The descriptor queue's tags can repeat among live entries: an entry
+       waiting for its QR can stay while four later descriptors are pushed
+       and leave, and the next push reuses a live tag.
+     - low
+     - None in the RTL. A release only matches an entry that is finished
+       and not yet released, which the proof shows names at most one entry.
+     - ``make formal`` (``queue_prove``, ``a_release_single``).
