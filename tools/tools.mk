@@ -15,7 +15,7 @@ elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches $(foreach model,$(2
 # runs a lint command and fails on a warning not listed in elab_accepted.txt with its reason
 elab_check = $(or $(PYTHON),python3) $(TOOLS_DIR)/elab_check.py --accepted $(TOOLS_DIR)/elab_accepted.txt --
 
-# synthesis: $(call synth_cmd,top,file list,sdc,output folder,extra)
+# synthesis: $(call synth_cmd,top,file list,sdc,output folder,black-box modules)
 synth_cmd = bash $(TOOLS_DIR)/synth.sh $(1) $(2) $(3) $(4) $(5)
 
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
