@@ -7,6 +7,7 @@ PYTHON ?= python3
 include tools/tools.mk
 
 TOP      := bb_mimo_top
+REDUCED  := bb_mimo_top_reduced
 RTL_F    := rtl/bb_mimo_top.f
 MACRO_F  := rtl/macros/bb_macros.f
 LINT_CFG := rtl/bb_lint.vlt
@@ -17,10 +18,12 @@ MACROS   := $(shell sed -n 's/^\(rtl\/macros\/.*\.sv\)$$/\1/p' $(MACRO_F))
 all: lint test elab
 
 # ---------------------------------------------------------------------------
-# lint: Verilator and slang on every shipped build
+# lint: Verilator and slang on every shipped build, product and reduced
 lint:
 	verilator --lint-only -Wall $(LINT_CFG) -f $(RTL_F) -f $(MACRO_F) --top-module $(TOP)
 	slang --top $(TOP) -f $(RTL_F) -f $(MACRO_F)
+	verilator --lint-only -Wall $(LINT_CFG) -f $(RTL_F) -f $(MACRO_F) --top-module $(REDUCED)
+	slang --top $(REDUCED) -f $(RTL_F) -f $(MACRO_F)
 
 # ---------------------------------------------------------------------------
 # test: unit benches and top-level tests in the simulator
@@ -29,7 +32,7 @@ TAB := $(shell printf '\t')
 TEST_NAMES :=
 
 # unit benches, each from a random start state of the units it tests
-TEST_NAMES += unit_ram unit_slice unit_output unit_output_props unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_lane_units unit_lane
+TEST_NAMES += unit_ram unit_slice unit_output unit_output_props unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_kbest_k2 unit_kbest_k4_w3 unit_kbest_k8_w5 unit_lane_units unit_lane unit_lane_k2
 unit_init = $(call sim_random_init,$(SEED),$(1))
 TEST_CMD_unit_ram      = $(call sim_cmd,dv/ram/bb_ram_tb.f,,bb_ram_tb,$(SEED),+SEED=$(SEED) $(call unit_init,bb_ram_1p bb_ram_1r1w))
 TEST_CMD_unit_slice    = $(call sim_cmd,dv/slice/bb_axis_slice_tb.f,,bb_axis_slice_tb,$(SEED),$(call unit_init,bb_axis_slice))
@@ -40,8 +43,14 @@ TEST_CMD_unit_front    = $(call sim_cmd,dv/front/front.f,,bb_front_tb,$(SEED),$(
 TEST_CMD_unit_qr       = $(PYTHON) dv/qr/qr_ref.py --out $(BUILD)/test/qr && $(call sim_cmd,dv/qr/bb_qr_tb.f,,bb_qr_tb,$(SEED),+CASES=$(BUILD)/test/qr $(call unit_init,bb_qr))
 TEST_CMD_unit_qr_exact = $(call sim_cmd,dv/qr_exact/bb_qr_exact_tb.f,$(MODEL),bb_qr_exact_tb,$(SEED),$(call unit_init,bb_qr))
 TEST_CMD_unit_kbest    = mkdir -p $(BUILD)/test/kbest && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cases/kbest_engine.json $(BUILD)/test/kbest/cases.txt && $(call sim_cmd,dv/kbest/bb_kbest_engine_tb.f,,bb_kbest_engine_tb,$(SEED),+cases=$(BUILD)/test/kbest/cases.txt $(call unit_init,bb_kbest_engine))
+# the engine at other sizes: $(call kbest_cmd,name,K,window)
+kbest_cmd = mkdir -p $(BUILD)/test/$(1) && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cases/kbest_engine.json $(BUILD)/test/$(1)/cases.txt --k $(2) --window $(3) && $(call sim_cmd,dv/kbest/bb_kbest_engine_tb.f,,bb_kbest_engine_tb,$(SEED),+cases=$(BUILD)/test/$(1)/cases.txt $(call sim_param,K_BEST=$(2) WINDOW=$(3)) $(call unit_init,bb_kbest_engine))
+TEST_CMD_unit_kbest_k2    = $(call kbest_cmd,kbest_k2,2,2)
+TEST_CMD_unit_kbest_k4_w3 = $(call kbest_cmd,kbest_k4_w3,4,3)
+TEST_CMD_unit_kbest_k8_w5 = $(call kbest_cmd,kbest_k8_w5,8,5)
 TEST_CMD_unit_lane_units = $(call sim_cmd,dv/lane_units/lane_units.f,,bb_lane_units_tb,$(SEED),+cases=dv/tests/cases/lane_llr_traceback.hex $(call unit_init,bb_lane))
 TEST_CMD_unit_lane     = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb,$(SEED),$(call unit_init,bb_lane))
+TEST_CMD_unit_lane_k2  = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb,$(SEED),$(call sim_param,K_BEST=2 WINDOW=2) $(call unit_init,bb_lane))
 
 # top-level tests
 TOP_TESTS := $(shell sed -n 's/^\([a-z_0-9]\+\).*/\1/p' dv/tb/bb_tests.txt)
@@ -106,9 +115,10 @@ formal:
 
 # ---------------------------------------------------------------------------
 # elab: synthesis reads the whole design, no latch, loop or driver fault, and
-# no warning that tools/ does not accept with its reason
+# no warning that tools/ does not accept with its reason, in both builds
 elab: tools-check
 	$(elab_check) $(call elab_cmd,$(TOP),$(MACROS),$(RTL_F))
+	$(elab_check) $(call elab_cmd,$(REDUCED),$(MACROS),$(RTL_F))
 
 # ---------------------------------------------------------------------------
 # synthesis at 480 MHz, ASAP7 slow corner (outside CI)
