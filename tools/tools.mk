@@ -29,3 +29,13 @@ tools-check:
 	@for tool in poppy gatesyn; do \
 	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+
+# layout of one unit: $(call pnr_cmd,unit,top,output folder,config.mk,sdc,extra files)
+pnr_cmd = bash $(TOOLS_DIR)/pnr.sh $(1) $(2) $(3) $(4) $(5) $(6)
+
+# equivalence of a routed netlist: $(call eqcheck_cmd,top,output folder,netlist,stages,extra files)
+eqcheck_cmd = bash $(TOOLS_DIR)/eqcheck.sh $(1) $(2) $(3) $(4) $(5)
+
+# the routed netlist and the synthesis stages that pnr.sh leaves for a unit
+pnr_netlist = $(1)/results/asap7/$(2)/base/6_final.v
+pnr_stages  = $(1)/synth/stages
