@@ -15,5 +15,8 @@ set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# the reset synchronizer releases rst_n one cycle later
+# rst_n has delays like every other port, but its paths are false because
+# the reset synchronizer releases it one cycle after the edge it follows
+set_input_delay -max $input_max -clock clk [get_ports rst_n]
+set_input_delay -min $input_min -clock clk [get_ports rst_n]
 set_false_path -from [get_ports rst_n]
