@@ -181,6 +181,39 @@ synth-regs:
 	$(call synth_cmd,bb_regs,rtl/bb_regs.f,syn/bb_mimo_top.sdc,$(BUILD)/synth_regs)
 
 # ---------------------------------------------------------------------------
+# layout at 480 MHz, corners WC and BC, unit by unit (outside CI)
+# Units past 40,000 cells run at the reduced size, see pnr/units.txt. A failed
+# unit leaves its reports missing, so the check fails on it.
+PNR_DIR    := $(BUILD)/pnr
+PNR_UNITS  := $(shell sed -n 's/^\([a-z_0-9]\+\).*/\1/p' pnr/units.txt)
+pnr_field   = $(word $(2),$(shell grep '^$(1) ' pnr/units.txt))
+pnr_extra   = $(filter-out -,$(call pnr_field,$(1),4))
+
+.PHONY: pnr pnr-check eqcheck
+pnr:
+	status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	$(MAKE) --no-print-directory pnr-check; exit $$status
+
+pnr-%:
+	CORE_UTILIZATION=$(call pnr_field,$*,3) NUM_CORES=$(or $(NUM_CORES),4) \
+	  $(call pnr_cmd,$*,$(call pnr_field,$*,2),$(PNR_DIR)/$*,pnr/config.mk,$(SDC),$(call pnr_extra,$*))
+
+pnr-check:
+	$(PYTHON) pnr/check_reports.py --build $(PNR_DIR) $(PNR_UNITS)
+
+# every routed netlist against its RTL, macros compared at their pins
+eqcheck:
+	status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory eqcheck-$$unit || status=1; done; \
+	$(PYTHON) pnr/check_reports.py --build $(PNR_DIR) --eqcheck $(PNR_UNITS) || status=1; \
+	exit $$status
+
+eqcheck-%:
+	$(call eqcheck_cmd,$(call pnr_field,$*,2),$(PNR_DIR)/$*/eqcheck,\
+	  $(call pnr_netlist,$(PNR_DIR)/$*,$(call pnr_field,$*,2)),$(call pnr_stages,$(PNR_DIR)/$*),$(call pnr_extra,$*))
+
+# ---------------------------------------------------------------------------
 # accuracy: RTL bit error rate against the float K-best (outside CI)
 .PHONY: accuracy accuracy-run
 accuracy:

@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+"""Check the layout reports of every unit, and the equivalence results with --eqcheck."""
+import argparse
+import re
+import sys
+from pathlib import Path
+
+SLACKS = [("WC", "max"), ("BC", "min"), ("WC", "min"), ("BC", "max")]
+
+
+def unit_tops(units_file):
+    tops = {}
+    for line in units_file.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            fields = line.split()
+            tops[fields[0]] = fields[1]
+    return tops
+
+
+def read_signoff(path):
+    figures = {}
+    ended = False
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if words == ["end"]:
+            ended = True
+        elif len(words) == 2 and words[0] in ("nets", "unrouted", "cells"):
+            figures[words[0]] = int(words[1])
+        elif len(words) == 2 and words[0] == "area":
+            figures["area"] = float(words[1])
+        elif len(words) == 7 and words[0] == "slack" and words[3] == "wns" and words[5] == "tns":
+            figures[("wns", words[1], words[2])] = float(words[4])
+            figures[("tns", words[1], words[2])] = float(words[6])
+        else:
+            raise ValueError(f"{path}: line not understood: {line!r}")
+    if not ended:
+        raise ValueError(f"{path}: cut short, no end line")
+    needed = ["nets", "unrouted", "cells", "area"] + [("wns",) + s for s in SLACKS] + [("tns",) + s for s in SLACKS]
+    missing = [str(n) for n in needed if n not in figures]
+    if missing:
+        raise ValueError(f"{path}: missing {', '.join(missing)}")
+    return figures
+
+
+# The router's DRC report lists each violation as a "violation type" line
+# followed by indented lines of its sources and box. An empty report is clean.
+def count_drc(path):
+    count = 0
+    for line in path.read_text().splitlines():
+        if not line.strip():
+            continue
+        if line.startswith("violation type:"):
+            count += 1
+        elif line[0].isspace() or re.match(r"(srcs|bbox|comment)\b", line):
+            continue
+        else:
+            raise ValueError(f"{path}: line not understood: {line!r}")
+    return count
+
+
+def eqcheck_status(path):
+    if not path.is_file():
+        raise ValueError(f"{path} is missing")
+    lines = [l for l in path.read_text().splitlines() if l.startswith("eqcheck exit ")]
+    if not lines:
+        raise ValueError(f"{path}: no exit status")
+    return int(lines[-1].split()[-1])
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", type=Path, required=True)
+    parser.add_argument("--units", type=Path, default=Path(__file__).parent / "units.txt")
+    parser.add_argument("--eqcheck", action="store_true")
+    parser.add_argument("unit", nargs="+")
+    args = parser.parse_args()
+
+    tops = unit_tops(args.units)
+    failures = []
+    rows = []
+    for unit in args.unit:
+        folder = args.build / unit
+        try:
+            top = tops[unit]
+            figures = read_signoff(folder / "signoff.rpt")
+            drc = count_drc(folder / "reports" / "asap7" / top / "base" / "5_route_drc.rpt")
+        except (KeyError, OSError, ValueError) as error:
+            failures.append(f"{unit}: {error}")
+            rows.append([unit] + ["-"] * 8)
+            continue
+
+        problems = []
+        if figures["unrouted"] or figures["nets"] == 0:
+            problems.append(f"{figures['unrouted']} of {figures['nets']} nets unrouted")
+        if drc:
+            problems.append(f"{drc} DRC violations")
+        for corner, delay in SLACKS:
+            if figures[("wns", corner, delay)] < 0:
+                kind = "setup" if delay == "max" else "hold"
+                problems.append(f"{kind} slack {figures[('wns', corner, delay)]} ps at {corner}")
+
+        result = "-"
+        if args.eqcheck:
+            try:
+                status = eqcheck_status(folder / "eqcheck" / "result.log")
+                result = "pass" if status == 0 else f"exit {status}"
+                if status:
+                    problems.append(f"equivalence check exit {status}")
+            except ValueError as error:
+                result = "missing"
+                problems.append(str(error))
+
+        failures += [f"{unit}: {p}" for p in problems]
+        rows.append([unit, figures["cells"], f"{figures['area']:.0f}",
+                     f"{figures[('wns', 'WC', 'max')]:.1f}", f"{figures[('tns', 'WC', 'max')]:.1f}",
+                     f"{figures[('wns', 'BC', 'min')]:.1f}", drc,
+                     f"{figures['nets'] - figures['unrouted']}/{figures['nets']}", result])
+
+    header = ["unit", "cells", "area um2", "WNS WC", "TNS WC", "hold BC", "DRC", "routed", "eqcheck"]
+    widths = [max(len(str(r[i])) for r in rows + [header]) for i in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(str(v).rjust(w) if i else str(v).ljust(w) for i, (v, w) in enumerate(zip(row, widths))))
+    for failure in failures:
+        print(f"FAIL {failure}")
+    if failures:
+        return 1
+    print("all units routed, clean and timed at WC and BC" + (", and equivalent" if args.eqcheck else ""))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

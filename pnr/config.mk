@@ -1,0 +1,29 @@
+# Layout of one unit on ASAP7 at 480 MHz, slow (WC) and fast (BC) corners.
+# The build passes DESIGN_NAME, PNR_UNIT_DIR (synthesis results) and the
+# unit's floorplan settings from pnr/units.txt.
+export PLATFORM    = asap7
+export DESIGN_NAME ?= bb_timebase
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+export SDC_FILE            = $(PNR_UNIT_DIR)/$(DESIGN_NAME).sdc
+export SYNTH_NETLIST_FILES = $(PNR_UNIT_DIR)/$(DESIGN_NAME).v
+export VERILOG_FILES       = $(SYNTH_NETLIST_FILES)
+
+# corners
+export CORNER        = WC
+export CORNERS       = WC BC
+export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# memory macros
+MACRO_NAMES = fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 \
+              fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# floorplan
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY    ?= 0.60
+export CORE_MARGIN      ?= 2
