@@ -5,15 +5,15 @@ module bb_chan_mem_reduced
     input logic clk,
     input logic rst_n,
 
-    input logic                   claim,
-    input logic                   claim_bank,
-    input bb_settings_t           claim_settings,
-    input logic                   chan_end,
-    input logic                   chan_end_bank,
-    input logic       [BB_NSC_W-1:0] chan_end_rows,
+    input logic                        claim,
+    input logic                        claim_bank,
+    input bb_settings_t                claim_settings,
+    input logic                        chan_end,
+    input logic                        chan_end_bank,
+    input logic         [BB_NSC_W-1:0] chan_end_rows,
 
-    input logic        qr_valid,
-    input bb_qr_rsp_t  qr_rsp,
+    input logic       qr_valid,
+    input bb_qr_rsp_t qr_rsp,
 
     input  logic         [1:0]               bank_data_done,
     output logic         [1:0]               bank_release,

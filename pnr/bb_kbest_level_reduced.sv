@@ -3,16 +3,16 @@ module bb_kbest_level_reduced
   import bb_pkg::*;
   import bb_kbest_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     phase,
-    input  logic                                     in_valid,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 phase,
+    input  logic                                 in_valid,
     input  bb_surv_t      [BB_CFG_REDUCED.k-1:0] in_list,
-    input  bb_kbest_ctx_t                            in_ctx,
-    output logic                                     out_valid,
+    input  bb_kbest_ctx_t                        in_ctx,
+    output logic                                 out_valid,
     output bb_surv_t      [BB_CFG_REDUCED.k-1:0] out_list,
     output bb_surv_rec_t  [BB_CFG_REDUCED.k-1:0] out_rec,
-    output bb_kbest_ctx_t                            out_ctx
+    output bb_kbest_ctx_t                        out_ctx
 );
 
   bb_kbest_level #(

@@ -16,6 +16,8 @@ export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # memory macros
+# The platform's power grid connects each macro's M4 rails to M5 straps
+# inside the 2 um halo, which matches the halo set here.
 MACRO_NAMES = fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 \
               fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
