@@ -43,7 +43,7 @@ cp "$sdc" "$synth/$top.sdc"
 # layout; the flow's own synthesis is skipped by taking the netlist as made
 flow_args=(-f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/$config" DESIGN_NAME="$top"
   PNR_UNIT_DIR="$synth" WORK_HOME="$out" FLOW_VARIANT=base
-  OPENROAD_EXE="$laypnr" NUM_CORES="${NUM_CORES:-4}")
+  OPENROAD_EXE="$laypnr" NUM_CORES="${NUM_CORES:-4}" PNR_ALIGN_VIRTUAL_CLOCKS=1)
 # Under -o make takes the netlist as old, so an earlier layout would stand
 # if it were left in place.
 results=$out/results/asap7/$top/base
