@@ -43,7 +43,8 @@ cp "$sdc" "$synth/$top.sdc"
 # layout; the flow's own synthesis is skipped by taking the netlist as made
 flow_args=(-f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/$config" DESIGN_NAME="$top"
   PNR_UNIT_DIR="$synth" WORK_HOME="$out" FLOW_VARIANT=base
-  OPENROAD_EXE="$laypnr" NUM_CORES="${NUM_CORES:-4}" PNR_ALIGN_VIRTUAL_CLOCKS=1)
+  OPENROAD_EXE="$laypnr" NUM_CORES="${NUM_CORES:-4}"
+  POST_FLOORPLAN_TCL="$root/tools/align_ports.tcl")
 # Under -o make takes the netlist as old, so an earlier layout would stand
 # if it were left in place.
 results=$out/results/asap7/$top/base
@@ -58,4 +59,5 @@ make "${flow_args[@]}" -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
 make "${flow_args[@]}" print-ADDITIONAL_LEFS print-WC_LIB_FILES print-BC_LIB_FILES \
   print-TECH_LEF print-SC_LEF print-SET_RC_TCL print-RCX_RULES >"$out/flow_vars.txt"
 PNR_RESULTS=$results PNR_REPORT=$out/signoff.rpt PNR_VARS=$out/flow_vars.txt \
+  PNR_PORT_CLOCKS_TCL=$root/tools/align_ports.tcl \
   "$laypnr" -exit "$root/pnr/signoff.tcl" 2>&1 | tee "$out/signoff.log"
