@@ -29,6 +29,10 @@ set_propagated_clock [all_clocks]
 source [dict get $vars SET_RC_TCL]
 read_spef $results/6_final.spef
 
+# The virtual port clock takes the tree's latency, as during layout. The
+# command is the router's own, so the build names the script that holds it.
+source $::env(PNR_PORT_CLOCKS_TCL)
+
 # routing: every net with two or more pins has wires
 set nets 0
 set unrouted 0
