@@ -25,6 +25,9 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# hold repair
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))repair_hold.tcl
+
 # floorplan
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60

@@ -1,0 +1,8 @@
+# Hold repair after the clock tree, with a larger buffer budget
+
+# The 50 ps clock uncertainty holds at the fast corner too, so the wide
+# register-to-register pipelines need more hold buffers than the flow's
+# default budget of 20 % of the instances.
+repair_timing -hold -hold_margin 0 -max_buffer_percent 80
+detailed_placement
+check_placement -verbose
