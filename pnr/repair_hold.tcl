@@ -3,6 +3,11 @@
 # The 50 ps clock uncertainty holds at the fast corner too, so the wide
 # register-to-register pipelines need more hold buffers than the flow's
 # default budget of 20 % of the instances.
-repair_timing -hold -hold_margin 0 -max_buffer_percent 80
+#
+# A repair that runs out of buffers is reported and the flow goes on, so
+# that the routed unit is timed and the report check fails on what is left.
+if {[catch {repair_timing -hold -hold_margin 0 -max_buffer_percent 80} message]} {
+  puts "hold repair stopped: $message"
+}
 detailed_placement
 check_placement -verbose
