@@ -1,10 +1,10 @@
-# Layout of one unit on ASAP7 at 480 MHz, slow (WC) and fast (BC) corners.
-# The build passes DESIGN_NAME, PNR_UNIT_DIR (synthesis results) and the
-# unit's floorplan settings from pnr/units.txt.
+# Layout of one unit on ASAP7 at 480 MHz
 export PLATFORM    = asap7
 export DESIGN_NAME ?= bb_timebase
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
+# netlist and constraints; make pnr sets DESIGN_NAME, PNR_UNIT_DIR and
+# CORE_UTILIZATION for each unit of pnr/units.txt
 export SDC_FILE            = $(PNR_UNIT_DIR)/$(DESIGN_NAME).sdc
 export SYNTH_NETLIST_FILES = $(PNR_UNIT_DIR)/$(DESIGN_NAME).v
 export VERILOG_FILES       = $(SYNTH_NETLIST_FILES)
