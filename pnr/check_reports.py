@@ -80,13 +80,17 @@ def main():
     rows = []
     for unit in args.unit:
         folder = args.build / unit
+        # the DRC count is told even when the timing is missing
+        drc = "-"
         try:
             top = tops[unit]
-            figures = read_signoff(folder / "signoff.rpt")
             drc = count_drc(folder / "reports" / "asap7" / top / "base" / "5_route_drc.rpt")
+            figures = read_signoff(folder / "signoff.rpt")
         except (KeyError, OSError, ValueError) as error:
             failures.append(f"{unit}: {error}")
-            rows.append([unit] + ["-"] * 8)
+            if drc not in ("-", 0):
+                failures.append(f"{unit}: {drc} DRC violations")
+            rows.append([unit] + ["-"] * 5 + [drc] + ["-"] * 2)
             continue
 
         problems = []
