@@ -67,5 +67,6 @@ eqcheck --config job.yaml 2>&1 | tee result.log
 status=${PIPESTATUS[0]}
 set -e
 echo "eqcheck exit $status" | tee -a result.log
+echo "$status" >exit_status
 cd "$root"
 exit "$status"

@@ -48,7 +48,7 @@ flow_args=(-f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/$config" DESIGN_NAME="$
 # Under -o make takes the netlist as old, so an earlier layout would stand
 # if it were left in place. An earlier equivalence result goes too.
 results=$out/results/asap7/$top/base
-rm -rf "$out/results" "$out/logs" "$out/reports" "$out/objects" "$out/signoff.rpt" "$out/eqcheck"
+rm -rf "$out/results" "$out/logs" "$out/reports" "$out/objects" "$out/signoff.rpt" "$out/equivalence"
 mkdir -p "$results"
 cp "$synth/$top.v" "$results/1_2_yosys.v"
 cp "$sdc" "$results/1_2_yosys.sdc"
