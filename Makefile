@@ -206,11 +206,11 @@ pnr-check:
 eqcheck:
 	status=0; \
 	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory eqcheck-$$unit || status=1; done; \
-	$(PYTHON) pnr/check_reports.py --build $(PNR_DIR) --eqcheck $(PNR_UNITS) || status=1; \
+	$(PYTHON) pnr/check_reports.py --build $(PNR_DIR) --equivalence $(PNR_UNITS) || status=1; \
 	exit $$status
 
 eqcheck-%:
-	$(call eqcheck_cmd,$(call pnr_field,$*,2),$(PNR_DIR)/$*/eqcheck,\
+	$(call eqcheck_cmd,$(call pnr_field,$*,2),$(PNR_DIR)/$*/equivalence,\
 	  $(call pnr_netlist,$(PNR_DIR)/$*,$(call pnr_field,$*,2)),$(call pnr_stages,$(PNR_DIR)/$*),$(call pnr_extra,$*))
 
 # ---------------------------------------------------------------------------

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check the layout reports of every unit, and the equivalence results with --eqcheck."""
+"""Check the layout reports of every unit, and the equivalence results with --equivalence."""
 import argparse
 import re
 import sys
@@ -58,20 +58,20 @@ def count_drc(path):
     return count
 
 
-def eqcheck_status(path):
+def equivalence_status(path):
     if not path.is_file():
         raise ValueError(f"{path} is missing")
-    lines = [l for l in path.read_text().splitlines() if l.startswith("eqcheck exit ")]
-    if not lines:
-        raise ValueError(f"{path}: no exit status")
-    return int(lines[-1].split()[-1])
+    text = path.read_text().strip()
+    if not text.isdigit():
+        raise ValueError(f"{path}: exit status not understood: {text!r}")
+    return int(text)
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", type=Path, required=True)
     parser.add_argument("--units", type=Path, default=Path(__file__).parent / "units.txt")
-    parser.add_argument("--eqcheck", action="store_true")
+    parser.add_argument("--equivalence", action="store_true")
     parser.add_argument("unit", nargs="+")
     args = parser.parse_args()
 
@@ -104,9 +104,9 @@ def main():
                 problems.append(f"{kind} slack {figures[('wns', corner, delay)]} ps at {corner}")
 
         result = "-"
-        if args.eqcheck:
+        if args.equivalence:
             try:
-                status = eqcheck_status(folder / "eqcheck" / "result.log")
+                status = equivalence_status(folder / "equivalence" / "exit_status")
                 result = "pass" if status == 0 else f"exit {status}"
                 if status:
                     problems.append(f"equivalence check exit {status}")
@@ -120,7 +120,7 @@ def main():
                      f"{figures[('wns', 'BC', 'min')]:.1f}", drc,
                      f"{figures['nets'] - figures['unrouted']}/{figures['nets']}", result])
 
-    header = ["unit", "cells", "area um2", "WNS WC", "TNS WC", "hold BC", "DRC", "routed", "eqcheck"]
+    header = ["unit", "cells", "area um2", "WNS WC", "TNS WC", "hold BC", "DRC", "routed", "equivalence"]
     widths = [max(len(str(r[i])) for r in rows + [header]) for i in range(len(header))]
     for row in [header] + rows:
         print("  ".join(str(v).rjust(w) if i else str(v).ljust(w) for i, (v, w) in enumerate(zip(row, widths))))
@@ -128,7 +128,7 @@ def main():
         print(f"FAIL {failure}")
     if failures:
         return 1
-    print("all units routed, clean and timed at WC and BC" + (", and equivalent" if args.eqcheck else ""))
+    print("all units routed, clean and timed at WC and BC" + (", and equivalent" if args.equivalence else ""))
     return 0
 
 
