@@ -42,8 +42,8 @@ tools-check:
 # layout of one unit: $(call pnr_cmd,unit,top,output folder,config.mk,sdc,extra files)
 pnr_cmd = bash $(TOOLS_DIR)/pnr.sh $(1) $(2) $(3) $(4) $(5) $(6)
 
-# equivalence of a routed netlist: $(call eqcheck_cmd,top,output folder,netlist,stages,extra files)
-eqcheck_cmd = bash $(TOOLS_DIR)/eqcheck.sh $(1) $(2) $(3) $(4) $(5)
+# equivalence of a routed netlist: $(call equivalence_cmd,top,output folder,netlist,stages,extra files)
+equivalence_cmd = bash $(TOOLS_DIR)/eqcheck.sh $(1) $(2) $(3) $(4) $(5)
 
 # the routed netlist and the synthesis stages that pnr.sh leaves for a unit
 pnr_netlist = $(1)/results/asap7/$(2)/base/6_final.v
