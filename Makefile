@@ -324,7 +324,7 @@ PNR_UNITS  := $(shell sed -n 's/^\([a-z_0-9]\+\).*/\1/p' pnr/units.txt)
 pnr_field   = $(word $(2),$(shell grep '^$(1) ' pnr/units.txt))
 pnr_extra   = $(filter-out -,$(call pnr_field,$(1),4))
 
-.PHONY: pnr pnr-check eqcheck
+.PHONY: pnr pnr-check equivalence
 pnr:
 	status=0; \
 	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
@@ -338,14 +338,14 @@ pnr-check:
 	$(PYTHON) pnr/check_reports.py --build $(PNR_DIR) $(PNR_UNITS)
 
 # every routed netlist against its RTL, macros compared at their pins
-eqcheck:
+equivalence:
 	status=0; \
-	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory eqcheck-$$unit || status=1; done; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory equivalence-$$unit || status=1; done; \
 	$(PYTHON) pnr/check_reports.py --build $(PNR_DIR) --equivalence $(PNR_UNITS) || status=1; \
 	exit $$status
 
-eqcheck-%:
-	$(call eqcheck_cmd,$(call pnr_field,$*,2),$(PNR_DIR)/$*/equivalence,\
+equivalence-%:
+	$(call equivalence_cmd,$(call pnr_field,$*,2),$(PNR_DIR)/$*/equivalence,\
 	  $(call pnr_netlist,$(PNR_DIR)/$*,$(call pnr_field,$*,2)),$(call pnr_stages,$(PNR_DIR)/$*),$(call pnr_extra,$*))
 
 # ---------------------------------------------------------------------------
