@@ -194,18 +194,23 @@ mutants-prove:
 # proofs: the LLR output at skid depths 4 and 2, and the reduced top with its
 # datapath cut; every task must pass, and the two files run side by side
 # The output file's timeout covers the whole run, so all eight of its tasks
-# must start at once.
+# must start at once. Under make -j the solver runner takes its job slots
+# from make, which queued tasks behind the long ones until the timeout, so
+# both runs start from one shell without the jobserver.
 .PHONY: formal formal-output formal-top
 formal:
-	$(MAKE) -j2 formal-output formal-top
+	mkdir -p $(BUILD)/formal
+	MAKEFLAGS= $(MAKE) --no-print-directory formal-output & output=$$!; \
+	MAKEFLAGS= $(MAKE) --no-print-directory formal-top & top=$$!; \
+	status=0; wait $$output || status=1; wait $$top || status=1; exit $$status
 
 formal-output:
 	mkdir -p $(BUILD)/formal
-	sby -f -j 8 --prefix $(BUILD)/formal/bb_output dv/formal/bb_output.sby
+	MAKEFLAGS= sby -f -j 8 --prefix $(BUILD)/formal/bb_output dv/formal/bb_output.sby
 
 formal-top:
 	mkdir -p $(BUILD)/formal
-	sby -f -j 3 --prefix $(BUILD)/formal/bb_mimo dv/formal/bb_mimo.sby
+	MAKEFLAGS= sby -f -j 3 --prefix $(BUILD)/formal/bb_mimo dv/formal/bb_mimo.sby
 
 # ---------------------------------------------------------------------------
 # elab: synthesis reads the whole design in both builds, no latch, loop or
