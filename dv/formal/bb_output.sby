@@ -12,7 +12,7 @@ hold2 hold
 [options]
 abc: mode bmc
 hold: mode prove
-timeout 1200
+timeout 1800
 order4: depth 19
 latency4: depth 19
 progress4: depth 24
