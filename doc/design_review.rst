@@ -31,7 +31,7 @@ Runs that have not been made are said so in their row.
      - Rank-based selection: all-pairs rank over each pair of parents, then
        three rank-merge rounds of two cycles, comparators on the metric only
        with the tie-break carried by list order. A level takes 14 cycles and
-       the block 133.
+       the block 133, 134 with the input slices of C1.
      - ``top_full_rate_4096`` and ``top_all_modulations`` measure the latency
        of every vector; ``unit_lane`` measures 14 cycles per level;
        ``make synth-level`` synthesizes one level at 480 MHz.
