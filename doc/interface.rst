@@ -709,7 +709,9 @@ write takes effect at the end of the access cycle, as before.
    * - 0x000
      - ID
      - RO
-     - 0x424D_0100
+     - [31:16] block code 0x424D. [15:8] major and [7:0] minor version of
+       the release, 1 and 0 for release 1.0, so the register reads
+       0x424D_0100
    * - 0x004
      - CTRL
      - RW

@@ -26,7 +26,15 @@
 #define BB_REG_LAST_EVENT         0x090u
 #define BB_REG_COUNT(n)           (0x0A0u + 4u * (unsigned)(n))
 
+/* ID: block code, then the release as major.minor */
 #define BB_ID_VALUE               0x424D0100u
+#define BB_ID_BLOCK_CODE_SHIFT    16
+#define BB_ID_BLOCK_CODE          0x424Du
+#define BB_ID_VERSION_MAJOR_SHIFT 8
+#define BB_ID_VERSION_MINOR_SHIFT 0
+#define BB_ID_VERSION_MASK        0xFFu
+#define BB_ID_VERSION_MAJOR       1u
+#define BB_ID_VERSION_MINOR       0u
 
 /* CTRL */
 #define BB_CTRL_ENABLE_SHIFT      0

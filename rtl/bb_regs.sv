@@ -45,7 +45,10 @@ module bb_regs
 
   localparam int unsigned WORD_ADDR_W = 10;
   localparam int unsigned COUNT_W = 32;
-  localparam logic [31:0] ID_VALUE = 32'h424D_0100;
+  localparam logic [15:0] ID_BLOCK_CODE = 16'h424D;
+  localparam logic [7:0] ID_VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] ID_VERSION_MINOR = 8'd0;
+  localparam logic [31:0] ID_VALUE = {ID_BLOCK_CODE, ID_VERSION_MAJOR, ID_VERSION_MINOR};
 
   // word addresses (byte offset / 4)
   localparam logic [WORD_ADDR_W-1:0] A_ID = 10'h000;
