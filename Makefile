@@ -18,12 +18,14 @@ MACROS   := $(shell sed -n 's/^\(rtl\/macros\/.*\.sv\)$$/\1/p' $(MACRO_F))
 all: lint test elab
 
 # ---------------------------------------------------------------------------
-# lint: Verilator and slang on every shipped build, product and reduced
+# lint: Verilator and slang on every shipped build, product and reduced, and
+# the C compiler on the register header
 lint:
 	verilator --lint-only -Wall $(LINT_CFG) -f $(RTL_F) -f $(MACRO_F) --top-module $(TOP)
 	slang --top $(TOP) -f $(RTL_F) -f $(MACRO_F)
 	verilator --lint-only -Wall $(LINT_CFG) -f $(RTL_F) -f $(MACRO_F) --top-module $(REDUCED)
 	slang --top $(REDUCED) -f $(RTL_F) -f $(MACRO_F)
+	$(CC) -std=c99 -Wall -Wextra -Werror -fsyntax-only include/bb_mimo_regs.h
 
 # ---------------------------------------------------------------------------
 # test: unit benches and top-level tests in the simulator
