@@ -454,8 +454,9 @@ registers (``unit_front``, ``unit_output``, ``unit_regs``).
    * - QR of N subcarriers within 2N + 200 cycles, 4x4 and 4x1
      - ``top_qr_time``
    * - reset in mid-packet with the sources running, access in the first
-       cycle after reset, framing example
-     - ``top_reset_mid_packet``
+       cycle after reset, framing example, on the product and on the
+       reduced build with 16 subcarriers
+     - ``top_reset_mid_packet``, ``top_reduced_reset_mid_packet``
    * - random start state
      - ``top_random_init``, every unit bench
    * - drop count of a marker saturates at 2^32 - 1

@@ -196,8 +196,8 @@ Features against tests
      - ``stall_length``, ``overrun_position``
    * - reset in mid-traffic, access in the first cycle after reset, random
        start state
-     - ``top_reset_mid_packet``, ``top_random_init``, ``top_first_cycle``,
-       ``top_random_s*``
+     - ``top_reset_mid_packet``, ``top_reduced_reset_mid_packet``,
+       ``top_random_init``, ``top_first_cycle``, ``top_random_s*``
      - ``reset_position``
    * - registers, W1C, counter clear, ``irq``, PSLVERR
      - ``top_errors``, ``top_random_s*``; ``unit_regs``

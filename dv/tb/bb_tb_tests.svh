@@ -176,7 +176,7 @@ task automatic test_reset_mid_packet();
   int k;
   bb_pace slow;
   int unsigned n_sc;
-  n_sc = arg("NSC", 32);
+  n_sc = arg("NSC", (CFG.subcarriers < 32) ? CFG.subcarriers : 32);
 
   // reset while packet a's data runs
   a = new_packet(n_sc, 4, 2, '{1, 0, 0, 0});
@@ -214,15 +214,18 @@ task automatic test_reset_mid_packet();
   queue_chan(p6, slow);
   u_chan_src.pending[0].at_cycle = start + 20;
   wait_until_cycle(start + 70);
-  require(u_rx_src.accepted > 0 && !u_chan_src.idle(),
+  require(u_rx_src.accepted > 0 && u_chan_src.pending.size() > 0,
           "reset_mid_packet: data 5 and channel 6 not under way at the reset");
+
+  // The rest of channel 6 is dropped up to its TLAST, and then channel 7
+  // ends with the next one. We count from before the reset because with few
+  // subcarriers that rest is taken while the descriptors are pushed.
+  k = chan_tlast_cycles.size();
   do_reset(2);
   push_packet(p6);
   push_packet(p7);
-  k = chan_tlast_cycles.size();
   queue_chan(p7, chan_pace());
   queue_symbols(p6, 0, p6.n_sym, line_pace());
-  // the rest of channel 6 ends with its TLAST before channel 7
   wait_chan_last(k + 1, t);
   queue_symbols(p7, 0, p7.n_sym, line_pace(), qr_ready_cycle(p7, t));
   drain();
@@ -1103,6 +1106,7 @@ task automatic run_test(input string name);
     "full_rate_4096":   test_full_rate_4096();
     "qr_time":          test_qr_time();
     "reset_mid_packet": test_reset_mid_packet();
+    "reduced_reset_mid_packet": test_reset_mid_packet();
     "random_init":      test_random_init();
     "stall_tolerance":  test_stall_tolerance();
     "apriori":          test_apriori();
