@@ -469,6 +469,10 @@ registers (``unit_front``, ``unit_output``, ``unit_regs``).
    * - bounded a-priori wait: W = 0, a beat one cycle inside and one cycle
        past the limit, unflagged vectors never wait
      - ``unit_front``
+   * - a-priori wait counted while a flagged opening vector waits for its
+       descriptor or the enable, running out before and after the push or
+       the enable write
+     - ``top_first_cycle``
    * - no combinational path from an input port to an output port: TREADY
        and the APB outputs unchanged when the inputs move within a cycle
      - ``unit_slice``, ``unit_regs``

@@ -176,9 +176,10 @@ Features against tests
    * - input slices, TREADY, the join and the input cycle
      - every top-level test; ``unit_slice``
      -
-   * - a-priori join (equal, older, newer) and PRIOR_WAIT
-     - ``top_apriori``, ``top_prior_wait``, ``top_all_modulations``,
-       ``top_random_s*``
+   * - a-priori join (equal, older, newer) and PRIOR_WAIT, the wait of a
+       flagged opening vector held for its descriptor or the enable
+     - ``top_apriori``, ``top_prior_wait``, ``top_first_cycle``,
+       ``top_all_modulations``, ``top_random_s*``
      - ``apriori_outcome``
    * - framing from TUSER, queue, skips, dropped channel, length and index
        errors

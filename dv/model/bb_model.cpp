@@ -1231,8 +1231,6 @@ void Front::reset() {
   enabled_ = true;
   prior_wait_ = kPriorWaitReset;
   waited_ = 0;
-  start_wait_ = false;
-  start_free_ = 0;
 }
 
 void Front::write_ctrl(uint32_t value) {
@@ -1301,13 +1299,12 @@ Joined Front::data_edge(uint64_t cycle) {
   bool flagged = user_flagged(vector.user);
   bool beat_here = !prior_.empty() && prior_.front().cycle < cycle;
 
-  // Whether the a-priori wait runs while an opening vector waits for its
-  // descriptor or the enable is not stated. We count it only once the
-  // vector can open, and give the scoreboard the earlier bound too.
+  // The a-priori wait also runs while an opening vector waits for its
+  // descriptor or the enable. It stops at W, so a vector that has used up its
+  // wait goes alone at the first edge at which it can open.
   Admit admit = top_.data_admit(vector.user, enabled_);
   if (admit == Admit::kWait) {
-    if (flagged && !beat_here) start_wait_ = true;
-    start_free_ = cycle + 1;
+    if (flagged && !beat_here && waited_ < prior_wait_) ++waited_;
     return joined;
   }
 
@@ -1315,13 +1312,11 @@ Joined Front::data_edge(uint64_t cycle) {
   joined.last = vector.last;
   joined.accepted = vector.cycle;
   joined.input_cycle = cycle - 1;
-  joined.earliest = cycle - 1;
   if (admit == Admit::kDrop) {
     top_.data_drop();
     joined.code = JoinCode::kDropped;
     data_.pop_front();
     waited_ = 0;
-    start_wait_ = false;
     return joined;
   }
 
@@ -1353,12 +1348,10 @@ Joined Front::data_edge(uint64_t cycle) {
     }
   }
 
-  if (start_wait_ && start_free_ > 0) joined.earliest = start_free_ - 1;
   top_.rx_join(vector.re, vector.im, vector.user, vector.last, cycle - 1, prior, llr);
   joined.code = JoinCode::kKept;
   data_.pop_front();
   waited_ = 0;
-  start_wait_ = false;
   return joined;
 }
 

@@ -335,7 +335,6 @@ struct Joined {
   uint64_t user = 0;
   bool last = false;
   uint64_t input_cycle = 0;
-  uint64_t earliest = 0;  // below input_cycle only where the rules leave the cycle open
   uint64_t accepted = 0;  // port transfer
 };
 
@@ -376,8 +375,6 @@ class Front {
   bool enabled_ = true;
   unsigned prior_wait_ = kPriorWaitReset;
   unsigned waited_ = 0;
-  bool start_wait_ = false;
-  uint64_t start_free_ = 0;
 };
 
 }  // namespace bb

@@ -96,15 +96,13 @@ int bb_model_push(const svBitVecVal* desc) {
 }
 
 int bb_model_edge(unsigned long long cycle, svBitVecVal* user, svBit* last,
-                  unsigned long long* input_cycle, unsigned long long* earliest,
-                  unsigned long long* accepted) {
+                  unsigned long long* input_cycle, unsigned long long* accepted) {
   bb::Joined joined = g_front.edge(cycle);
   bb::Bits user_bits(33);
   user_bits.set(0, 33, joined.user);
   out_bits(user_bits, user);
   *last = joined.last;
   *input_cycle = joined.input_cycle;
-  *earliest = joined.earliest;
   *accepted = joined.accepted;
   return static_cast<int>(joined.code);
 }

@@ -53,14 +53,12 @@ import "DPI-C" function int bb_model_push(
 );
 
 // The join at an edge: 0 nothing, 1 a vector joined, 2 a vector dropped for
-// framing. input_cycle is the edge before, accepted the port transfer;
-// earliest is lower than input_cycle only where the rules leave it open.
+// framing. input_cycle is the edge before, accepted the port transfer.
 import "DPI-C" function int bb_model_edge(
   input longint unsigned cycle,
   output bit [32:0] user,
   output bit last,
   output longint unsigned input_cycle,
-  output longint unsigned earliest,
   output longint unsigned accepted
 );
 

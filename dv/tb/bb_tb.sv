@@ -361,7 +361,6 @@ module bb_tb
       bit [32:0] joined_user;
       bit joined_last;
       longint unsigned input_cycle;
-      longint unsigned earliest;
       longint unsigned transfer;
       was_reset = 1'b0;
 
@@ -388,10 +387,9 @@ module bb_tb
         };
 
       // join
-      joined = bb_model_edge(cyc, joined_user, joined_last, input_cycle, earliest, transfer);
+      joined = bb_model_edge(cyc, joined_user, joined_last, input_cycle, transfer);
       if (joined == 1)
-        sb.vector_in(joined_user, joined_last, longint'(input_cycle), longint'(earliest),
-                     longint'(transfer));
+        sb.vector_in(joined_user, joined_last, longint'(input_cycle), longint'(transfer));
       else if (joined == 2) framing_drops++;
       if (joined != 0) progress_cycle = cyc;
 

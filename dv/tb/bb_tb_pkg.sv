@@ -346,7 +346,6 @@ package bb_tb_pkg;
     bb_rx_user_t user;
     logic        last;
     longint      cycle;
-    longint      earliest;
     longint      accepted;
   } bb_accepted_t;
 
@@ -384,7 +383,6 @@ package bb_tb_pkg;
     longint       marker_counts      [$];
     longint       waited;
     longint       wait_max;
-    longint       bounded;
     bb_seen_t     seen               [int];
 
     function new();
@@ -412,7 +410,6 @@ package bb_tb_pkg;
       marker_counts.delete();
       waited   = 0;
       wait_max = 0;
-      bounded  = 0;
     endfunction
 
     // time base loads, each from the cycle it shows in
@@ -437,14 +434,6 @@ package bb_tb_pkg;
       return stamp_of(cycle + STAMP_DELAY) - STAMP_DELAY;
     endfunction
 
-    // the cycle of a vector's range whose stamp this is, -1 if none
-    function longint stamp_cycle(input bb_accepted_t a, input logic [63:0] timestamp);
-      if ($isunknown(timestamp)) return -1;
-      for (longint c = a.earliest; c <= a.cycle; c++)
-        if (64'(stamp_for(c)) == timestamp) return c;
-      return -1;
-    endfunction
-
     // block reset: vectors in flight are gone
     function void reset();
       load_cycle.delete();
@@ -454,24 +443,20 @@ package bb_tb_pkg;
     endfunction
 
     function void vector_in(input logic [32:0] user, input logic last, input longint cycle,
-                            input longint earliest, input longint transfer);
+                            input longint transfer);
       bb_accepted_t a;
       a.user     = bb_rx_user_t'(user);
       a.last     = last;
       a.cycle    = cycle;
-      a.earliest = earliest;
       a.accepted = transfer;
       accepted.push_back(a);
       vectors_in++;
       if (cycle != transfer) waited++;
       if (cycle - transfer > wait_max) wait_max = cycle - transfer;
-      if (earliest != cycle) bounded++;
     endfunction
 
-    // The input cycle is exact unless the join model gave a range, where any
-    // stamp in it is taken and the latency counts from the stamp.
     function bit stamp_ok(input bb_accepted_t a, input logic [63:0] timestamp);
-      return stamp_cycle(a, timestamp) >= 0;
+      return timestamp === 64'(stamp_for(a.cycle));
     endfunction
 
     function void beat_out(input logic [319:0] data, input logic [103:0] user_bits,
@@ -493,7 +478,6 @@ package bb_tb_pkg;
       bit model_last;
       int unsigned ready_known;
       bb_llr_user_t alt;
-      bit ranged;
       data_out++;
       if (user.flags.apriori_used) apriori_used_out++;
       if (user.flags.apriori_err) apriori_err_out++;
@@ -544,8 +528,6 @@ package bb_tb_pkg;
              ));
 
       // latency: L when the buffer is empty, else right after the previous beat
-      ranged = (a.earliest != a.cycle);
-      if (ranged && stamp_ok(a, user.timestamp)) a.cycle = stamp_cycle(a, user.timestamp);
       latency        = first_cycle - a.cycle;
       expected_first = a.cycle + LATENCY;
       if (last_handoff + 1 > expected_first) expected_first = last_handoff + 1;
@@ -577,9 +559,7 @@ package bb_tb_pkg;
              ));
         return;
       end
-      // the model stamps a range-checked vector with the latest cycle of its range
-      if (ranged) model_user[103:40] = user.timestamp;
-      else model_user[103:40] = 64'(stamp_for(longint'(model_user[103:40])));
+      model_user[103:40] = 64'(stamp_for(longint'(model_user[103:40])));
       if (data === model_data && user_bits_eq(user, model_user) && last === model_last) return;
       alt                 = bb_llr_user_t'(model_user);
       alt.flags.not_ready = 1'b1;
@@ -749,8 +729,6 @@ package bb_tb_pkg;
         );
       if (waited > 0)
         $display("figures: %0d vectors waited at the join, longest %0d cycles", waited, wait_max);
-      if (bounded > 0)
-        $display("figures: %0d input cycles checked against a range only", bounded);
     endfunction
   endclass
 

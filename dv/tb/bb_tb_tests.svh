@@ -992,8 +992,6 @@ endtask
 task automatic test_first_cycle();
   bb_packet p;
   bb_packet q;
-  bb_packet r;
-  longint bounded;
   bb_beat beats[$];
   bb_seen_t seen;
   logic [31:0] value;
@@ -1068,18 +1066,43 @@ task automatic test_first_cycle();
           enable_edge, seen.flags));
   require(sb.ready_of(q.id()) == n_sc - 1, "enable: the later vectors are not all ready");
 
-  // A flagged opening vector with no beat waits for its descriptor. Whether
-  // the a-priori wait runs meanwhile is not specified, so its stamp is only
-  // checked to lie between the push and the push plus W. The channel comes
-  // later, so the vector is not ready in either reading.
-  apb_write(REG_PRIOR_WAIT, 10);
+  // flagged opening vectors with no beat, the wait running out before and
+  // after the descriptor or the enable
+  flagged_opening(n_sc, 10, 30, 1'b0);
+  flagged_opening(n_sc, 100, 40, 1'b0);
+  flagged_opening(n_sc, 10, 30, 1'b1);
+  flagged_opening(n_sc, 100, 40, 1'b1);
+  expect_count(BB_EV_APRIORI_ERROR, 4);
+endtask
+
+// A flagged opening vector with no a-priori beat, held for its descriptor or
+// the enable. Its wait counts from its transfer t while it is held, so it is
+// stamped with the later of t + W and the cycle of the push or enable write.
+// The channel is sent once the vector has been joined, so the vector is not
+// ready.
+task automatic flagged_opening(input int unsigned n_sc, input int unsigned limit,
+                               input int unsigned hold, input bit by_enable);
+  bb_packet r;
+  bb_seen_t seen;
+  longint open_edge;
+  longint expected;
+  longint start;
+  longint t;
+  longint joined_before;
+  int k;
+  apb_write(REG_PRIOR_WAIT, limit);
   r = new_packet(n_sc, 1, 1, '{1, 0, 0, 0});
+  joined_before = sb.vectors_in;
+  if (by_enable) begin
+    apb_write(REG_CTRL, 32'h0);
+    push_packet(r);
+  end
   send_vector(r, 0, 0, 1'b1, 1'b0);
-  wait_cycles(30);
-  bounded = sb.bounded;
-  push_packet(r);
-  push_edge = apb_setup_cycle + 1;
-  wait_cycles(20);
+  wait_cycles(hold);
+  if (by_enable) apb_write(REG_CTRL, 32'h1);
+  else push_packet(r);
+  open_edge = apb_setup_cycle + 1;
+  do @(negedge clk); while (sb.vectors_in == joined_before);
   k = chan_tlast_cycles.size();
   queue_chan(r, full_rate());
   wait_chan_last(k, t);
@@ -1087,13 +1110,16 @@ task automatic test_first_cycle();
   for (int unsigned sc = 1; sc < n_sc; sc++)
     send_vector(r, 0, sc, 1'b0, sc == n_sc - 1, (sc == 1) ? start : -1);
   drain();
-  seen = sb.seen_of(r.id(), 0, 0);
-  $display("flagged opening vector: stamp %0d cycles after the push, flags %b",
-           seen.stamp - push_edge, seen.flags);
-  require(sb.bounded == bounded + 1 && seen.stamp >= push_edge && seen.stamp <= push_edge + 10 &&
-              seen.flags.apriori_err && seen.flags.not_ready,
-          "flagged opening vector: stamp or flags out of range");
-  expect_count(BB_EV_APRIORI_ERROR, 1);
+  seen     = sb.seen_of(r.id(), 0, 0);
+  expected = seen.transfer + limit;
+  if (open_edge > expected) expected = open_edge;
+  $display("flagged opening vector, W %0d, held for the %s: taken at %0d, %s at %0d, stamp %0d",
+           limit, by_enable ? "enable" : "descriptor", seen.transfer,
+           by_enable ? "enable" : "push", open_edge, seen.stamp);
+  require(seen.stamp == expected && seen.flags.apriori_err && !seen.flags.apriori_used &&
+              seen.flags.not_ready, $sformatf(
+          "flagged opening vector: stamp %0d, expected %0d, flags %b", seen.stamp, expected,
+          seen.flags));
 endtask
 
 `include "bb_tb_corner.svh"

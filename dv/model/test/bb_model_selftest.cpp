@@ -567,7 +567,35 @@ void front_join() {
   run.front.write_ctrl(1);
   expect_join(run, 36, 0, "join after the enable");
   check_eq(run.top.events(bb::kEvPacketSkipped), 0, "join no skip");
-  check_eq(static_cast<long long>(run.joins.size()), 9, "join count");
+
+  // close packet 2
+  for (unsigned n = 1; n < 8; ++n)
+    run.front.rx_accept(re, im, rx_user(n % 4, n / 4, 2, false), n % 4 == 3, run.cycle);
+  run.run_to(run.cycle + 8);
+  check_eq(run.front.held(1), 0, "join packet 2 closed");
+
+  // A flagged opening vector counts its wait while it is held for its
+  // descriptor. With W = 3 and the push at t + 6 it goes alone at the edge
+  // after the push, with W = 8 and the push at t + 2 at edge t + 9.
+  long long errors = run.top.events(bb::kEvAprioriError);
+  desc.n_sc = 1;
+  desc.n_sym = 1;
+  run.front.write_prior_wait(3);
+  uint64_t t = run.cycle;
+  run.front.rx_accept(re, im, rx_user(0, 0, 3, true), true, t);
+  run.run_to(t + 6);
+  desc.pkt_id = 3;
+  run.top.push(desc);
+  expect_join(run, t + 7, 0, "join flagged start, wait used up before the push");
+  run.front.write_prior_wait(8);
+  t = run.cycle;
+  run.front.rx_accept(re, im, rx_user(0, 0, 4, true), true, t);
+  run.run_to(t + 2);
+  desc.pkt_id = 4;
+  run.top.push(desc);
+  expect_join(run, t + 9, 0, "join flagged start, wait counted before the push");
+  check_eq(run.top.events(bb::kEvAprioriError), errors + 2, "join flagged starts alone");
+  check_eq(static_cast<long long>(run.joins.size()), 18, "join count");
 }
 
 }  // namespace
