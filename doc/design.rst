@@ -454,8 +454,9 @@ registers (``unit_front``, ``unit_output``, ``unit_regs``).
    * - QR of N subcarriers within 2N + 200 cycles, 4x4 and 4x1
      - ``top_qr_time``
    * - reset in mid-packet with the sources running, access in the first
-       cycle after reset, framing example
-     - ``top_reset_mid_packet``
+       cycle after reset, framing example, on the product and on the
+       reduced build with 16 subcarriers
+     - ``top_reset_mid_packet``, ``top_reduced_reset_mid_packet``
    * - random start state
      - ``top_random_init``, every unit bench
    * - drop count of a marker saturates at 2^32 - 1
@@ -468,6 +469,10 @@ registers (``unit_front``, ``unit_output``, ``unit_regs``).
    * - bounded a-priori wait: W = 0, a beat one cycle inside and one cycle
        past the limit, unflagged vectors never wait
      - ``unit_front``
+   * - a-priori wait counted while a flagged opening vector waits for its
+       descriptor or the enable, running out before and after the push or
+       the enable write
+     - ``top_first_cycle``
    * - no combinational path from an input port to an output port: TREADY
        and the APB outputs unchanged when the inputs move within a cycle
      - ``unit_slice``, ``unit_regs``

@@ -45,9 +45,9 @@ Random test
 -----------
 
 ``top_random_s1`` to ``top_random_s5`` run the same test on the seeds 1 to 5
-(``+SEED``). Seeds 4 and 5 load no time base under traffic and run 14
-packets instead of 10. They keep checking everything else while seeds 1 to
-3 fail on the timestamp fault listed in the README. The test shuffles a list
+(``+SEED``). Seeds 1 to 3 load the time base twice while vectors are in
+flight. Seeds 4 and 5 load it only at the end, once the inputs are quiet,
+and run 14 packets instead of 10. The test shuffles a list
 of episodes and runs them with the sources, the sink and the host all
 active:
 
@@ -146,9 +146,7 @@ ends. The simulator prints them after a failure too, Verilator does not::
 The rule for the coverage target is that the hits of a bin are summed over
 the tests that passed, and every bin of every cover point must reach at
 least one. A bin left at zero, or a cover point that no passing test
-reports, fails the target. Known failures do not count, so today the
-target rests on ``top_random_s4`` and ``top_random_s5``, which hit every
-bin between them.
+reports, fails the target. Tests listed as known failures do not count.
 
 Features against tests
 ----------------------
@@ -178,9 +176,10 @@ Features against tests
    * - input slices, TREADY, the join and the input cycle
      - every top-level test; ``unit_slice``
      -
-   * - a-priori join (equal, older, newer) and PRIOR_WAIT
-     - ``top_apriori``, ``top_prior_wait``, ``top_all_modulations``,
-       ``top_random_s*``
+   * - a-priori join (equal, older, newer) and PRIOR_WAIT, the wait of a
+       flagged opening vector held for its descriptor or the enable
+     - ``top_apriori``, ``top_prior_wait``, ``top_first_cycle``,
+       ``top_all_modulations``, ``top_random_s*``
      - ``apriori_outcome``
    * - framing from TUSER, queue, skips, dropped channel, length and index
        errors
@@ -196,8 +195,8 @@ Features against tests
      - ``stall_length``, ``overrun_position``
    * - reset in mid-traffic, access in the first cycle after reset, random
        start state
-     - ``top_reset_mid_packet``, ``top_random_init``, ``top_first_cycle``,
-       ``top_random_s*``
+     - ``top_reset_mid_packet``, ``top_reduced_reset_mid_packet``,
+       ``top_random_init``, ``top_first_cycle``, ``top_random_s*``
      - ``reset_position``
    * - registers, W1C, counter clear, ``irq``, PSLVERR
      - ``top_errors``, ``top_random_s*``; ``unit_regs``
