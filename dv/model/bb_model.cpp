@@ -810,14 +810,20 @@ void Top::reset() {
   outputs_.clear();
   pending_.clear();
   for (long long& value : counts_) value = 0;
+  for (long long& value : edge_base_) value = 0;
   ready_unknown_ = 0;
 }
+
+void Top::mark_edge() { std::copy(counts_, counts_ + kEvents, edge_base_); }
 
 void Top::write_settings(uint32_t value) { settings_ = settings_from_register(value); }
 
 void Top::write_ctrl(uint32_t value) {
   if (value & 2u) {
-    for (long long& count : counts_) count = 0;
+    for (int code = 0; code < kEvents; ++code) {
+      counts_[code] -= edge_base_[code];
+      edge_base_[code] = 0;
+    }
     ready_unknown_ = 0;
   }
 }
@@ -1279,6 +1285,7 @@ int Front::held(int port) const {
 }
 
 Joined Front::edge(uint64_t cycle) {
+  top_.mark_edge();
   chan_edge(cycle);
   return data_edge(cycle);
 }

@@ -253,6 +253,10 @@ class Top {
                uint64_t cycle, PriorJoin prior, const int8_t* llr);
   void event(int code) { count(code); }
 
+  // Called as each edge begins. A counter clear at the edge keeps the
+  // increments counted after this mark, so an event of the same edge counts.
+  void mark_edge();
+
   bool pop(OutBeat& beat);
   int events(int code) const;
   int ready_unknown() const { return ready_unknown_; }
@@ -320,6 +324,7 @@ class Top {
   std::vector<std::shared_ptr<Output>> pending_;
 
   long long counts_[kEvents] = {};
+  long long edge_base_[kEvents] = {};
   int ready_unknown_ = 0;
   int anomalies_ = 0;
 };
