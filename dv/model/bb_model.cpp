@@ -872,14 +872,32 @@ bool Top::push(const Desc& desc) {
   return true;
 }
 
+// Banks claimed by packets whose data is not finished. The block keeps a
+// bank until its QR rows are written as well, so the model frees it no later.
+int Top::banks_held() const {
+  int held = 0;
+  for (const auto& packet : queue_)
+    if ((packet->chan == ChanState::kOpen || packet->chan == ChanState::kComplete) &&
+        !packet->data_finished)
+      ++held;
+  return held;
+}
+
+// A start beat waits for a descriptor ahead, for the enable, and for a FREE
+// bank if it is going to claim one.
 bool Top::chan_start_waits(unsigned user, bool enabled) const {
   unsigned subcarrier = user & 0xFFFu;
   unsigned column = (user >> 12) & 3u;
+  unsigned pkt_id = (user >> 14) & 0xFFu;
   if (chan_mode_ != ChanMode::kIdle || subcarrier != 0 || column != 0) return false;
   if (!enabled) return true;
-  for (const auto& packet : queue_)
-    if (packet->seq >= chan_pos_) return false;
-  return true;
+  bool any_ahead = false;
+  for (const auto& packet : queue_) {
+    if (packet->seq < chan_pos_) continue;
+    any_ahead = true;
+    if (packet->desc.pkt_id == pkt_id) return !packet->data_finished && banks_held() >= kBanks;
+  }
+  return !any_ahead;
 }
 
 void Top::chan_beat(const int re[kStreams], const int im[kStreams], unsigned user, bool last,
@@ -1290,8 +1308,10 @@ Joined Front::edge(uint64_t cycle) {
   return data_edge(cycle);
 }
 
-// The ingest takes at most one channel beat an edge. The block can take
-// them later (QR rate, no FREE bank), which changes no result of the model.
+// The ingest takes at most one channel beat an edge, and a start beat waits
+// while both banks are held. The block can take them later (QR rate, a bank
+// whose rows are still being written), which changes no result of the model
+// as long as SETTINGS is not written in between.
 void Front::chan_edge(uint64_t cycle) {
   if (chan_.empty() || chan_.front().cycle >= cycle) return;
   const Beat& beat = chan_.front();

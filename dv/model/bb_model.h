@@ -26,6 +26,7 @@ constexpr int kK = 16;
 constexpr int kWindow = 16;
 constexpr unsigned kMaxSubcarriers = 4096;
 constexpr unsigned kQueueDepth = 4;
+constexpr int kBanks = 2;
 constexpr unsigned kPriorWaitReset = 256;
 constexpr int kOffDiag = 6;
 
@@ -302,6 +303,7 @@ class Top {
   void chan_place(const int re[kStreams], const int im[kStreams], bool last, uint64_t cycle);
   void chan_complete(uint64_t cycle);
   bool desc_valid(const Desc& desc) const;
+  int banks_held() const;
 
   Config config_;
   Settings settings_;
