@@ -252,6 +252,8 @@ module bb_tb
   bit                  was_reset;
 
   longint              framing_drops;
+  longint              framing_drop_cycle;
+  int                  edge_counts       [BB_EVENTS];  // model counts as the edge began
   bit          [  3:0] first_cycle_seen;  // APB access, a-priori, data, channel
 
   // registers that answer without PSLVERR
@@ -301,10 +303,11 @@ module bb_tb
         end
       end
       REG_STATUS: begin
+        // an event of the write's own edge keeps its bit
         if (data[BB_EVENTS-1:0] != 0) events_cleared = 1'b1;
         for (int n = 0; n < BB_EVENTS; n++)
         if (data[n]) begin
-          status_base[n]   = bb_model_events(n);
+          status_base[n]   = edge_counts[n];
           status_sticky[n] = 1'b0;
         end
       end
@@ -388,11 +391,15 @@ module bb_tb
         };
 
       // join
+      for (int n = 0; n < BB_EVENTS; n++) edge_counts[n] = bb_model_events(n);
       joined = bb_model_edge(cyc, joined_user, joined_last, input_cycle, earliest, transfer);
       if (joined == 1)
         sb.vector_in(joined_user, joined_last, longint'(input_cycle), longint'(earliest),
                      longint'(transfer));
-      else if (joined == 2) framing_drops++;
+      else if (joined == 2) begin
+        framing_drops++;
+        framing_drop_cycle = cyc;
+      end
       if (joined != 0) progress_cycle = cyc;
 
       // channel estimates
@@ -470,15 +477,16 @@ module bb_tb
   longint apb_setup_cycle;
 
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output logic err);
+                            output logic [31:0] rdata, output logic err,
+                            input logic [3:0] strb = 4'hF, input logic [2:0] prot = 3'b000);
     @(posedge clk);
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
     paddr   <= addr;
     pwdata  <= write ? wdata : 32'h0;
-    pstrb   <= 4'hF;
-    pprot   <= 3'b000;
+    pstrb   <= strb;
+    pprot   <= prot;
     @(negedge clk);
     apb_setup_cycle = in_reset ? -1 : cyc;
     @(posedge clk);
@@ -755,6 +763,7 @@ module bb_tb
     llr_tready    = 1'b0;
     chan_beats    = 0;
     framing_drops = 0;
+    framing_drop_cycle = -1;
     prior_beats   = 0;
     out_hold      = 1'b0;
     was_reset     = 1'b0;
