@@ -1095,6 +1095,7 @@ endtask
 
 `include "bb_tb_corner.svh"
 `include "bb_tb_holes.svh"
+`include "bb_tb_regs.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -1117,6 +1118,12 @@ task automatic run_test(input string name);
     "ties":             test_ties();
     "shape_switch":     test_shape_switch();
     "coverage_holes":   test_coverage_holes();
+    "registers":        test_registers();
+    "events":           test_events();
+    "event_timing":     test_event_timing();
+    "settings_swap":    test_settings_swap();
+    "enable":           test_enable();
+    "settings_bank_wait": test_settings_bank_wait();
     // random_<suffix>: one seed of the random test, the seed from +SEED
     default:
     if (name.len() > 7 && name.substr(0, 6) == "random_") test_random();
