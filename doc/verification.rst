@@ -34,7 +34,7 @@ output beat against it:
   leaves a vector's readiness open, the model allows the not-ready form as
   well;
 * overrun markers, whose count, first and last packet and symbol must match
-  the vectors the scoreboard holds.
+  the vectors the scoreboard holds, with TUSER bits 39:37 zero.
 
 At the end of a test the bench drains the output, checks that nothing is
 left in the scoreboard or the model, and compares every event counter,
@@ -99,6 +99,58 @@ A seed took three to four minutes in the simulator, on a machine that was
 running other jobs. ``+PACKETS``, ``+STALLS``, ``+RESETS`` and
 ``+LOADS`` change the number of episodes, and ``+FIRST_RESET`` the place of
 the first reset.
+
+Registers and events
+--------------------
+
+``top_registers`` reads every register after reset and writes every RW
+register with ones, zeros and two patterns, so each field and each reserved
+bit is seen both ways. It writes the read-only registers, the counters
+included, and checks that nothing changes. Writes to DESC_PUSH and TIME_CMD
+without bit 0 must neither push nor load. Every one of the 992 unmapped
+words is read and written, with bits 1:0 of PADDR varied, and must answer
+with PSLVERR and zero read data. All mapped registers are then read again
+and compared. A descriptor staged with every reserved bit set runs as a
+packet at the end, so the staging registers are checked through the
+datapath too. A second reset, with every register away from its reset
+value, must bring all of them back. The reset values of IRQ_ENABLE and
+LAST_EVENT are not specified, so the test prints them after the first reset
+and requires the same after the second. The read value of the write-only
+registers is not specified either, beyond zero reserved bits.
+
+``top_events`` raises each event code alone, between quiet points, and
+checks all eleven counters, STATUS and LAST_EVENT with the packet id of the
+event: the refused descriptor for DESC_INVALID and QUEUE_OVERFLOW, the
+TUSER packet id of a beat dropped for framing, and the packet of the
+vector, channel or descriptor otherwise. A flagged vector past N_sc that
+times out raises INDEX_ERROR and APRIORI_ERROR at one edge, so LAST_EVENT
+must name code 4. With every STATUS bit set, ``irq`` must follow each
+IRQ_ENABLE bit alone, and each W1C bit must clear only its own bit. A W1C
+or counter clear at the edge of a dropped vector, or the edge before it,
+must not lose the event.
+
+``top_event_timing`` checks the cycle of each effect. We count edges as
+the bench numbers cycles: edge J ends cycle J, in which the time base is J.
+A vector dropped for framing at its join edge J sets STATUS, so a read set
+up in cycle J + 1 shows it and one set up in J sees nothing yet, and
+``irq`` rises in cycle J + 2. A W1C or counter clear whose access cycle is
+J + 1 therefore clears that event. DEADLINE_MISS of deadline D shows to a
+read set up in D + 1. The test measures each of these cycles and prints
+it, then checks it.
+
+``top_settings_swap`` writes SETTINGS after a packet's channel start beat
+and again in the middle of its data, with a plain and a flagged pass per
+packet, and every packet must keep the settings of its own start.
+``top_enable`` clears the enable inside a channel and inside a packet's
+data. Both run on to their end, while the next start beats wait in their
+slices until the enable is set again.
+
+The bench follows the meeting rules exactly. The STATUS bases of a W1C are
+taken before the events of the write's own edge, and a counter clear in the
+model keeps the increments of its own edge. The model also holds a channel
+start beat while both banks are claimed by packets whose data is not
+finished, so ``top_settings_bank_wait`` can check that a start beat that
+waits for a bank takes the settings of the cycle it claims one.
 
 Cover points
 ------------
@@ -170,7 +222,7 @@ Features against tests
      - ``norm_x_llr_mode``
    * - shadowed settings taken at the channel start, written while packets
        are under way
-     - ``top_random_s*``
+     - ``top_settings_swap``, ``top_settings_bank_wait``, ``top_random_s*``
      -
    * - latency L from the input cycle, order, timestamps
      - every top-level test; ``top_full_rate_4096`` over 4,096 vectors
@@ -200,8 +252,24 @@ Features against tests
        ``top_random_s*``
      - ``reset_position``
    * - registers, W1C, counter clear, ``irq``, PSLVERR
-     - ``top_errors``, ``top_random_s*``; ``unit_regs``
+     - ``top_registers``, ``top_events``, ``top_errors``, ``top_random_s*``;
+       ``unit_regs``
      - ``event_code``
+   * - every register's reset value and fields, read-only and write-only
+       registers, every unmapped word, PADDR bits 1:0, PSTRB and PPROT
+     - ``top_registers``
+     -
+   * - every event code with its counter, STATUS bit and LAST_EVENT, the
+       lowest code of one edge, ``irq`` per IRQ_ENABLE bit
+     - ``top_events``
+     -
+   * - the cycle at which an event shows in STATUS, the counters and
+       ``irq``, and W1C and counter clear one edge apart from an event
+     - ``top_event_timing`` (known failure)
+     -
+   * - enable low: open packets run on, start beats wait
+     - ``top_first_cycle``, ``top_enable``
+     -
    * - QR within 2 N + 200 cycles, one matrix every second cycle
      - ``top_qr_time``
      -
