@@ -1123,6 +1123,7 @@ task automatic run_test(input string name);
     "event_timing":     test_event_timing();
     "settings_swap":    test_settings_swap();
     "enable":           test_enable();
+    "tuser_unchecked":  test_tuser_unchecked();
     "settings_bank_wait": test_settings_bank_wait();
     // random_<suffix>: one seed of the random test, the seed from +SEED
     default:
