@@ -143,7 +143,12 @@ and again in the middle of its data, with a plain and a flagged pass per
 packet, and every packet must keep the settings of its own start.
 ``top_enable`` clears the enable inside a channel and inside a packet's
 data. Both run on to their end, while the next start beats wait in their
-slices until the enable is set again.
+slices until the enable is set again. ``top_tuser_unchecked`` sends a
+channel whose beats after the first carry other subcarrier, column and
+packet id fields, one of them those of a start beat, and vectors whose
+symbol and packet id after the opening vector are random. Every vector must
+be ready, with its own TUSER fields carried to the output, and no event may
+be raised.
 
 The bench follows the meeting rules exactly. The STATUS bases of a W1C are
 taken before the events of the write's own edge, and a counter clear in the
@@ -236,8 +241,8 @@ Features against tests
      - ``apriori_outcome``
    * - framing from TUSER, queue, skips, dropped channel, length and index
        errors
-     - ``top_errors``, ``top_reset_mid_packet``, ``top_random_s*``;
-       ``unit_front``
+     - ``top_errors``, ``top_reset_mid_packet``, ``top_tuser_unchecked``,
+       ``top_random_s*``; ``unit_front``
      - ``event_code``
    * - deadlines and the time base, loads included
      - ``top_errors``, ``top_random_s*``
