@@ -26,6 +26,7 @@ constexpr int kK = 16;
 constexpr int kWindow = 16;
 constexpr unsigned kMaxSubcarriers = 4096;
 constexpr unsigned kQueueDepth = 4;
+constexpr int kBanks = 2;
 constexpr unsigned kPriorWaitReset = 256;
 constexpr int kOffDiag = 6;
 
@@ -253,6 +254,10 @@ class Top {
                uint64_t cycle, PriorJoin prior, const int8_t* llr);
   void event(int code) { count(code); }
 
+  // Called as each edge begins. A counter clear at the edge keeps the
+  // increments counted after this mark, so an event of the same edge counts.
+  void mark_edge();
+
   bool pop(OutBeat& beat);
   int events(int code) const;
   int ready_unknown() const { return ready_unknown_; }
@@ -298,6 +303,7 @@ class Top {
   void chan_place(const int re[kStreams], const int im[kStreams], bool last, uint64_t cycle);
   void chan_complete(uint64_t cycle);
   bool desc_valid(const Desc& desc) const;
+  int banks_held() const;
 
   Config config_;
   Settings settings_;
@@ -320,6 +326,7 @@ class Top {
   std::vector<std::shared_ptr<Output>> pending_;
 
   long long counts_[kEvents] = {};
+  long long edge_base_[kEvents] = {};
   int ready_unknown_ = 0;
   int anomalies_ = 0;
 };
