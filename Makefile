@@ -70,7 +70,7 @@ $(BUILD)/tests.list: FORCE
 
 test: tools-check $(BUILD)/tests.list
 	$(PYTHON) dv/run_suite.py --list $(BUILD)/tests.list --known dv/known_failures.txt \
-	  --logs $(BUILD)/test $(if $(ONLY),--only '$(ONLY)')
+	  --logs $(BUILD)/test $(if $(ONLY),--only '$(ONLY)') $(if $(JOBS),--jobs $(JOBS))
 
 test-model:
 	$(MAKE) -f dv/model/Makefile model-test
