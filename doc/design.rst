@@ -215,6 +215,10 @@ two-input adds, rounds and saturates, and multiplies by g. The rounding
 constant rides on the last add, and the saturation of t shares a stage with
 the multiply by g. It also gathers the 40 a-priori bits of every tree row in
 sorted order, so each level receives exactly its own a-priori LLRs.
+Each sorted stream has a datapath of its own (``bb_rotation_stream``, 16
+products), and the lane request with its a-priori bits travels beside them in
+``bb_rotation_side``, which also delays g and N_s to the stages that use
+them. The four streams are identical, so layout takes one of them.
 
 K-best lanes
 ------------

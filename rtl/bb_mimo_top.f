@@ -21,6 +21,8 @@ rtl/bb_qr_op.sv
 rtl/bb_qr_row.sv
 rtl/bb_qr.sv
 rtl/bb_chan_mem.sv
+rtl/bb_rotation_stream.sv
+rtl/bb_rotation_side.sv
 rtl/bb_rotation.sv
 rtl/bb_kbest_expand.sv
 rtl/bb_kbest_rank.sv

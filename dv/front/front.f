@@ -9,6 +9,8 @@ rtl/bb_ingest_chan.sv
 rtl/bb_ingest_data.sv
 rtl/bb_ingest.sv
 rtl/bb_chan_mem.sv
+rtl/bb_rotation_stream.sv
+rtl/bb_rotation_side.sv
 rtl/bb_rotation.sv
 dv/front/bb_front_tb_pkg.sv
 dv/front/bb_front_qr_stub.sv

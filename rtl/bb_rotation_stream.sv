@@ -1,0 +1,140 @@
+// One sorted stream of the rotation
+//
+// Computes y~ = g * Q^H y for one row of Q^H as its I and Q parts. The
+// products of the row with y are summed in a tree of two-input adds, the
+// rounding constant rides on the last add, and the saturation of t shares a
+// stage with the multiply by g. A stream past N_s gives zeros.
+module bb_rotation_stream #(
+    parameter int unsigned ANT = bb_pkg::BB_ANTENNAS
+) (
+    input logic clk,
+
+    input logic [ANT-1:0][2*bb_pkg::BB_QH_W-1:0]     qh,      // stage 0
+    input logic [ANT-1:0][2*bb_pkg::BB_SAMPLE_W-1:0] y,       // stage 0
+    input logic [bb_pkg::BB_G_W-1:0]                 g,       // stage 4
+    input logic                                      active,  // stage 5
+
+    output logic [1:0][bb_pkg::BB_RES_W-1:0] ytil  // part 1 = Q
+);
+
+  import bb_pkg::*;
+
+  localparam int unsigned PROD_W = 2 * BB_SAMPLE_W;  // 32
+  localparam int unsigned PAIR_W = PROD_W + 1;  // one antenna, one part
+  localparam int unsigned HALF_W = PROD_W + 2;  // two antennas
+  localparam int unsigned SUM_W = PROD_W + 3;  // four antennas
+  localparam int unsigned T_W = 16;
+  localparam int unsigned TG_W = T_W + BB_G_W + 1;
+  localparam int unsigned Z_SHIFT = 15;
+  localparam int unsigned TG_SHIFT = 14;
+
+  typedef logic signed [BB_SAMPLE_W-1:0] sample_t;
+
+  // stage 1: products
+  logic signed [ANT-1:0][PROD_W-1:0] prod_rr_q;
+  logic signed [ANT-1:0][PROD_W-1:0] prod_ii_q;
+  logic signed [ANT-1:0][PROD_W-1:0] prod_ri_q;
+  logic signed [ANT-1:0][PROD_W-1:0] prod_ir_q;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ANT; i++) begin
+      sample_t qh_re;
+      sample_t qh_im;
+      sample_t y_re;
+      sample_t y_im;
+      qh_re = qh[i][BB_QH_W-1:0];
+      qh_im = qh[i][2*BB_QH_W-1:BB_QH_W];
+      y_re  = y[i][BB_SAMPLE_W-1:0];
+      y_im  = y[i][2*BB_SAMPLE_W-1:BB_SAMPLE_W];
+      prod_rr_q[i] <= qh_re * y_re;
+      prod_ii_q[i] <= qh_im * y_im;
+      prod_ri_q[i] <= qh_re * y_im;
+      prod_ir_q[i] <= qh_im * y_re;
+    end
+  end
+
+  // stage 2: complex product per antenna
+  logic signed [ANT-1:0][PAIR_W-1:0] pair_re_q;
+  logic signed [ANT-1:0][PAIR_W-1:0] pair_im_q;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ANT; i++) begin
+      pair_re_q[i] <= PAIR_W'(signed'(prod_rr_q[i])) - PAIR_W'(signed'(prod_ii_q[i]));
+      pair_im_q[i] <= PAIR_W'(signed'(prod_ri_q[i])) + PAIR_W'(signed'(prod_ir_q[i]));
+    end
+  end
+
+  // stage 3: antenna pairs
+  logic signed [1:0][HALF_W-1:0] half_re_q;
+  logic signed [1:0][HALF_W-1:0] half_im_q;
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < 2; h++) begin
+      half_re_q[h] <= HALF_W'(signed'(pair_re_q[2*h])) + HALF_W'(signed'(pair_re_q[2*h+1]));
+      half_im_q[h] <= HALF_W'(signed'(pair_im_q[2*h])) + HALF_W'(signed'(pair_im_q[2*h+1]));
+    end
+  end
+
+  // stage 4: z plus the rounding constant
+  localparam logic signed [SUM_W-1:0] Z_ROUND = SUM_W'(1) <<< (Z_SHIFT - 1);
+
+  logic signed [1:0][SUM_W-1:0] z_q;
+
+  always_ff @(posedge clk) begin
+    z_q[0] <= SUM_W'(signed'(half_re_q[0])) + SUM_W'(signed'(half_re_q[1])) + Z_ROUND;
+    z_q[1] <= SUM_W'(signed'(half_im_q[0])) + SUM_W'(signed'(half_im_q[1])) + Z_ROUND;
+  end
+
+  // stage 5: t = sat16(round(z, 15)), then t * g
+  localparam int unsigned ZS_W = SUM_W - Z_SHIFT;
+
+  function automatic logic signed [T_W-1:0] sat_t(input logic signed [ZS_W-1:0] value);
+    if (value > ZS_W'(2 ** (T_W - 1) - 1)) begin
+      sat_t = T_W'(2 ** (T_W - 1) - 1);
+    end else if (value < -ZS_W'(2 ** (T_W - 1))) begin
+      sat_t = T_W'(-(2 ** (T_W - 1)));
+    end else begin
+      sat_t = T_W'(value);
+    end
+  endfunction
+
+  logic signed [1:0][TG_W-1:0] tg_q;
+
+  always_ff @(posedge clk) begin
+    for (int part = 0; part < 2; part++) begin
+      logic signed [T_W-1:0] t;
+      t = sat_t(z_q[part][SUM_W-1:Z_SHIFT]);
+      tg_q[part] <= TG_W'(t) * TG_W'(signed'({1'b0, g}));
+    end
+  end
+
+  // stage 6: y~ = sat18(round(t * g, 14)), zero past N_s
+  localparam logic signed [TG_W-1:0] TG_ROUND = TG_W'(1) <<< (TG_SHIFT - 1);
+
+  localparam int unsigned YS_W = TG_W - TG_SHIFT;
+
+  function automatic logic signed [BB_RES_W-1:0] sat_y(input logic signed [YS_W-1:0] value);
+    if (value > YS_W'(2 ** (BB_RES_W - 1) - 1)) begin
+      sat_y = BB_RES_W'(2 ** (BB_RES_W - 1) - 1);
+    end else if (value < -YS_W'(2 ** (BB_RES_W - 1))) begin
+      sat_y = BB_RES_W'(-(2 ** (BB_RES_W - 1)));
+    end else begin
+      sat_y = BB_RES_W'(value);
+    end
+  endfunction
+
+  logic [1:0][BB_RES_W-1:0] ytil_q;
+
+  always_ff @(posedge clk) begin
+    for (int part = 0; part < 2; part++) begin
+      if (active) begin
+        ytil_q[part] <= sat_y(YS_W'((tg_q[part] + TG_ROUND) >>> TG_SHIFT));
+      end else begin
+        ytil_q[part] <= '0;
+      end
+    end
+  end
+
+  assign ytil = ytil_q;
+
+endmodule
