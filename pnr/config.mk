@@ -32,3 +32,6 @@ export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))repair_hold.tcl
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 export CORE_MARGIN      ?= 2
+
+# settings of one unit, where it has any
+-include $(dir $(DESIGN_CONFIG))$(DESIGN_NAME).mk
