@@ -6,6 +6,7 @@
 // and the descriptors in between are skipped. An entry leaves when both sides
 // are done with it, which can happen out of order, so the array is compacted
 // every cycle and the data side names its entry by a tag that moves with it.
+// A push takes the lowest tag that no live entry holds, so tags never repeat.
 module bb_desc_queue #(
     parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
     parameter type desc_t = bb_pkg::bb_desc_t,
@@ -98,7 +99,6 @@ module bb_desc_queue #(
   entry_t [DEPTH-1:0] entry_q;
   logic [DEPTH-1:0] valid_q;
   logic [COUNT_W-1:0] count_q;
-  logic [TAG_W-1:0] tag_q;
 
   entry_t [DEPTH-1:0] entry_upd;
   entry_t [DEPTH-1:0] entry_next;
@@ -312,13 +312,36 @@ module bb_desc_queue #(
     end
   end
 
+  // lowest free tag
+  // A tag freed by a leave can go to the next push, while the release of the
+  // entry that left is still on its way. The release trails the finish by two
+  // cycles and the new entry cannot be finished before it arrives, so the late
+  // release matches no entry.
+  logic [2*DEPTH-1:0] tag_used;
+  logic [TAG_W-1:0] free_tag;
+
+  always_comb begin
+    tag_used = '0;
+    for (int s = 0; s < DEPTH; s++) begin
+      if (valid_q[s]) begin
+        tag_used[entry_q[s].tag] = 1'b1;
+      end
+    end
+    free_tag = '0;
+    for (int t = 2 * DEPTH - 1; t >= 0; t--) begin
+      if (!tag_used[t]) begin
+        free_tag = TAG_W'(t);
+      end
+    end
+  end
+
   // compaction and push
   entry_t pushed;
 
   always_comb begin
     pushed = '0;
     pushed.desc = desc;
-    pushed.tag = tag_q;
+    pushed.tag = free_tag;
   end
 
   always_comb begin
@@ -344,14 +367,10 @@ module bb_desc_queue #(
       entry_q <= '0;
       valid_q <= '0;
       count_q <= '0;
-      tag_q   <= '0;
     end else begin
       entry_q <= entry_next;
       valid_q <= valid_next;
       count_q <= count_next;
-      if (push_ok) begin
-        tag_q <= TAG_W'(tag_q + 1'b1);
-      end
     end
   end
 
@@ -370,14 +389,27 @@ module bb_desc_queue #(
 
   function automatic logic bank_shared(input logic [DEPTH-1:0] valid,
                                        input entry_t [DEPTH-1:0] entry);
-    int unsigned holders[2];
-    holders = '{0, 0};
+    logic [1:0] held;
+    held = '0;
+    bank_shared = 1'b0;
     for (int s = 0; s < DEPTH; s++) begin
       if (valid[s] && entry[s].has_bank && !entry[s].chan_done) begin
-        holders[entry[s].bank]++;
+        bank_shared = bank_shared || held[entry[s].bank];
+        held[entry[s].bank] = 1'b1;
       end
     end
-    bank_shared = (holders[0] > 1) || (holders[1] > 1);
+  endfunction
+
+  function automatic logic tag_repeated(input logic [DEPTH-1:0] valid,
+                                        input entry_t [DEPTH-1:0] entry);
+    tag_repeated = 1'b0;
+    for (int s = 0; s < DEPTH; s++) begin
+      for (int r = s + 1; r < DEPTH; r++) begin
+        if (valid[s] && valid[r] && (entry[s].tag == entry[r].tag)) begin
+          tag_repeated = 1'b1;
+        end
+      end
+    end
   endfunction
 
   a_count_bound :
@@ -395,12 +427,17 @@ module bb_desc_queue #(
   a_bank_single_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !bank_shared(valid_q, entry_q));
 
+  // The checks below are written without implication, so the proof tools
+  // read them too.
   a_take_needs_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) (chan_take |-> chan_hit) and
-      (data_take |-> data_hit));
+  assert property (@(posedge clk) disable iff (!rst_n) (!chan_take || chan_hit) &&
+      (!data_take || data_hit));
 
   a_finish_needs_open :
-  assert property (@(posedge clk) disable iff (!rst_n) data_finish && !data_take |-> open_any);
+  assert property (@(posedge clk) disable iff (!rst_n) !data_finish || data_take || open_any);
+
+  a_tags_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) !tag_repeated(valid_q, entry_q));
 `endif
 
 endmodule
