@@ -194,17 +194,20 @@ mutants-prove:
 	$(PYTHON) dv/mutants/prove.py
 
 # proofs: the LLR output at skid depths 4 and 2, and the reduced top with its
-# datapath cut; every task must pass, and the two files run side by side
+# datapath cut, and the product's descriptor queue alone; every task must
+# pass, and the three files run side by side
 # The output file's timeout covers the whole run, so all eight of its tasks
 # must start at once. Under make -j the solver runner takes its job slots
 # from make, which queued tasks behind the long ones until the timeout, so
-# both runs start from one shell without the jobserver.
-.PHONY: formal formal-output formal-top
+# the runs start from one shell without the jobserver.
+.PHONY: formal formal-output formal-top formal-queue
 formal:
 	mkdir -p $(BUILD)/formal
 	MAKEFLAGS= $(MAKE) --no-print-directory formal-output & output=$$!; \
 	MAKEFLAGS= $(MAKE) --no-print-directory formal-top & top=$$!; \
-	status=0; wait $$output || status=1; wait $$top || status=1; exit $$status
+	MAKEFLAGS= $(MAKE) --no-print-directory formal-queue & queue=$$!; \
+	status=0; wait $$output || status=1; wait $$top || status=1; wait $$queue || status=1; \
+	exit $$status
 
 formal-output:
 	mkdir -p $(BUILD)/formal
@@ -213,6 +216,10 @@ formal-output:
 formal-top:
 	mkdir -p $(BUILD)/formal
 	MAKEFLAGS= sby -f -j 3 --prefix $(BUILD)/formal/bb_mimo dv/formal/bb_mimo.sby
+
+formal-queue:
+	mkdir -p $(BUILD)/formal
+	MAKEFLAGS= sby -f --prefix $(BUILD)/formal/bb_queue dv/formal/bb_queue.sby
 
 # ---------------------------------------------------------------------------
 # elab: synthesis reads the whole design in both builds, no latch, loop or

@@ -25,6 +25,9 @@ module bb_queue_props #(
     input logic                              data_hit,
     input logic   [  IDX_W-1:0]              data_idx,
     input logic   [  DEPTH-1:0]              data_skip,
+    input logic   [  TAG_W-1:0]              data_hit_tag,
+    input logic                              open_any,
+    input logic   [  TAG_W-1:0]              data_open_tag,
     input logic                              data_finish,
     input logic                              data_release,
     input logic   [  TAG_W-1:0]              data_release_tag,
@@ -37,8 +40,11 @@ module bb_queue_props #(
   localparam int unsigned FLAG_W = 17;
   localparam int unsigned DESC_W = $bits(bb_desc_t);
   // flag positions from the low end of an entry
+  localparam int unsigned CHAN_DONE_BIT = 15;
   localparam int unsigned DATA_DONE_BIT = 12;
   localparam int unsigned DATA_RELEASED_BIT = 11;
+  localparam int unsigned HAS_BANK_BIT = 10;
+  localparam int unsigned BANK_BIT = 9;
 
   // The entry is passed as bits, because a bind cannot name the queue's own
   // entry type. A changed entry layout stops the elaboration here.
@@ -63,16 +69,18 @@ module bb_queue_props #(
   assign push_taken = desc_push && (count_q < COUNT_W'(DEPTH)) && desc_valid;
 
   // Our own record of every queued descriptor. It follows the queue's
-  // compaction, because tags can repeat among the entries.
+  // compaction rather than the tags, so it does not rely on them. The finish
+  // age counts the cycles since the data side finished the packet, up to 3.
   typedef struct packed {
-    bb_desc_t desc;
-    logic     chan_seen;
-    logic     chan_done;
-    logic     bank_held;
-    logic     bank;
-    logic     data_seen;
-    logic     data_open;
-    logic     data_done;
+    bb_desc_t   desc;
+    logic       chan_seen;
+    logic       chan_done;
+    logic       bank_held;
+    logic       bank;
+    logic       data_seen;
+    logic       data_open;
+    logic       data_done;
+    logic [1:0] finish_age;
   } record_t;
 
   logic    [DEPTH-1:0] shadow_valid_q;
@@ -85,6 +93,7 @@ module bb_queue_props #(
   logic [DEPTH-1:0] reached_twice;
   logic [DEPTH-1:0] left_early;
   logic [DEPTH-1:0] release_match;
+  logic [DEPTH-1:0] release_due;
 
   always_comb begin
     for (int s = 0; s < DEPTH; s++) begin
@@ -125,6 +134,13 @@ module bb_queue_props #(
         shadow_upd[s].data_open = 1'b0;
         shadow_upd[s].data_done = 1'b1;
       end
+      if (shadow_q[s].finish_age != 2'd0 && shadow_q[s].finish_age != 2'd3) begin
+        shadow_upd[s].finish_age = shadow_q[s].finish_age + 2'd1;
+      end
+      if ((data_take && data_hit_here && data_finish) ||
+          (!data_take && data_finish && shadow_q[s].data_open)) begin
+        shadow_upd[s].finish_age = 2'd1;
+      end
 
       reached_twice[s] = shadow_valid_q[s] && ((chan_reach && shadow_q[s].chan_seen)
           || (data_reach && shadow_q[s].data_seen));
@@ -132,6 +148,7 @@ module bb_queue_props #(
           && !(shadow_upd[s].chan_done && shadow_upd[s].data_done);
       release_match[s] = valid_q[s] && (entry_q[s][FLAG_W+:TAG_W] == data_release_tag)
           && entry_q[s][DATA_DONE_BIT] && !entry_q[s][DATA_RELEASED_BIT];
+      release_due[s] = data_release && shadow_valid_q[s] && (shadow_q[s].finish_age == 2'd2);
     end
   end
 
@@ -186,9 +203,61 @@ module bb_queue_props #(
   a_leave_when_done :
   assert property (@(posedge clk) disable iff (!rst_n) left_early == '0);
 
-  // Tags can repeat in the queue, but a data release names at most one entry.
+  // a data release names at most one entry
   a_release_single :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !data_release || (release_match & (release_match - 1'b1)) == '0);
+
+  // A release lands on the entry finished two cycles before, if it is still
+  // queued, and on no other, even when a later push took a freed tag.
+  a_release_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (data_release ? release_match : '0) == release_due);
+
+  // What the ingest guarantees. The proof of the queue alone assumes these,
+  // and every top-level simulation and the proof of the reduced top check them.
+  logic             finish_1q;
+  logic             finish_2q;
+  logic [TAG_W-1:0] finish_tag_1q;
+  logic [TAG_W-1:0] finish_tag_2q;
+  logic [      1:0] bank_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_1q <= 1'b0;
+      finish_2q <= 1'b0;
+    end else begin
+      finish_1q <= data_finish;
+      finish_2q <= finish_1q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    finish_tag_1q <= data_take ? data_hit_tag : data_open_tag;
+    finish_tag_2q <= finish_tag_1q;
+  end
+
+  always_comb begin
+    bank_held = '0;
+    for (int s = 0; s < DEPTH; s++) begin
+      if (valid_q[s] && entry_q[s][HAS_BANK_BIT] && !entry_q[s][CHAN_DONE_BIT]) begin
+        bank_held[entry_q[s][BANK_BIT]] = 1'b1;
+      end
+    end
+  end
+
+  // the data side opens a packet only while none is open
+  a_ingest_take_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) !data_take || !open_any);
+
+  // the release of a finished packet follows two cycles later with its tag
+  a_ingest_release :
+  assert property (@(posedge clk) disable iff (!rst_n) data_release == finish_2q
+                   && (!data_release || data_release_tag == finish_tag_2q));
+
+  // a bank is claimed only once its holder releases it
+  a_ingest_claim_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(chan_take && chan_hit && !chan_take_drop)
+                   || !bank_held[chan_take_bank] || bank_release[chan_take_bank]);
 
 endmodule
