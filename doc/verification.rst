@@ -212,6 +212,10 @@ Features against tests
        present and absent streams
      - ``top_coverage_holes``
      -
+   * - queue tags: an entry that waits for its QR while eight later
+       packets are pushed and leave, then two more pushes
+     - ``top_queue_tag_reuse``
+     -
 
 Running the suite
 -----------------

@@ -1122,6 +1122,104 @@ task automatic flagged_opening(input int unsigned n_sc, input int unsigned limit
           seen.flags));
 endtask
 
+// push a descriptor that differs from the staged one only in its packet id
+task automatic push_same_shape(input bb_packet p);
+  int n;
+  n = push_results.size();
+  apb_write(REG_DESC_ID, 32'(p.id()));
+  apb_write(REG_DESC_PUSH, 32'h1);
+  if (push_results.size() <= n || push_results[n] == 0)
+    fail($sformatf("model refused the descriptor of packet %0d", p.id()));
+endtask
+
+// A queue entry stays while eight later packets are pushed after it and six
+// of them leave, so every tag of a counter would have gone round. The entry
+// is finished on the data side and waits for its QR, which ends about 130
+// cycles after its last channel beat. Each leaving packet sends its data
+// first, so its channel is dropped, and all share one shape, so a push
+// writes only the packet id.
+task automatic test_queue_tag_reuse();
+  bb_packet waiting;
+  bb_packet later[8];
+  bb_packet last;
+  bb_pace slow;
+  longint beats_before;
+  longint t_waiting;
+  longint t;
+  longint start;
+  int k;
+  int m;
+
+  // the waiting packet: data while its slow channel comes in
+  waiting = new_packet(256, 1, 1, '{0, 0, 0, 0});
+  slow = new(1, 1, 3, 3);
+  push_packet(waiting);
+  k = chan_tlast_cycles.size();
+  beats_before = chan_beats;
+  queue_chan(waiting, slow);
+  do @(negedge clk); while (chan_beats == beats_before);
+  foreach (later[n]) later[n] = new_packet(1, 2, 4, '{2, 1, 3, 0});
+  push_packet(later[0]);
+  push_same_shape(later[1]);
+  push_same_shape(later[2]);
+  queue_symbols(waiting, 0, 1, full_rate());
+  for (int n = 0; n < 3; n++) begin
+    queue_symbols(later[n], 0, 2, full_rate());
+    queue_chan(later[n], full_rate());
+  end
+  wait_chan_last(k, t_waiting);
+  require(rx_tlast_cycles.size() > 0 && rx_tlast_cycles[$] < t_waiting,
+          "queue_tag_reuse: data of the first four packets not in before the channel ended");
+
+  // three more leave while it waits
+  wait_chan_last(k + 3, t);
+  for (int n = 3; n < 6; n++) push_same_shape(later[n]);
+  m = rx_tlast_cycles.size();
+  for (int n = 3; n < 6; n++) queue_symbols(later[n], 0, 2, full_rate());
+  do @(negedge clk); while (rx_tlast_cycles.size() < m + 6);
+  wait_cycles(3);
+  for (int n = 3; n < 6; n++) queue_chan(later[n], full_rate());
+  wait_chan_last(k + 6, t);
+  wait_cycles(2);
+
+  // two more pushes, the second with the tag a counter would give the waiting one
+  push_same_shape(later[6]);
+  push_same_shape(later[7]);
+  apb_check(REG_QUEUE_STATUS, 32'd3, "queue_tag_reuse: the waiting packet left too early");
+  $display("queue_tag_reuse: eight pushes within %0d cycles of the last channel beat",
+           cyc - t_waiting);
+
+  // the last two and one more packet are detected
+  queue_chan(later[6], full_rate());
+  queue_chan(later[7], full_rate());
+  wait_chan_last(k + 7, t);
+  start = qr_ready_cycle(waiting, t_waiting) + 2 * longint'(later[6].n_sc) + 200;
+  if (qr_ready_cycle(later[6], t) > start) start = qr_ready_cycle(later[6], t);
+  queue_symbols(later[6], 0, 2, line_pace(), start);
+  wait_chan_last(k + 8, t);
+  start = start + 2 * longint'(later[7].n_sc) + 200;
+  if (qr_ready_cycle(later[7], t) > start) start = qr_ready_cycle(later[7], t);
+  queue_symbols(later[7], 0, 2, line_pace(), start);
+  last = new_packet(32, 2, 4, '{4, 3, 2, 1});
+  run_packet(last, chan_pace(), line_pace(), start);
+  drain();
+
+  require(sb.not_ready_of(waiting.id()) == waiting.n_sc,
+          "queue_tag_reuse: the waiting packet's data was not all before its QR");
+  for (int n = 0; n < 6; n++)
+    require(sb.not_ready_of(later[n].id()) == 2,
+            $sformatf("queue_tag_reuse: leaving packet %0d not all not ready", n));
+  for (int n = 6; n < 8; n++)
+    require(sb.ready_of(later[n].id()) == 2,
+            $sformatf("queue_tag_reuse: packet %0d after the pushes not all ready", n));
+  require(sb.ready_of(last.id()) == last.n_sc * last.n_sym,
+          "queue_tag_reuse: the last packet is not all ready");
+  apb_check(REG_QUEUE_STATUS, 32'd0, "queue_tag_reuse: QUEUE_STATUS at the end");
+  expect_count(BB_EV_CHANNEL_DROP, 6);
+  expect_count(BB_EV_PACKET_SKIPPED, 0);
+  check_events();
+endtask
+
 `include "bb_tb_corner.svh"
 `include "bb_tb_holes.svh"
 
@@ -1140,6 +1238,7 @@ task automatic run_test(input string name);
     "all_modulations":  test_all_modulations();
     "accuracy":         test_accuracy();
     "prior_wait":       test_prior_wait();
+    "queue_tag_reuse":  test_queue_tag_reuse();
     "reduced":          test_reduced();
     "first_cycle":      test_first_cycle();
     "rank_deficient":   test_rank_deficient();
