@@ -154,6 +154,14 @@ block recover when a source was not reset with it. An entry leaves when both
 sides are done, which can happen out of order, so the array is compacted every
 cycle and the data side names its entry by a tag that moves with it.
 
+A push takes the lowest tag that no queued entry holds, so the tags in the
+queue are always distinct. With entries holding tags 0 and 2, for example,
+the next push takes tag 1. The data side releases a finished packet by its
+tag two cycles after the finish, and by then the entry may have left and its
+tag gone to a new push. The new entry cannot have been finished that soon,
+and a release only matches a finished entry that is not yet released, so the
+late release matches nothing.
+
 The channel side (``bb_ingest_chan``) claims a free bank at the start beat and
 copies the shadowed settings into the bank's context in that cycle. It gathers
 the N_s column beats of a subcarrier into one QR request. The request is a

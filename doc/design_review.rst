@@ -337,6 +337,9 @@ Runs that have not been made are said so in their row.
        waiting for its QR can stay while four later descriptors are pushed
        and leave, and the next push reuses a live tag.
      - low
-     - None in the RTL. A release only matches an entry that is finished
-       and not yet released, which the proof shows names at most one entry.
-     - ``make formal`` (``queue_prove``, ``a_release_single``).
+     - A push takes the lowest tag that no queued entry holds, in place of
+       the counter, and ``a_tags_distinct`` checks the queued tags. The
+       proof of the product's queue alone shows the tags distinct and that
+       a release lands only on the entry finished two cycles before.
+     - ``make formal`` (``bb_queue.sby``, ``a_tags_distinct``,
+       ``a_release_own``), ``top_queue_tag_reuse``.
