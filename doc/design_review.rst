@@ -334,8 +334,8 @@ Runs that have not been made are said so in their row.
      - ``top_coverage_holes``.
    * - C17
      - The descriptor queue's tags can repeat among live entries: an entry
-       waiting for its QR can stay while four later descriptors are pushed
-       and leave, and the next push reuses a live tag.
+       waiting for its QR can stay while later descriptors are pushed and
+       leave, and the eighth push after it takes its tag again.
      - low
      - A push takes the lowest tag that no queued entry holds, in place of
        the counter, and ``a_tags_distinct`` checks the queued tags. The
