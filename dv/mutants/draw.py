@@ -16,12 +16,13 @@ COLUMNS = ["id", "unit", "control", "file", "line", "old", "new", "test"]
 
 # units in draw order, each with its files and the test of every file
 UNITS = [
-    ("front", [(r"bb_ingest\w*|bb_desc_queue|bb_chan_mem|bb_rotation", "unit_front")]),
+    ("front", [(r"bb_ingest\w*|bb_desc_queue|bb_chan_mem|bb_rotation\w*", "unit_front"),
+               (r"bb_axis_slice", "unit_slice")]),
     ("qr", [(r"bb_qr\w*|bb_cordic\w*", "unit_qr")]),
     ("kbest", [(r"bb_kbest_\w+", "unit_kbest")]),
     ("lane", [(r"bb_survivor_mem|bb_llr_unit|bb_lane", "unit_lane")]),
     ("output", [(r"bb_output", "unit_output"), (r"bb_regs|bb_timebase", "unit_regs")]),
-    ("top", [(r"bb_mimo_top|bb_ram_\w+|bb_reset_sync", "top_all_modulations")]),
+    ("top", [(r"bb_mimo_top\w*|bb_ram_\w+|bb_reset_sync", "top_all_modulations")]),
 ]
 
 # A line is control logic when a name part of the signal it assigns, or of a
