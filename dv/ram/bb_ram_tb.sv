@@ -33,6 +33,7 @@ module bb_ram_tb;
   logic [$clog2(P_BIG_D)-1:0] pb_addr;
   logic [        P_BIG_W-1:0] pb_wdata;
   logic [        P_BIG_W-1:0] pb_rdata;
+  logic [        P_BIG_W-1:0] pc_rdata;
 
   logic                         ts_wr_en;
   logic [$clog2(T_SMALL_D)-1:0] ts_wr_addr;
@@ -74,6 +75,22 @@ module bb_ram_tb;
       .rdata(pb_rdata)
   );
 
+  // the same array with column registers, on the same requests; wdata is
+  // still held in the cycle after the request, when these macros write
+  bb_ram_1p #(
+      .WIDTH      (P_BIG_W),
+      .DEPTH      (P_BIG_D),
+      .COLUMN_REGS(1'b1)
+  ) u_one_port_columns (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pb_en),
+      .we   (pb_we),
+      .addr (pb_addr),
+      .wdata(pb_wdata),
+      .rdata(pc_rdata)
+  );
+
   bb_ram_1r1w #(
       .WIDTH(T_SMALL_W),
       .DEPTH(T_SMALL_D)
@@ -109,10 +126,13 @@ module bb_ram_tb;
   logic [T_BIG_W-1:0] tb_ref[T_BIG_D];
   logic [P_SMALL_W-1:0] ps_expect;
   logic [P_BIG_W-1:0] pb_expect;
+  logic [P_BIG_W-1:0] pc_expect;
+  logic [P_BIG_W-1:0] pc_pending;
   logic [T_SMALL_W-1:0] ts_expect;
   logic [T_BIG_W-1:0] tb_expect;
   bit ps_known;
   bit pb_known;
+  bit pc_known;
   bit ts_known;
   bit tb_known;
 
@@ -129,6 +149,7 @@ module bb_ram_tb;
   always @(negedge clk) begin
     if (ps_known) check("one-port flops", 128'(ps_rdata), 128'(ps_expect));
     if (pb_known) check("one-port macros", 128'(pb_rdata), 128'(pb_expect));
+    if (pc_known) check("one-port columns", 128'(pc_rdata), 128'(pc_expect));
     if (ts_known) check("two-port flops", 128'(ts_rd_data), 128'(ts_expect));
     if (tb_known) check("two-port macros", 128'(tb_rd_data), 128'(tb_expect));
   end
@@ -146,12 +167,17 @@ module bb_ram_tb;
     void'($urandom(seed));
     {ps_en, ps_we, pb_en, pb_we, ts_wr_en, ts_rd_en, tb_wr_en, tb_rd_en} = '0;
     {ps_known, pb_known, ts_known, tb_known} = '0;
+    pc_known   = 1'b1;
+    pc_expect  = '0;
+    pc_pending = '0;
     rst_n = 1'b0;
     repeat (2) @(posedge clk);
     rst_n = 1'b1;
 
     for (int unsigned op = 0; op < OPS; op++) begin
+      // the column registers read one edge after the request, for one cycle
       @(posedge clk);
+      pc_expect = pc_pending;
       #1;
 
       // one-port flops
@@ -189,6 +215,8 @@ module bb_ram_tb;
         ps_ref[ps_addr]     = ps_wdata;
         ps_written[ps_addr] = 1'b1;
       end
+      pc_expect  = '0;
+      pc_pending = (pb_en && !pb_we) ? pb_ref[pb_addr] : '0;
       if (pb_en && !pb_we) begin
         pb_expect = pb_ref[pb_addr];
         pb_known  = 1'b1;
