@@ -22,11 +22,14 @@ module bb_chan_mem_reduced
     output logic         [1:0][BB_NSC_W-1:0] bank_rows,
     output bb_settings_t [1:0]               bank_settings,
 
-    input  logic         in_valid,
-    input  bb_vec_t      in_vec,
-    output logic         out_valid,
-    output bb_vec_t      out_vec,
-    output bb_chan_row_t out_row
+    input  logic                       read_valid,
+    input  logic                       read_bank,
+    input  logic         [BB_SC_W-1:0] read_addr,
+    input  logic                       in_valid,
+    input  bb_vec_t                    in_vec,
+    output logic                       out_valid,
+    output bb_vec_t                    out_vec,
+    output bb_chan_row_t               out_row
 );
 
   bb_chan_mem #(
@@ -48,6 +51,9 @@ module bb_chan_mem_reduced
       .bank_ready    (bank_ready),
       .bank_rows     (bank_rows),
       .bank_settings (bank_settings),
+      .read_valid    (read_valid),
+      .read_bank     (read_bank),
+      .read_addr     (read_addr),
       .in_valid      (in_valid),
       .in_vec        (in_vec),
       .out_valid     (out_valid),

@@ -4,13 +4,16 @@
 // and packet context of the packet that owns the bank. The sorted QR writes a
 // bank while it fills and the vector pipeline reads a bank once it is ready, so
 // the two never meet on one port. A bank is released when its rows are all
-// written and the data side has finished its packet.
+// written and the data side has finished its packet. Every macro pin is driven
+// from a register beside its macro column, so the ingest sends each read one
+// cycle ahead of its vector. The release leaves from a register as well.
 module bb_chan_mem #(
     parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
     parameter type rsp_t = bb_pkg::bb_qr_rsp_t,
     parameter type vec_t = bb_pkg::bb_vec_t,
     parameter type row_t = bb_pkg::bb_chan_row_t,
-    localparam int unsigned NSC_W = bb_pkg::BB_NSC_W
+    localparam int unsigned NSC_W = bb_pkg::BB_NSC_W,
+    localparam int unsigned SC_W = bb_pkg::BB_SC_W
 ) (
     input logic clk,
     // the assertions use rst_n in disable iff
@@ -38,8 +41,14 @@ module bb_chan_mem #(
     output logic                 [1:0][NSC_W-1:0] bank_rows,
     output bb_pkg::bb_settings_t [1:0]            bank_settings,
 
-    // vector pipeline
-    input  logic in_valid,
+    // vector pipeline, the read one cycle ahead of its vector
+    input  logic            read_valid,
+    input  logic            read_bank,
+    // the reduced build uses the low bits only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [SC_W-1:0] read_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic            in_valid,
     input  vec_t in_vec,
     output logic out_valid,
     output vec_t out_vec,
@@ -67,21 +76,42 @@ module bb_chan_mem #(
   bb_settings_t [BANKS-1:0]            settings_q;
 
   logic         [BANKS-1:0]            qr_write;
+  logic         [BANKS-1:0]            read_req;
   logic         [BANKS-1:0]            vec_read;
   logic         [BANKS-1:0]            qr_done;
+  logic         [BANKS-1:0]            release_due;
   logic         [BANKS-1:0][ROW_W-1:0] rdata;
+
+  // write data, shared by both banks
+  row_t wdata_q;
+
+  always_ff @(posedge clk) begin
+    wdata_q <= qr_rsp.row;
+  end
 
   // bank state
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     assign qr_write[b] = qr_valid && (qr_rsp.bank == 1'(b));
+    assign read_req[b] = read_valid && (read_bank == 1'(b));
     assign vec_read[b] = in_valid && in_vec.read_en && (in_vec.bank == 1'(b));
     assign qr_done[b]  = ended_q[b] && (written_q[b] == kept_q[b]);
 
+    // The release is registered, and the bank and the queue both act on it in
+    // the cycle it leaves. bank_data_done is still high in that cycle, so it
+    // must not be taken again.
     always_comb begin
-      bank_release[b] = 1'b0;
-      if (bank_data_done[b]) begin
-        bank_release[b] = (state_q[b] == BANK_READY) || (state_q[b] == BANK_ACTIVE) ||
+      release_due[b] = 1'b0;
+      if (bank_data_done[b] && !bank_release[b]) begin
+        release_due[b] = (state_q[b] == BANK_READY) || (state_q[b] == BANK_ACTIVE) ||
             ((state_q[b] == BANK_FILL) && qr_done[b]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_release[b] <= 1'b0;
+      end else begin
+        bank_release[b] <= release_due[b];
       end
     end
 
@@ -141,22 +171,28 @@ module bb_chan_mem #(
     assign bank_settings[b] = settings_q[b];
 
     // RAM
+    // The wrapper registers the request beside every macro column, and the
+    // write data one register above serves both banks. A write reaches the
+    // macros one cycle after its QR row and a read in the cycle of its vector.
+    // Writes land only in FILL or the cycle after it, and reads start at least
+    // two cycles after READY, so they never meet.
     logic              ram_en;
     logic [ADDR_W-1:0] ram_addr;
 
-    assign ram_en   = qr_write[b] || vec_read[b];
-    assign ram_addr = qr_write[b] ? ADDR_W'(qr_rsp.addr) : ADDR_W'(in_vec.meta.subcarrier);
+    assign ram_en   = qr_write[b] || read_req[b];
+    assign ram_addr = qr_write[b] ? ADDR_W'(qr_rsp.addr) : ADDR_W'(read_addr);
 
     bb_ram_1p #(
-        .WIDTH(ROW_W),
-        .DEPTH(DEPTH)
+        .WIDTH      (ROW_W),
+        .DEPTH      (DEPTH),
+        .COLUMN_REGS(1'b1)
     ) u_ram (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (ram_en),
         .we   (qr_write[b]),
         .addr (ram_addr),
-        .wdata(qr_rsp.row),
+        .wdata(wdata_q),
         .rdata(rdata[b])
     );
   end
@@ -175,11 +211,12 @@ module bb_chan_mem #(
     end
   end
 
-  // Not-ready and index-error vectors take a row of zeros, not stale RAM data.
+  // A bank that was not read gives zeros, so not-ready and index-error
+  // vectors take a row of zeros and the two banks can simply be ORed.
   always_ff @(posedge clk) begin
     read_vec_q <= in_vec;
     out_vec    <= read_vec_q;
-    out_row    <= (read_valid_q && read_vec_q.read_en) ? row_t'(rdata[read_vec_q.bank]) : '0;
+    out_row    <= row_t'(rdata[0] | rdata[1]);
   end
 
 `ifndef SYNTHESIS
@@ -192,7 +229,19 @@ module bb_chan_mem #(
         vec_read[b] |-> (state_q[b] == BANK_READY) || (state_q[b] == BANK_ACTIVE));
 
     a_port_single :
-    assert property (@(posedge clk) disable iff (!rst_n) !(qr_write[b] && vec_read[b]));
+    assert property (@(posedge clk) disable iff (!rst_n) !(qr_write[b] && read_req[b]));
+
+    // the read sent ahead matches its vector
+    a_read_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n) vec_read[b] == $past(read_req[b]));
+
+    a_read_addr :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        vec_read[b] |-> ADDR_W'($past(read_addr)) == ADDR_W'(in_vec.meta.subcarrier));
+
+    a_unread_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(read_valid_q && read_vec_q.read_en && read_vec_q.bank == 1'(b)) |-> rdata[b] == '0);
 
     a_claim_free :
     assert property (@(posedge clk) disable iff (!rst_n)

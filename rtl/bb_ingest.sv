@@ -67,9 +67,12 @@ module bb_ingest #(
     input  logic                 [      1:0]            bank_release,
     output logic                 [      1:0]            bank_data_done,
 
-    // vector pipeline
-    output logic vec_valid,
-    output vec_t vec
+    // vector pipeline, the read one cycle ahead of its vector
+    output logic                       read_valid,
+    output logic                       read_bank,
+    output logic [bb_pkg::BB_SC_W-1:0] read_addr,
+    output logic                       vec_valid,
+    output vec_t                       vec
 );
 
   import bb_pkg::*;
@@ -315,6 +318,9 @@ module bb_ingest #(
       .bank_ready         (bank_ready),
       .bank_rows          (bank_rows),
       .bank_settings      (bank_settings),
+      .read_valid         (read_valid),
+      .read_bank          (read_bank),
+      .read_addr          (read_addr),
       .vec_valid          (vec_valid),
       .vec                (vec),
       .ev_framing_drop    (data_framing_drop),

@@ -6,7 +6,8 @@
 // alone once it has waited PRIOR_WAIT cycles with no beat, and checks each
 // joined vector against N_sc and the state of its bank in the join cycle.
 // Every joined vector leaves two cycles later as a bb_vec_t, in the lane
-// given by the cycle parity.
+// given by the cycle parity, and its channel-memory read leaves one cycle
+// ahead of it so that the memory can register the read.
 module bb_ingest_data #(
     parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
     parameter type vec_t = bb_pkg::bb_vec_t,
@@ -62,9 +63,12 @@ module bb_ingest_data #(
     input logic                 [1:0][NSC_W-1:0] bank_rows,
     input bb_pkg::bb_settings_t [1:0]            bank_settings,
 
-    // vector pipeline
-    output logic vec_valid,
-    output vec_t vec,
+    // vector pipeline, the read one cycle ahead of its vector
+    output logic                       read_valid,
+    output logic                       read_bank,
+    output logic [bb_pkg::BB_SC_W-1:0] read_addr,
+    output logic                       vec_valid,
+    output vec_t                       vec,
 
     // events
     output logic             ev_framing_drop,
@@ -275,6 +279,10 @@ module bb_ingest_data #(
     vec_2.meta.flags.not_ready = !bank_ok_1q || (!vec_1q.meta.flags.index_err && !in_rows);
     vec_2.read_en = bank_ok_1q && !vec_1q.meta.flags.index_err && in_rows;
   end
+
+  assign read_valid = valid_1q && vec_2.read_en;
+  assign read_bank  = vec_1q.bank;
+  assign read_addr  = vec_1q.meta.subcarrier;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

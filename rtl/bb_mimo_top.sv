@@ -160,6 +160,9 @@ module bb_mimo_top
   bb_settings_t [         1:0]               bank_settings;
   logic         [         1:0]               bank_release;
   logic         [         1:0]               bank_data_done;
+  logic                                      read_valid;
+  logic                                      read_bank;
+  logic         [ BB_SC_W-1:0]               read_addr;
   logic                                      ingest_valid;
   bb_vec_t                                   ingest_vec;
 
@@ -210,6 +213,9 @@ module bb_mimo_top
       .bank_settings      (bank_settings),
       .bank_release       (bank_release),
       .bank_data_done     (bank_data_done),
+      .read_valid         (read_valid),
+      .read_bank          (read_bank),
+      .read_addr          (read_addr),
       .vec_valid          (ingest_valid),
       .vec                (ingest_vec)
   );
@@ -256,6 +262,9 @@ module bb_mimo_top
       .bank_ready    (bank_ready),
       .bank_rows     (bank_rows),
       .bank_settings (bank_settings),
+      .read_valid    (read_valid),
+      .read_bank     (read_bank),
+      .read_addr     (read_addr),
       .in_valid      (ingest_valid),
       .in_vec        (ingest_vec),
       .out_valid     (memory_valid),

@@ -72,6 +72,9 @@ module bb_front_tb;
   bb_settings_t   [                1:0]               bank_settings;
   logic           [                1:0]               bank_release;
   logic           [                1:0]               bank_data_done;
+  logic                                               read_valid;
+  logic                                               read_bank;
+  logic           [        BB_SC_W-1:0]               read_addr;
   logic                                               vec_valid;
   bb_vec_t                                            vec;
   logic                                               mem_valid;
@@ -122,6 +125,9 @@ module bb_front_tb;
       .bank_settings      (bank_settings),
       .bank_release       (bank_release),
       .bank_data_done     (bank_data_done),
+      .read_valid         (read_valid),
+      .read_bank          (read_bank),
+      .read_addr          (read_addr),
       .vec_valid          (vec_valid),
       .vec                (vec)
   );
@@ -171,6 +177,9 @@ module bb_front_tb;
       .bank_ready    (bank_ready),
       .bank_rows     (bank_rows),
       .bank_settings (bank_settings),
+      .read_valid    (read_valid),
+      .read_bank     (read_bank),
+      .read_addr     (read_addr),
       .in_valid      (vec_valid),
       .in_vec        (vec),
       .out_valid     (mem_valid),
