@@ -32,3 +32,13 @@ export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))repair_hold.tcl
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 export CORE_MARGIN      ?= 2
+
+# The full channel memory has about 3,400 registers among 84 macros, and
+# most ports face one of them. Its clock tree is deep, so the port paths need
+# a few hundred ps of hold buffers each. The cells are spread more thinly so
+# that these buffers find room beside their registers, and the hold budget is
+# the largest the repair takes.
+ifeq ($(DESIGN_NAME),bb_chan_mem)
+export PLACE_DENSITY       = 0.35
+export HOLD_BUFFER_PERCENT = 100
+endif

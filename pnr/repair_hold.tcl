@@ -2,11 +2,16 @@
 
 # The 50 ps clock uncertainty holds at the fast corner too, so the wide
 # register-to-register pipelines need more hold buffers than the flow's
-# default budget of 20 % of the instances.
+# default budget of 20 % of the instances. A unit can set another budget, up
+# to 100 %, in HOLD_BUFFER_PERCENT.
 #
 # A repair that runs out of buffers is reported and the flow goes on, so
 # that the routed unit is timed and the report check fails on what is left.
-if {[catch {repair_timing -hold -hold_margin 0 -max_buffer_percent 80} message]} {
+set buffer_percent 80
+if {[info exists ::env(HOLD_BUFFER_PERCENT)]} {
+  set buffer_percent $::env(HOLD_BUFFER_PERCENT)
+}
+if {[catch {repair_timing -hold -hold_margin 0 -max_buffer_percent $buffer_percent} message]} {
   puts "hold repair stopped: $message"
 }
 detailed_placement
