@@ -169,6 +169,38 @@ enough. A bank returns to FREE when all its rows are written and the data side
 has finished its packet, which covers a packet whose channel came late: its
 vectors are all not ready, and its channel is dropped when it finally comes.
 
+The 84 macros cover half of the channel memory's floorplan, and the clock
+tree that reaches them all is deep (about 0.9 ns at the slow corner in
+``make pnr-bb_chan_mem``). So no input of the unit drives a macro pin
+directly. ``bb_ram_1p`` is built with ``COLUMN_REGS``, which gives every
+macro column its own copy of the enable, write enable and address registers.
+The copies have the same inputs, and they carry a keep attribute so that
+synthesis does not merge them back into one register with a fan-out of 42
+macros. The write data comes from
+one register in front of both banks (``wdata_q``), because each of its bits
+feeds the same column in all four macro rows, and the placer keeps a column's
+four macros together.
+
+A QR row therefore reaches the macros one cycle after it leaves the QR. A
+read cannot take that extra cycle without adding to L, so the data side sends
+it one cycle ahead of its vector (``read_valid``, ``read_bank`` and
+``read_addr``, from its readiness stage), and it reaches the macros in the
+cycle the vector arrives at the memory. Assertions check that the early read
+matches the vector. Writes land in FILL or in the cycle after it, and reads
+start at least two cycles after READY, so a bank never sees both in one
+cycle.
+
+Each column also registers which of its macros was read and gives zeros after
+a cycle without a read. A vector that was not ready or had an index error
+therefore gets a row of zeros, and the rows of the two banks are simply ORed
+into ``out_row``. No select signal has to reach all 792 bits.
+
+The release (``bank_release``) leaves from a register too, so no path runs
+from an input of the unit to an output. The bank computes it from
+``bank_data_done`` and its state, and both the bank and the descriptor queue
+act on it in the cycle it is high, so the bank is FREE from the next cycle.
+The extra cycle only matters when the channel side waits for a free bank.
+
 The data side (``bb_ingest_data``) checks each joined vector against N_sc
 and the state of its bank in the join cycle, and tags the vector with its
 bank and lane.
@@ -367,7 +399,8 @@ Memories
      - Mapping
    * - channel memory
      - 2 x 4096 x 792
-     - ``bb_ram_1p``, 42 macros fakeram7_2048x39 per bank
+     - ``bb_ram_1p`` with column registers, 42 macros fakeram7_2048x39 per
+       bank
    * - survivor records, levels 1 to 3
      - 50, 43, 36 x 144 per lane
      - ``bb_ram_1p``, fakeram7_64x256
