@@ -33,12 +33,12 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 export CORE_MARGIN      ?= 2
 
-# The full channel memory has about 3,400 registers among 84 macros, and
-# most ports face one of them. Its clock tree is deep, so the port paths need
-# a few hundred ps of hold buffers each. The cells are spread more thinly so
-# that these buffers find room beside their registers, and the hold budget is
-# the largest the repair takes.
-ifeq ($(DESIGN_NAME),bb_chan_mem)
+# Most ports of the channel memory face a register or a macro pin, and the
+# full size has about 3,400 registers among 84 macros under a deep clock
+# tree, so the port paths need up to a few hundred ps of hold buffers each.
+# The cells are spread more thinly so that these buffers find room beside
+# their registers, and the hold budget is the largest the repair takes.
+ifneq ($(filter bb_chan_mem bb_chan_mem_reduced,$(DESIGN_NAME)),)
 export PLACE_DENSITY       = 0.35
 export HOLD_BUFFER_PERCENT = 100
 endif
