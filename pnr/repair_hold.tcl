@@ -11,6 +11,11 @@ set buffer_percent 80
 if {[info exists ::env(HOLD_BUFFER_PERCENT)]} {
   set buffer_percent $::env(HOLD_BUFFER_PERCENT)
 }
+
+# a budget the repair would refuse stops the run here instead of passing by
+if {![string is integer -strict $buffer_percent] || $buffer_percent < 0 || $buffer_percent > 100} {
+  error "HOLD_BUFFER_PERCENT must be an integer from 0 to 100, not $buffer_percent"
+}
 if {[catch {repair_timing -hold -hold_margin 0 -max_buffer_percent $buffer_percent} message]} {
   puts "hold repair stopped: $message"
 }
