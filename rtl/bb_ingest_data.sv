@@ -220,11 +220,18 @@ module bb_ingest_data #(
     end
   end
 
-  // stage 1: capture with the bank state of the accept cycle
+  // readiness, from the bank state of the join cycle
+  logic index_err;
+  logic bank_ok;
+  logic in_rows;
+
+  assign index_err = {1'b0, rx_user.subcarrier} >= cur_subcarriers;
+  assign bank_ok = cur_has_bank && bank_ready[cur_bank];
+  assign in_rows = {1'b0, rx_user.subcarrier} < bank_rows[cur_bank];
+
+  // stage 1: capture
   logic             valid_1q;
   vec_t             vec_1q;
-  logic             bank_ok_1q;
-  logic [NSC_W-1:0] rows_1q;
   logic             finish_1q;
   logic [TAG_W-1:0] tag_1q;
   vec_t             vec_in;
@@ -239,7 +246,9 @@ module bb_ingest_data #(
     vec_in.meta.last = rx_last;
     vec_in.meta.flags.apriori_err = prior_missed;
     vec_in.meta.flags.apriori_used = joined;
-    vec_in.meta.flags.index_err = ({1'b0, rx_user.subcarrier} >= cur_subcarriers);
+    vec_in.meta.flags.index_err = index_err;
+    vec_in.meta.flags.not_ready = !bank_ok || (!index_err && !in_rows);
+    vec_in.read_en = bank_ok && !index_err && in_rows;
     vec_in.settings = bank_settings[cur_bank];
     vec_in.n_streams = cur_streams;
     vec_in.g = cur_g;
@@ -258,24 +267,11 @@ module bb_ingest_data #(
   end
 
   always_ff @(posedge clk) begin
-    vec_1q     <= vec_in;
-    bank_ok_1q <= cur_has_bank && bank_ready[cur_bank];
-    rows_1q    <= bank_rows[cur_bank];
-    tag_1q     <= cur_tag;
+    vec_1q <= vec_in;
+    tag_1q <= cur_tag;
   end
 
-  // stage 2: readiness
-  logic in_rows;
-  vec_t vec_2;
-
-  assign in_rows = {1'b0, vec_1q.meta.subcarrier} < rows_1q;
-
-  always_comb begin
-    vec_2 = vec_1q;
-    vec_2.meta.flags.not_ready = !bank_ok_1q || (!vec_1q.meta.flags.index_err && !in_rows);
-    vec_2.read_en = bank_ok_1q && !vec_1q.meta.flags.index_err && in_rows;
-  end
-
+  // stage 2
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vec_valid     <= 1'b0;
@@ -287,28 +283,18 @@ module bb_ingest_data #(
   end
 
   always_ff @(posedge clk) begin
-    vec         <= vec_2;
+    vec         <= vec_1q;
     release_tag <= tag_1q;
   end
 
-  // events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_framing_drop  <= 1'b0;
-      ev_framing_pkt   <= '0;
-      ev_apriori_error <= 1'b0;
-      ev_apriori_pkt   <= '0;
-    end else begin
-      ev_framing_drop  <= beat && drop;
-      ev_framing_pkt   <= rx_user.pkt_id;
-      ev_apriori_error <= prior_missed || prior_dropped;
-      ev_apriori_pkt   <= cur_pkt;
-    end
-  end
-
-  assign ev_not_ready   = vec_valid && vec.meta.flags.not_ready;
-  assign ev_index_error = vec_valid && vec.meta.flags.index_err;
-  assign ev_vector_pkt  = vec.meta.pkt_id;
+  // events, at the join or at the drop of an older a-priori beat
+  assign ev_framing_drop  = rx_valid && drop;
+  assign ev_framing_pkt   = rx_user.pkt_id;
+  assign ev_apriori_error = prior_missed || prior_dropped;
+  assign ev_apriori_pkt   = cur_pkt;
+  assign ev_not_ready     = accept && vec_in.meta.flags.not_ready;
+  assign ev_index_error   = accept && index_err;
+  assign ev_vector_pkt    = rx_user.pkt_id;
 
 `ifndef SYNTHESIS
   // slice heads hold until taken
