@@ -123,7 +123,7 @@ cycle* is the edge before that. For a vector that does not wait at the join,
 behind an earlier vector or for its descriptor or a-priori beat, the input
 cycle is the edge of its port transfer. Latency and timestamps count from the
 input cycle. Every event of a vector (NOT_READY, INDEX_ERROR, APRIORI_ERROR)
-is raised when it is joined.
+is raised at the edge at which it is joined.
 
 Complex samples
 ~~~~~~~~~~~~~~~
@@ -239,7 +239,8 @@ staging registers and pushes into a four-entry queue.
 A push with N_sc of 0 or over 4096, N_sym of 0, N_s of 0 or over 4, or a
 modulation code over 4 for any of the N_s streams is ignored and raises
 DESC_INVALID. A push while the queue holds four descriptors is ignored and
-raises QUEUE_OVERFLOW. A descriptor leaves the queue when both its channel
+raises QUEUE_OVERFLOW. A push that is invalid and finds the queue full raises
+both events. A descriptor leaves the queue when both its channel
 side and its data side are done with it (see below).
 
 Packets are strictly ordered. The channel input and the data input each walk
@@ -426,7 +427,7 @@ symbol's TLAST vector (dropped too) a marker is due:
   when the newest entry is data or the newest marker is being presented.
 
 A marker beat has TLAST high, the marker flag, subcarrier 0, the last
-affected packet id and symbol in TUSER, and as timestamp that of the TLAST
+affected packet id and symbol in TUSER, TUSER bits 39:33 zero, and as timestamp that of the TLAST
 vector that closed it (of the last one, if extended), formed as for a data
 beat. Its TDATA is:
 
@@ -640,55 +641,109 @@ staged value in the cycle after the APB write, and it increments from there;
 the load wins over the increment.
 
 For every descriptor whose channel is not READY when the time base equals or
-passes its deadline, DEADLINE_MISS is raised once.
+passes its deadline, DEADLINE_MISS is raised once. It is raised at the end of
+the first cycle in which the descriptor is in the queue, the time base is at
+least its deadline and its bank is not READY. A descriptor that leaves the
+queue at that edge raises none.
 
-Each event sets its STATUS bit, increments its counter and updates LAST_EVENT.
+An event takes effect at one edge: there it sets its STATUS bit, increments
+its counter and updates LAST_EVENT. The table gives the edge at which each
+event is raised and the delay in edges from there to the edge at which it
+takes effect. An event that takes effect at edge e shows to a register read
+set up in the cycle after e, and with its IRQ_ENABLE bit set, ``irq`` is high
+from the cycle after that. For example, a vector dropped for framing at edge
+J shows to a read set up in cycle J + 1 and raises ``irq`` in cycle J + 2. A
+missed deadline D is raised at the end of the cycle in which the time base is
+D, takes effect two edges later and shows to a read set up in cycle D + 3.
 
 .. list-table::
    :header-rows: 1
+   :widths: 6 18 34 32 10
 
    * - Code
      - Event
      - Raised when
+     - Raised at the edge
+     - Delay
    * - 0
      - NOT_READY
      - a vector is accepted whose channel rows are not written
+     - of its join
+     - 0
    * - 1
      - FRAMING_DROP
      - a vector or channel beat is dropped for framing (counts each)
+     - at which it leaves its slice
+     - 0
    * - 2
      - CHANNEL_DROP
      - a channel packet is dropped because its data finished first
+     - at which its start beat leaves the slice
+     - 0
    * - 3
      - DEADLINE_MISS
      - deadline reached before the packet's bank is READY
+     - see above
+     - 2
    * - 4
      - INDEX_ERROR
      - a vector's subcarrier index is not below N_sc
+     - of its join
+     - 0
    * - 5
      - CHANNEL_LENGTH
      - channel TLAST early or late
+     - at which the early TLAST beat, or for a late TLAST beat N_s x N_sc,
+       leaves the slice
+     - 0
    * - 6
      - APRIORI_ERROR
      - an a-priori beat does not match its vector
+     - of the vector's join, or at which an older beat is dropped
+     - 0
    * - 7
      - OVERRUN
      - a vector is dropped at the output (counts each)
+     - t + L, for the vector of input cycle t
+     - 1
    * - 8
      - QUEUE_OVERFLOW
      - descriptor push to a full queue
+     - that ends the access cycle of the DESC_PUSH write
+     - 0
    * - 9
      - DESC_INVALID
      - descriptor push with an invalid field
+     - that ends the access cycle of the DESC_PUSH write
+     - 0
    * - 10
      - PACKET_SKIPPED
      - a descriptor is skipped by the channel or data side
+     - at which the start beat or opening vector that skips it leaves its
+       slice
+     - 1
+
+DEADLINE_MISS and PACKET_SKIPPED take effect one at a time, so the delay in
+the table is the shortest. While several are pending, one takes effect at
+every edge, that of the descriptor nearest the head of the queue first, and
+for a descriptor that both sides skip, the channel side's first.
+
+LAST_EVENT gives the code of the latest event and a packet id:
+
+* FRAMING_DROP: the TUSER packet id of the dropped beat, the vector's if a
+  vector and a channel beat take effect at the same edge;
+* NOT_READY, INDEX_ERROR and OVERRUN: the TUSER packet id of the vector;
+* APRIORI_ERROR: the packet id of the data packet the vector belongs to, also
+  for an older a-priori beat dropped alone;
+* every other code: the packet id of the descriptor concerned (pushed,
+  skipped, missed or dropped, or the open channel packet for CHANNEL_LENGTH).
 
 Registers
 ---------
 
 All registers are 32 bits. Reserved bits read zero. Writes to read-only
-registers are ignored without an error. An access to an address not listed
+registers are ignored without an error, and a read of a write-only register
+returns zero without an error. An access to an address not listed
 completes with PSLVERR high; a write there has no effect and a read returns
 zero. Every access completes in the cycle PENABLE is high.
 
@@ -716,7 +771,8 @@ write takes effect at the end of the access cycle, as before.
      - CTRL
      - RW
      - [0] enable (reset 1). While 0, no packet opens on either input; start
-       beats wait. [1] counter clear, write 1, reads 0
+       beats wait. [1] counter clear, write 1, reads 0. It clears COUNT_0 to
+       COUNT_10 and leaves STATUS and LAST_EVENT as they are
    * - 0x008
      - SETTINGS
      - RW
@@ -737,7 +793,7 @@ write takes effect at the end of the access cycle, as before.
    * - 0x014
      - TIME_HI
      - RO
-     - time base bits 63:32 as captured by the last TIME_LO read
+     - time base bits 63:32 as captured by the last TIME_LO read. Reset 0
    * - 0x018
      - TIME_LOAD_LO
      - RW
@@ -793,11 +849,12 @@ write takes effect at the end of the access cycle, as before.
    * - 0x084
      - IRQ_ENABLE
      - RW
-     - bit n enables STATUS bit n onto ``irq``
+     - bit n enables STATUS bit n onto ``irq``. Reset 0
    * - 0x090
      - LAST_EVENT
      - RO
-     - [3:0] code, [15:8] packet id of the latest event
+     - [3:0] code, [15:8] packet id of the latest event (see Time base and
+       events). Reset 0
    * - 0x0A0 + 4n
      - COUNT_n
      - RO
@@ -815,17 +872,19 @@ Meeting requests
 
    * - Requests in one cycle
      - Outcome
-   * - W1C to STATUS and the same event
-     - the bit stays set
-   * - counter clear and the same event
-     - the counter becomes the event's increment
+   * - W1C to STATUS and an event of that bit taking effect at the same edge
+     - the bit stays set. The write clears only events that took effect at
+       earlier edges.
+   * - counter clear and an event taking effect at the same edge
+     - the counter becomes the event's increment. The clear removes only
+       events that took effect at earlier edges.
    * - time base load and increment
      - the load wins
    * - descriptor push and a descriptor leaving a full queue
      - the push is refused (fullness is taken before the cycle)
    * - SETTINGS write and the copy into a packet context
      - the context takes the value before the write
-   * - several events in one cycle
+   * - several events taking effect at the same edge
      - each sets its bit and counts; LAST_EVENT takes the lowest code
    * - channel start and data start on the same descriptor
      - independent, each side keeps its own position
