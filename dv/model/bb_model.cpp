@@ -810,11 +810,19 @@ void Top::reset() {
   outputs_.clear();
   pending_.clear();
   for (long long& value : counts_) value = 0;
+  for (long long& value : effective_) value = 0;
   for (long long& value : edge_base_) value = 0;
+  skips_pending_ = 0;
   ready_unknown_ = 0;
 }
 
-void Top::mark_edge() { std::copy(counts_, counts_ + kEvents, edge_base_); }
+void Top::mark_edge() {
+  std::copy(effective_, effective_ + kEvents, edge_base_);
+  if (skips_pending_ > 0) {
+    ++effective_[kEvPacketSkipped];
+    --skips_pending_;
+  }
+}
 
 void Top::write_settings(uint32_t value) { settings_ = settings_from_register(value); }
 
@@ -822,18 +830,31 @@ void Top::write_ctrl(uint32_t value) {
   if (value & 2u) {
     for (int code = 0; code < kEvents; ++code) {
       counts_[code] -= edge_base_[code];
+      effective_[code] -= edge_base_[code];
       edge_base_[code] = 0;
     }
     ready_unknown_ = 0;
   }
 }
 
-void Top::count(int code, int amount) { counts_[code] += amount; }
+void Top::count(int code, int amount) {
+  counts_[code] += amount;
+  if (code == kEvPacketSkipped) {
+    skips_pending_ += amount;
+  } else {
+    effective_[code] += amount;
+  }
+}
 
 int Top::events(int code) const {
   if (code < 0 || code >= kEvents) return -1;
   if (code == kEvDeadlineMiss || code == kEvOverrun) return -1;
   return static_cast<int>(std::min<long long>(counts_[code], 0x7FFFFFFF));
+}
+
+int Top::effective_events(int code) const {
+  if (events(code) < 0) return -1;
+  return static_cast<int>(std::min<long long>(effective_[code], 0x7FFFFFFF));
 }
 
 bool Top::desc_valid(const Desc& desc) const {

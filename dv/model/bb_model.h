@@ -255,11 +255,13 @@ class Top {
   void event(int code) { count(code); }
 
   // Called as each edge begins. A counter clear at the edge keeps the
-  // increments counted after this mark, so an event of the same edge counts.
+  // events that take effect from this edge on, so an event of the same edge
+  // counts.
   void mark_edge();
 
   bool pop(OutBeat& beat);
   int events(int code) const;
+  int effective_events(int code) const;
   int ready_unknown() const { return ready_unknown_; }
   int anomalies() const { return anomalies_; }
   int queue_size() const { return static_cast<int>(queue_.size()); }
@@ -325,8 +327,12 @@ class Top {
   std::deque<std::shared_ptr<Output>> outputs_;
   std::vector<std::shared_ptr<Output>> pending_;
 
+  // Counts as raised, and as taken effect in the registers. PACKET_SKIPPED
+  // takes effect one per edge from the edge after it is raised.
   long long counts_[kEvents] = {};
+  long long effective_[kEvents] = {};
   long long edge_base_[kEvents] = {};
+  long long skips_pending_ = 0;
   int ready_unknown_ = 0;
   int anomalies_ = 0;
 };

@@ -154,6 +154,8 @@ int bb_model_pop(svBitVecVal* data, svBitVecVal* user, svBit* last, unsigned int
 
 int bb_model_events(int code) { return g_top.events(code); }
 
+int bb_model_effective_events(int code) { return g_top.effective_events(code); }
+
 int bb_model_ready_unknown() { return g_top.ready_unknown(); }
 
 int bb_model_anomalies() { return g_top.anomalies(); }

@@ -95,6 +95,9 @@ import "DPI-C" function int bb_model_pop(
 // expected count of an event code, -1 where the model cannot predict it
 import "DPI-C" function int bb_model_events(input int code);
 
+// the same, counting only the events that have taken effect in the registers
+import "DPI-C" function int bb_model_effective_events(input int code);
+
 // vectors whose readiness depends on QR timing, not counted in NOT_READY
 import "DPI-C" function int bb_model_ready_unknown();
 

@@ -598,6 +598,43 @@ void front_join() {
   check_eq(static_cast<long long>(run.joins.size()), 18, "join count");
 }
 
+// PACKET_SKIPPED takes effect one per edge from the edge after it is raised,
+// the other codes at their own edge. A counter clear keeps what takes effect
+// at its edge or later.
+void event_timing() {
+  bb::Top top;
+  bb::Desc desc;
+  desc.n_sc = 4;
+  desc.n_sym = 1;
+  desc.n_streams = 1;
+  for (unsigned id = 1; id <= 3; ++id) {
+    desc.pkt_id = id;
+    check(top.push(desc), "timing push");
+  }
+  int re[4], im[4];
+  make_samples(7, re, im);
+  uint64_t cycle = 0;
+
+  top.mark_edge();
+  top.chan_beat(re, im, chan_user(0, 0, 3), false, cycle++);
+  check_eq(top.events(bb::kEvPacketSkipped), 2, "timing two skips raised");
+  check_eq(top.effective_events(bb::kEvPacketSkipped), 0, "timing no skip in effect at its edge");
+  top.mark_edge();
+  check_eq(top.effective_events(bb::kEvPacketSkipped), 1, "timing first skip an edge later");
+  top.write_ctrl(3);
+  check_eq(top.events(bb::kEvPacketSkipped), 2, "timing clear keeps both skips");
+  top.mark_edge();
+  check_eq(top.effective_events(bb::kEvPacketSkipped), 2, "timing second skip two edges later");
+
+  top.mark_edge();
+  top.data_drop();
+  check_eq(top.effective_events(bb::kEvFramingDrop), 1, "timing drop in effect at its edge");
+  top.mark_edge();
+  top.write_ctrl(3);
+  check_eq(top.events(bb::kEvFramingDrop), 0, "timing clear an edge after the drop");
+  check_eq(top.events(bb::kEvPacketSkipped), 0, "timing clear after the skips");
+}
+
 }  // namespace
 
 int main() {
@@ -611,6 +648,7 @@ int main() {
   contrary_1024(true);
   rotation();
   top_level();
+  event_timing();
   front_join();
   top_tree();
   std::printf("selftest: %d checks, %d failures, CORDIC overflows %llu\n", g_checks, g_failures,
