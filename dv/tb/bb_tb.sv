@@ -253,7 +253,8 @@ module bb_tb
 
   longint              framing_drops;
   longint              framing_drop_cycle;
-  int                  edge_counts       [BB_EVENTS];  // model counts as the edge began
+  longint              vector_join_cycle;
+  int                  edge_counts       [BB_EVENTS];  // model counts in effect as the edge began
   bit          [  3:0] first_cycle_seen;  // APB access, a-priori, data, channel
 
   // registers that answer without PSLVERR
@@ -390,10 +391,12 @@ module bb_tb
         };
 
       // join
-      for (int n = 0; n < BB_EVENTS; n++) edge_counts[n] = bb_model_events(n);
+      for (int n = 0; n < BB_EVENTS; n++) edge_counts[n] = bb_model_effective_events(n);
       joined = bb_model_edge(cyc, joined_user, joined_last, input_cycle, transfer);
-      if (joined == 1)
+      if (joined == 1) begin
         sb.vector_in(joined_user, joined_last, longint'(input_cycle), longint'(transfer));
+        vector_join_cycle = cyc;
+      end
       else if (joined == 2) begin
         framing_drops++;
         framing_drop_cycle = cyc;
@@ -762,6 +765,7 @@ module bb_tb
     chan_beats    = 0;
     framing_drops = 0;
     framing_drop_cycle = -1;
+    vector_join_cycle = -1;
     prior_beats   = 0;
     out_hold      = 1'b0;
     was_reset     = 1'b0;

@@ -623,7 +623,7 @@ package bb_tb_pkg;
       if (data[319:$bits(bb_marker_t)] !== '0 || m.pad0 !== '0 || m.pad1 !== '0)
         fail($sformatf("marker: nonzero reserved TDATA bits %h", data));
       if (last !== 1'b1 || user.subcarrier !== '0 || user.pkt_id !== m.last_pkt ||
-          user.symbol !== m.last_symbol || user.flags.marker !== 1'b1 || user_raw[39:37] !== '0)
+          user.symbol !== m.last_symbol || user.flags.marker !== 1'b1 || user_raw[39:33] !== '0)
         fail($sformatf("marker: TUSER %h TLAST %0b does not match its payload %h", user, last, m));
       if (m.count == 0 || m.count > accepted.size()) begin
         fail($sformatf("marker: count %0d with %0d vectors pending", m.count, accepted.size()));

@@ -2,7 +2,7 @@
 
 localparam int REG_COUNT = 13;  // RW registers
 
-// RW registers with their fields and reset values (IRQ_ENABLE has none given)
+// RW registers with their fields and reset values
 localparam logic [11:0] RW_ADDR[REG_COUNT] = '{
     REG_CTRL,
     REG_SETTINGS,
@@ -102,30 +102,20 @@ task automatic check_time_unloaded(input string what);
   apb_check(REG_TIME_HI, 32'h0, {what, ": TIME_HI"});
 endtask
 
-// Reset value of every register. IRQ_ENABLE and LAST_EVENT have none given,
-// so they must only match the values after the first reset.
-task automatic check_reset_values(input string what, inout logic [31:0] irq_enable_reset,
-                                  inout logic [31:0] last_event_reset);
+// Reset value of every register. TIME_HI is read before any TIME_LO read.
+task automatic check_reset_values(input string what);
   logic [31:0] value;
+  apb_check(REG_TIME_HI, 32'h0, {what, ": TIME_HI before a TIME_LO read"});
   apb_check(REG_ID, ID_VALUE, {what, ": ID"});
   for (int r = 0; r < REG_COUNT; r++) begin
     apb_read(RW_ADDR[r], value);
-    if (RW_ADDR[r] == REG_IRQ_ENABLE) begin
-      if ($isunknown(irq_enable_reset)) irq_enable_reset = value;
-      require(value === irq_enable_reset, $sformatf(
-              "%s: IRQ_ENABLE %h, %h after the first reset", what, value, irq_enable_reset));
-    end else begin
-      require(value === RW_RESET[r], $sformatf(
-              "%s: %s %h, expected %h", what, reg_name(RW_ADDR[r]), value, RW_RESET[r]));
-    end
+    require(value === RW_RESET[r], $sformatf(
+            "%s: %s %h, expected %h", what, reg_name(RW_ADDR[r]), value, RW_RESET[r]));
   end
   apb_check(REG_QUEUE_STATUS, 32'h0, {what, ": QUEUE_STATUS"});
   apb_check(REG_STATUS, 32'h0, {what, ": STATUS"});
   for (int n = 0; n < BB_EVENTS; n++) expect_count(n, 0);
-  apb_read(REG_LAST_EVENT, value);
-  if ($isunknown(last_event_reset)) last_event_reset = value;
-  require(value === last_event_reset, $sformatf(
-          "%s: LAST_EVENT %h, %h after the first reset", what, value, last_event_reset));
+  apb_check(REG_LAST_EVENT, 32'h0, {what, ": LAST_EVENT"});
   check_time_unloaded(what);
 endtask
 
@@ -136,8 +126,6 @@ task automatic test_registers();
   logic [31:0] saved[int];
   logic [31:0] after[int];
   logic err;
-  logic [31:0] irq_enable_reset;
-  logic [31:0] last_event_reset;
   bb_packet p;
   bb_desc_t bad;
   bit accepted;
@@ -147,11 +135,7 @@ task automatic test_registers();
   int k;
 
   // reset values
-  irq_enable_reset = 'x;
-  last_event_reset = 'x;
-  check_reset_values("after reset", irq_enable_reset, last_event_reset);
-  $display("figures: IRQ_ENABLE after reset %h, LAST_EVENT after reset %h", irq_enable_reset,
-           last_event_reset);
+  check_reset_values("after reset");
 
   // fields of every RW register: ones, zeros, a pattern and its complement
   foreach (RW_ADDR[r]) begin
@@ -209,14 +193,10 @@ task automatic test_registers();
   apb_check(REG_STATUS, 32'(1 << BB_EV_DESC_INVALID), "STATUS after writes to the counters");
   check_time_unloaded("after writes to TIME_LO and TIME_HI");
 
-  // write-only registers: no error on a read, reserved bits zero, and only
+  // write-only registers: a read returns zero without an error, and only
   // bit 0 set pushes or loads
-  apb_read(REG_TIME_CMD, value);
-  require(value[31:1] === '0, $sformatf("TIME_CMD read %h", value));
-  $display("figures: TIME_CMD reads %h", value);
-  apb_read(REG_DESC_PUSH, value);
-  require(value[31:1] === '0, $sformatf("DESC_PUSH read %h", value));
-  $display("figures: DESC_PUSH reads %h", value);
+  apb_check(REG_TIME_CMD, 32'h0, "TIME_CMD read");
+  apb_check(REG_DESC_PUSH, 32'h0, "DESC_PUSH read");
   apb_write(REG_TIME_LOAD_LO, 32'h0000_1000);
   apb_write(REG_TIME_LOAD_HI, 32'h8000_0000);
   apb_write(REG_TIME_CMD, 32'h0);
@@ -248,11 +228,12 @@ task automatic test_registers();
           "model refused the descriptor staged with reserved bits");
   apb_check(REG_QUEUE_STATUS, 32'h1, "QUEUE_STATUS after one push");
 
-  // counter clear: counters only, STATUS and the enable as written
+  // counter clear: counters only, STATUS, LAST_EVENT and the enable as written
   apb_write(REG_CTRL, 32'h2);
   apb_check(REG_CTRL, 32'h0, "CTRL after writing the clear with the enable low");
   for (int n = 0; n < BB_EVENTS; n++) expect_count(n, 0);
   apb_check(REG_STATUS, 32'(1 << BB_EV_DESC_INVALID), "STATUS after a counter clear");
+  apb_check(REG_LAST_EVENT, last_event, "LAST_EVENT after a counter clear");
   apb_write(REG_CTRL, 32'hFFFF_FFFD);
   apb_check(REG_CTRL, 32'h1, "CTRL after writing FFFFFFFD");
 
@@ -308,7 +289,7 @@ task automatic test_registers();
   apb_read(REG_TIME_LO, value);
   apb_check(REG_QUEUE_STATUS, 32'h1, "QUEUE_STATUS before the second reset");
   do_reset(3);
-  check_reset_values("after the second reset", irq_enable_reset, last_event_reset);
+  check_reset_values("after the second reset");
 endtask
 
 // event bookkeeping of test_events: counters, STATUS and LAST_EVENT expected
@@ -422,6 +403,15 @@ task automatic test_events();
   require(!accepted, "model took a push to a full queue");
   apb_check(REG_QUEUE_STATUS, 32'd4, "QUEUE_STATUS with a full queue");
   event_step("QUEUE_OVERFLOW", BB_EV_QUEUE_OVERFLOW, 1, refused.id());
+
+  // an invalid push to the full queue raises both, LAST_EVENT the lower code
+  bad = refused.desc;
+  bad.pkt_id = 8'h3F;
+  bad.n_sc = 0;
+  push_desc(bad, accepted);
+  require(!accepted, "model took an invalid push to a full queue");
+  event_expected[BB_EV_DESC_INVALID] += 1;
+  event_step("QUEUE_OVERFLOW and DESC_INVALID", BB_EV_QUEUE_OVERFLOW, 1, 8'h3F);
   k = chan_tlast_cycles.size();
   foreach (group[n]) begin
     queue_chan(group[n], chan_pace());
@@ -560,6 +550,18 @@ task automatic test_events();
   drain();
   event_step("APRIORI_ERROR", BB_EV_APRIORI_ERROR, 1, p.id());
 
+  // an older beat dropped alone names the packet of the vector at the join
+  p = new_packet(4, 2, 1, '{1, 0, 0, 0});
+  push_packet(p);
+  k = chan_tlast_cycles.size();
+  queue_chan(p, chan_pace());
+  wait_chan_last(k, t);
+  queue_symbols(p, 0, 1, line_pace(), qr_ready_cycle(p, t));
+  queue_prior(p, 1, 0, full_rate(), -1, 1);
+  queue_symbols(p, 1, 1, line_pace(), -1, 1'b1, 0);
+  drain();
+  event_step("APRIORI_ERROR of an older beat", BB_EV_APRIORI_ERROR, 1, p.id());
+
   // OVERRUN counts every dropped vector
   dropped = sb.dropped;
   p = new_packet(128, 1, 1, '{0, 0, 0, 0});
@@ -670,8 +672,12 @@ endtask
 // meeting rules one cycle apart
 task automatic test_event_timing();
   bb_packet stray;
+  bb_packet p;
   bb_packet q[4];
   logic [31:0] value;
+  logic [31:0] base;
+  longint t;
+  int tlasts;
   longint lag;
   longint deadline;
   longint join_edge;
@@ -712,8 +718,38 @@ task automatic test_event_timing();
   write_against_drop(stray, REG_CTRL, 32'h3, -1);
   expect_count(BB_EV_FRAMING_DROP, 0);
 
-  // DEADLINE_MISS at deadline D shows to a read set up in D + 1. Four
-  // descriptors, read at D + 0 to D + 3 of their own deadlines.
+  // NOT_READY takes effect at the join edge J, so a read set up in J + 1
+  // shows it and one in J does not. One vector a symbol of a packet whose
+  // channel comes after its data, read at J + 0 to J + 3 of its own join.
+  p = new_packet(1, 4, 1, '{0, 0, 0, 0});
+  push_packet(p);
+  apb_read(REG_COUNT0 + 12'(4 * BB_EV_NOT_READY), base);
+  lag = 4;
+  for (int n = 0; n < 4; n++) begin
+    join_quiet();
+    join_edge = cyc + 20;
+    send_vector(p, n, 0, 1'b0, 1'b1, join_edge - 1);
+    wait_until_cycle(join_edge + n - 1);
+    apb_read(REG_COUNT0 + 12'(4 * BB_EV_NOT_READY), value);
+    require(vector_join_cycle == join_edge && apb_setup_cycle == join_edge + n, $sformatf(
+            "NOT_READY read set up in %0d, vector joined at %0d, planned %0d and %0d",
+            apb_setup_cycle, vector_join_cycle, join_edge + n, join_edge));
+    if (value > base + n && lag == 4) lag = n;
+  end
+  $display("figures: NOT_READY at join edge J shows from a read set up in J + %0d", lag);
+  require(lag == 1, $sformatf(
+          "NOT_READY shows from a read set up in J + %0d, expected J + 1", lag));
+  apb_check(REG_LAST_EVENT, {16'h0, 8'(p.id()), 8'(BB_EV_NOT_READY)}, "LAST_EVENT after NOT_READY");
+  tlasts = chan_tlast_cycles.size();
+  queue_chan(p, chan_pace());
+  wait_chan_last(tlasts, t);
+  wait_cycles(8);
+  apb_check(REG_QUEUE_STATUS, 32'd0, "QUEUE_STATUS after the dropped channel");
+
+  // DEADLINE_MISS of deadline D is raised at the end of cycle D and takes
+  // effect two edges later, so a read set up in D + 3 shows it and one in
+  // D + 2 does not. Four descriptors, read at D + 0 to D + 3 of their own
+  // deadlines.
   deadline = cyc + 300;
   foreach (q[n]) begin
     q[n] = new_packet(4, 1, 1, '{0, 0, 0, 0});
@@ -729,8 +765,8 @@ task automatic test_event_timing();
     $display("deadline %0d: DEADLINE_MISS count %0d in a read set up in D + %0d", n, value, n);
   end
   $display("figures: DEADLINE_MISS at deadline D shows from a read set up in D + %0d", lag);
-  require(lag == 1, $sformatf(
-          "DEADLINE_MISS shows from a read set up in D + %0d, expected D + 1", lag));
+  require(lag == 3, $sformatf(
+          "DEADLINE_MISS shows from a read set up in D + %0d, expected D + 3", lag));
   expect_count(BB_EV_DEADLINE_MISS, 4);
 endtask
 
