@@ -127,7 +127,10 @@ paths from the queue compare to the take signals start at flops. A vector is
 joined at the edge where it leaves its slice, and its input cycle is the edge
 before. For a vector that did not wait that is the edge of its port
 transfer. Latency, timestamps and the lane parity all count from the join,
-and every event of a vector is raised there.
+and every event of a vector is raised there. The readiness of a vector is
+decided at the join from the bank state of that cycle, so NOT_READY and
+INDEX_ERROR reach the register block in the join cycle, like the framing
+and a-priori events.
 
 The data side joins a flagged vector with the a-priori beat at the head of
 its slice in (symbol, subcarrier) order. An older beat is dropped, and a newer
@@ -347,7 +350,13 @@ and complete the access in the first cycle after it, and that read must
 return the reset value. Writes still take effect at the
 end of the access cycle. Events set sticky STATUS bits, update LAST_EVENT and
 count in the cycle they arrive, so a W1C or a counter clear in the same cycle
-loses to the event. The time load leaves as a registered pulse. The
+loses to the event. Three events arrive late on purpose. The queue registers
+the 64-bit deadline compare before it sets a miss pending, because the result
+would otherwise run on into the leave condition and the compaction of the
+queue. Missed and skipped descriptors wait in pending flags
+that are issued one per cycle, so each gets its own count and packet id.
+OVERRUN is registered in the output, because its drop decision depends on
+TREADY of the same cycle. The specification lists the delay of each code. The time load leaves as a registered pulse. The
 descriptor push is decoded in the access cycle, so the queue holds the new
 descriptor from the end of that cycle and an opening vector that waits for it
 is joined at the next edge. PRIOR_WAIT goes straight to the data side without a shadow copy, so

@@ -4,10 +4,10 @@ Design review
 The plan was reviewed before design work, by working concrete cases through
 it and keeping only the faults that could be shown. A second reading of the
 plan against the requirements added the cases S1 to S5. A review of the
-landed RTL and benches added the cases C1 to C17. The cases C3 to C5 were
+landed RTL and benches added the cases C1 to C18. The cases C3 to C5 were
 found by the tests written for C2 and the first-cycle accesses, C13 by the
-constrained-random test, C14 by the gate-level reset check and C17 by a
-proof. The table keeps each
+constrained-random test, C14 by the gate-level reset check, C17 by a
+proof and C18 by the event timing test. The table keeps each
 finding, its severity, what we did about it and the test or run that covers
 it. Test names are those of ``make test`` (``top_*`` are top-level tests,
 ``unit_*`` unit benches), and every test named here passes on this version.
@@ -340,3 +340,20 @@ Runs that have not been made are said so in their row.
      - None in the RTL. A release only matches an entry that is finished
        and not yet released, which the proof shows names at most one entry.
      - ``make formal`` (``queue_prove``, ``a_release_single``).
+   * - C18
+     - Events reached the registers later than the specification gave. The
+       data side registered its framing and a-priori events and raised
+       NOT_READY and INDEX_ERROR two stages after the join, so a vector
+       dropped at edge J showed to a read set up in J + 2, and a W1C or
+       counter clear at J + 1 met the drop and left the bit and the count
+       set. DEADLINE_MISS showed two edges late, which the specification
+       did not say.
+     - low
+     - The data side raises all its events at the join, with the readiness
+       decided there. These paths start at the same slice and queue flops as
+       the channel side's events, which already reached the counters in
+       their own cycle. DEADLINE_MISS, PACKET_SKIPPED and OVERRUN keep their
+       registers for timing and for one event per cycle, and the
+       specification gives the delay of every code and how a W1C or counter
+       clear meets it. The model and the bench follow that rule.
+     - ``top_event_timing``, ``top_events``, ``top_registers``.

@@ -34,7 +34,7 @@ output beat against it:
   leaves a vector's readiness open, the model allows the not-ready form as
   well;
 * overrun markers, whose count, first and last packet and symbol must match
-  the vectors the scoreboard holds, with TUSER bits 39:37 zero.
+  the vectors the scoreboard holds, with TUSER bits 39:33 zero.
 
 At the end of a test the bench drains the output, checks that nothing is
 left in the scoreboard or the model, and compares every event counter,
@@ -113,10 +113,10 @@ with PSLVERR and zero read data. All mapped registers are then read again
 and compared. A descriptor staged with every reserved bit set runs as a
 packet at the end, so the staging registers are checked through the
 datapath too. A second reset, with every register away from its reset
-value, must bring all of them back. The reset values of IRQ_ENABLE and
-LAST_EVENT are not specified, so the test prints them after the first reset
-and requires the same after the second. The read value of the write-only
-registers is not specified either, beyond zero reserved bits.
+value, must bring all of them back, IRQ_ENABLE, LAST_EVENT and TIME_HI at
+zero, with TIME_HI read before any TIME_LO read. DESC_PUSH and TIME_CMD must
+read zero, and a counter clear must leave STATUS and LAST_EVENT as they
+were.
 
 ``top_events`` raises each event code alone, between quiet points, and
 checks all eleven counters, STATUS and LAST_EVENT with the packet id of the
@@ -124,7 +124,10 @@ event: the refused descriptor for DESC_INVALID and QUEUE_OVERFLOW, the
 TUSER packet id of a beat dropped for framing, and the packet of the
 vector, channel or descriptor otherwise. A flagged vector past N_sc that
 times out raises INDEX_ERROR and APRIORI_ERROR at one edge, so LAST_EVENT
-must name code 4. With every STATUS bit set, ``irq`` must follow each
+must name code 4. An invalid push to a full queue must raise both
+QUEUE_OVERFLOW and DESC_INVALID, with LAST_EVENT at code 8, and an older
+a-priori beat dropped alone must name the packet of the vector at the join.
+With every STATUS bit set, ``irq`` must follow each
 IRQ_ENABLE bit alone, and each W1C bit must clear only its own bit. A W1C
 or counter clear at the edge of a dropped vector, or the edge before it,
 must not lose the event.
@@ -134,9 +137,12 @@ the bench numbers cycles: edge J ends cycle J, in which the time base is J.
 A vector dropped for framing at its join edge J sets STATUS, so a read set
 up in cycle J + 1 shows it and one set up in J sees nothing yet, and
 ``irq`` rises in cycle J + 2. A W1C or counter clear whose access cycle is
-J + 1 therefore clears that event. DEADLINE_MISS of deadline D shows to a
-read set up in D + 1. The test measures each of these cycles and prints
-it, then checks it.
+J + 1 therefore clears that event. NOT_READY of a vector joined at J shows
+to a read set up in J + 1. DEADLINE_MISS of deadline D takes effect two
+edges late and shows to a read set up in D + 3. The test measures each of
+these cycles and prints it, then checks it. The model keeps its counts as
+raised and as taken effect, and a W1C or counter clear in the bench and the
+model removes only what took effect before its edge.
 
 ``top_settings_swap`` writes SETTINGS after a packet's channel start beat
 and again in the middle of its data, with a plain and a flagged pass per
@@ -269,7 +275,7 @@ Features against tests
      -
    * - the cycle at which an event shows in STATUS, the counters and
        ``irq``, and W1C and counter clear one edge apart from an event
-     - ``top_event_timing`` (known failure)
+     - ``top_event_timing``
      -
    * - enable low: open packets run on, start beats wait
      - ``top_first_cycle``, ``top_enable``
