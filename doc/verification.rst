@@ -138,7 +138,8 @@ A vector dropped for framing at its join edge J sets STATUS, so a read set
 up in cycle J + 1 shows it and one set up in J sees nothing yet, and
 ``irq`` rises in cycle J + 2. A W1C or counter clear whose access cycle is
 J + 1 therefore clears that event. NOT_READY of a vector joined at J shows
-to a read set up in J + 1. DEADLINE_MISS of deadline D takes effect two
+to a read set up in J + 1, and PACKET_SKIPPED of a descriptor that the
+vector skips to one set up in J + 2. DEADLINE_MISS of deadline D takes effect two
 edges late and shows to a read set up in D + 3. The test measures each of
 these cycles and prints it, then checks it. The model keeps its counts as
 raised and as taken effect, and a W1C or counter clear in the bench and the

@@ -746,6 +746,37 @@ task automatic test_event_timing();
   wait_cycles(8);
   apb_check(REG_QUEUE_STATUS, 32'd0, "QUEUE_STATUS after the dropped channel");
 
+  // PACKET_SKIPPED takes effect an edge after the join J of the opening
+  // vector that skips its descriptor, so a read set up in J + 2 shows it and
+  // one in J + 1 does not. Both channels come after the data and are dropped.
+  lag = 4;
+  for (int n = 0; n < 4; n++) begin
+    bb_packet skipped;
+    skipped = new_packet(1, 1, 1, '{0, 0, 0, 0});
+    p = new_packet(1, 1, 1, '{0, 0, 0, 0});
+    push_packet(skipped);
+    push_packet(p);
+    apb_read(REG_COUNT0 + 12'(4 * BB_EV_PACKET_SKIPPED), base);
+    join_quiet();
+    join_edge = cyc + 20;
+    send_vector(p, 0, 0, 1'b0, 1'b1, join_edge - 1);
+    wait_until_cycle(join_edge + n - 1);
+    apb_read(REG_COUNT0 + 12'(4 * BB_EV_PACKET_SKIPPED), value);
+    require(vector_join_cycle == join_edge && apb_setup_cycle == join_edge + n, $sformatf(
+            "PACKET_SKIPPED read set up in %0d, vector joined at %0d, planned %0d and %0d",
+            apb_setup_cycle, vector_join_cycle, join_edge + n, join_edge));
+    if (value > base && lag == 4) lag = n;
+    tlasts = chan_tlast_cycles.size();
+    queue_chan(skipped, chan_pace());
+    queue_chan(p, chan_pace());
+    wait_chan_last(tlasts + 1, t);
+    wait_cycles(8);
+    apb_check(REG_QUEUE_STATUS, 32'd0, "QUEUE_STATUS after the skipped packet");
+  end
+  $display("figures: PACKET_SKIPPED at join edge J shows from a read set up in J + %0d", lag);
+  require(lag == 2, $sformatf(
+          "PACKET_SKIPPED shows from a read set up in J + %0d, expected J + 2", lag));
+
   // DEADLINE_MISS of deadline D is raised at the end of cycle D and takes
   // effect two edges later, so a read set up in D + 3 shows it and one in
   // D + 2 does not. Four descriptors, read at D + 0 to D + 3 of their own
