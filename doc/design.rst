@@ -353,11 +353,11 @@ count in the cycle they arrive, so a W1C or a counter clear in the same cycle
 loses to the event. Three events arrive late on purpose. The queue registers
 the 64-bit deadline compare before it sets a miss pending, because the result
 would otherwise run on into the leave condition and the compaction of the
-queue. Missed and skipped descriptors wait in pending flags
-that are issued one per cycle, so each gets its own count and packet id.
-OVERRUN is registered in the output, because its drop decision depends on
-TREADY of the same cycle. The specification lists the delay of each code. The time load leaves as a registered pulse. The
-descriptor push is decoded in the access cycle, so the queue holds the new
+queue. Missed and skipped descriptors wait in pending flags that are issued
+one per cycle, so each gets its own count and packet id. OVERRUN is
+registered in the output, because its drop decision depends on TREADY of the
+same cycle. The specification lists the delay of each code. The time load
+leaves as a registered pulse. The descriptor push is decoded in the access cycle, so the queue holds the new
 descriptor from the end of that cycle and an opening vector that waits for it
 is joined at the next edge. PRIOR_WAIT goes straight to the data side without a shadow copy, so
 a new value applies to the vector that is waiting from the edge after the
