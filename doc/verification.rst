@@ -127,8 +127,7 @@ times out raises INDEX_ERROR and APRIORI_ERROR at one edge, so LAST_EVENT
 must name code 4. An invalid push to a full queue must raise both
 QUEUE_OVERFLOW and DESC_INVALID, with LAST_EVENT at code 8, and an older
 a-priori beat dropped alone must name the packet of the vector at the join.
-With every STATUS bit set, ``irq`` must follow each
-IRQ_ENABLE bit alone, and each W1C bit must clear only its own bit. A W1C
+With every STATUS bit set, ``irq`` must follow each IRQ_ENABLE bit alone, and each W1C bit must clear only its own bit. A W1C
 or counter clear at the edge of a dropped vector, or the edge before it,
 must not lose the event.
 
@@ -139,9 +138,9 @@ up in cycle J + 1 shows it and one set up in J sees nothing yet, and
 ``irq`` rises in cycle J + 2. A W1C or counter clear whose access cycle is
 J + 1 therefore clears that event. NOT_READY of a vector joined at J shows
 to a read set up in J + 1, and PACKET_SKIPPED of a descriptor that the
-vector skips to one set up in J + 2. DEADLINE_MISS of deadline D takes effect two
-edges late and shows to a read set up in D + 3. The test measures each of
-these cycles and prints it, then checks it. The model keeps its counts as
+vector skips to one set up in J + 2. DEADLINE_MISS of deadline D takes
+effect two edges late and shows to a read set up in D + 3. The test
+measures each of these cycles and prints it, then checks it. The model keeps its counts as
 raised and as taken effect, and a W1C or counter clear in the bench and the
 model removes only what took effect before its edge.
 
