@@ -234,6 +234,7 @@ module bb_tb
   longint              status_base       [BB_EVENTS];
   bit                  status_sticky     [BB_EVENTS];
   logic        [ 31:0] irq_enable;
+  longint              either_base;
 
   // transfers seen
   longint              chan_beats;
@@ -253,6 +254,16 @@ module bb_tb
 
   longint              framing_drops;
   bit          [  3:0] first_cycle_seen;  // APB access, a-priori, data, channel
+
+  // The model leaves the readiness of some vectors open and counts NOT_READY
+  // only for those it knows, so the beats that took the not-ready form where
+  // it allowed both are added here.
+  function automatic int model_events(input int code);
+    int count;
+    count = bb_model_events(code);
+    if (code == BB_EV_NOT_READY && count >= 0) count += int'(sb.either_form - either_base);
+    return count;
+  endfunction
 
   // registers that answer without PSLVERR
   function automatic bit mapped(input logic [11:0] addr);
@@ -274,9 +285,10 @@ module bb_tb
         if (data[1]) begin
           events_cleared = 1'b1;
           for (int n = 0; n < BB_EVENTS; n++) begin
-            if (bb_model_events(n) > status_base[n]) status_sticky[n] = 1'b1;
+            if (model_events(n) > status_base[n]) status_sticky[n] = 1'b1;
             status_base[n] = 0;
           end
+          either_base = sb.either_form;
         end
         bb_model_enable(data);
       end
@@ -304,7 +316,7 @@ module bb_tb
         if (data[BB_EVENTS-1:0] != 0) events_cleared = 1'b1;
         for (int n = 0; n < BB_EVENTS; n++)
         if (data[n]) begin
-          status_base[n]   = bb_model_events(n);
+          status_base[n]   = model_events(n);
           status_sticky[n] = 1'b0;
         end
       end
@@ -341,6 +353,7 @@ module bb_tb
         bb_model_reset();
         sb.reset();
         host_reset();
+        either_base  = sb.either_form;
         out_hold     = 1'b0;
         rx_in_symbol = 1'b0;
       end
@@ -673,7 +686,7 @@ module bb_tb
     known           = '0;
     for (int n = 0; n < BB_EVENTS; n++) begin
       apb_read(REG_COUNT0 + 12'(4 * n), counts_read[n]);
-      model = bb_model_events(n);
+      model = model_events(n);
       if (model < 0) begin
         $display("event %s count %0d (model: unknown)", event_names[n], counts_read[n]);
         if (require_model[n]) fail($sformatf("model gives no count for %s", event_names[n]));
