@@ -39,6 +39,12 @@ task automatic test_coverage_holes();
   longint index_before;
   longint beats_before;
   int k;
+  int unsigned wide;
+  int unsigned middle;
+
+  // the product sizes, cut to the subcarriers of a smaller build
+  wide   = (CFG.subcarriers < 32) ? CFG.subcarriers : 32;
+  middle = (CFG.subcarriers < 24) ? CFG.subcarriers : 24;
 
   // A READY bank whose data side is skipped is released unread. Both
   // channels go in first, so each packet holds a bank.
@@ -71,7 +77,7 @@ task automatic test_coverage_holes();
   // after it is READY, so the bank is released without a read.
   holes_phase("ready_bank_index_errors");
   random_mods(4, mods);
-  errored = new_packet(32, 1, 4, mods);
+  errored = new_packet(wide, 1, 4, mods);
   index_before = sb.index_err_out;
   push_packet(errored);
   k = chan_tlast_cycles.size();
@@ -80,8 +86,8 @@ task automatic test_coverage_holes();
   do @(negedge clk); while (chan_beats == beats_before);
   send_vector(errored, 0, 0, 1'b0, 1'b0);
   wait_chan_last(k, t);
-  for (int unsigned sc = 32; sc < 35; sc++)
-    send_vector(errored, 0, sc, 1'b0, sc == 34, (sc == 32) ? qr_ready_cycle(errored, t) : -1);
+  for (int unsigned sc = wide; sc < wide + 3; sc++)
+    send_vector(errored, 0, sc, 1'b0, sc == wide + 2, (sc == wide) ? qr_ready_cycle(errored, t) : -1);
   drain();
   require(sb.seen_of(errored.id(), 0, 0).flags.not_ready,
           "ready_bank_index_errors: the opening vector was ready");
@@ -92,8 +98,8 @@ task automatic test_coverage_holes();
   // Both banks must be free again: the second channel has to go in while
   // the first packet's data has not started.
   holes_phase("banks_free_again");
-  first  = new_packet(24, 1, 4, '{0, 1, 2, 3});
-  second = new_packet(24, 1, 3, '{3, 2, 1, 0});
+  first  = new_packet(middle, 1, 4, '{0, 1, 2, 3});
+  second = new_packet(middle, 1, 3, '{3, 2, 1, 0});
   push_packet(first);
   push_packet(second);
   k = chan_tlast_cycles.size();
@@ -107,7 +113,7 @@ task automatic test_coverage_holes();
   queue_symbols(first, 0, 1, line_pace(), qr_ready_cycle(first, t_first));
   queue_symbols(second, 0, 1, line_pace(), qr_ready_cycle(second, t_second));
   drain();
-  require(sb.ready_of(first.id()) == 24 && sb.ready_of(second.id()) == 24,
+  require(sb.ready_of(first.id()) == middle && sb.ready_of(second.id()) == middle,
           "banks_free_again: the two packets are not all ready");
 
   // symbols of one vector, so the opening vector carries TLAST

@@ -1117,6 +1117,7 @@ task automatic run_test(input string name);
     "ties":             test_ties();
     "shape_switch":     test_shape_switch();
     "coverage_holes":   test_coverage_holes();
+    "coverage_holes_reduced": test_coverage_holes();
     // random_<suffix>: one seed of the random test, the seed from +SEED
     default:
     if (name.len() > 7 && name.substr(0, 6) == "random_") test_random();
