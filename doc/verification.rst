@@ -39,7 +39,10 @@ output beat against it:
 At the end of a test the bench drains the output, checks that nothing is
 left in the scoreboard or the model, and compares every event counter,
 STATUS and ``irq`` with the model. The model leaves DEADLINE_MISS and
-OVERRUN open, so tests that raise them check those counts themselves.
+OVERRUN open, so tests that raise them check those counts themselves. A
+vector whose readiness the model left open counts towards NOT_READY when it
+came out in the not-ready form, so the bench adds those beats to the
+model's count.
 
 Random test
 -----------
@@ -211,7 +214,8 @@ Features against tests
    * - a READY bank released before any vector read it (data side skip,
        vectors past N_sc), one-vector symbols, modulation codes above 4 on
        present and absent streams
-     - ``top_coverage_holes``
+     - ``top_coverage_holes``, and ``top_coverage_holes_reduced`` on the
+       reduced build with its packets cut to 16 subcarriers
      -
 
 Running the suite
