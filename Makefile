@@ -32,7 +32,7 @@ TAB := $(shell printf '\t')
 TEST_NAMES :=
 
 # unit benches, each from a random start state of the units it tests
-TEST_NAMES += unit_ram unit_slice unit_output unit_output_props unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_kbest_k2 unit_kbest_k4_w3 unit_kbest_k8_w5 unit_lane_units unit_lane unit_lane_k2
+TEST_NAMES += unit_ram unit_slice unit_output unit_output_props unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_kbest_k2 unit_kbest_k4_w3 unit_kbest_k8_w5 unit_kbest_k8_w3 unit_lane_units unit_lane unit_lane_k2
 unit_init = $(call sim_random_init,$(SEED),$(1))
 TEST_CMD_unit_ram      = $(call sim_cmd,dv/ram/bb_ram_tb.f,,bb_ram_tb,$(SEED),+SEED=$(SEED) $(call unit_init,bb_ram_1p bb_ram_1r1w))
 TEST_CMD_unit_slice    = $(call sim_cmd,dv/slice/bb_axis_slice_tb.f,,bb_axis_slice_tb,$(SEED),$(call unit_init,bb_axis_slice))
@@ -48,6 +48,7 @@ kbest_cmd = mkdir -p $(BUILD)/test/$(1) && $(PYTHON) dv/kbest/kbest_cases.py dv/
 TEST_CMD_unit_kbest_k2    = $(call kbest_cmd,kbest_k2,2,2)
 TEST_CMD_unit_kbest_k4_w3 = $(call kbest_cmd,kbest_k4_w3,4,3)
 TEST_CMD_unit_kbest_k8_w5 = $(call kbest_cmd,kbest_k8_w5,8,5)
+TEST_CMD_unit_kbest_k8_w3 = $(call kbest_cmd,kbest_k8_w3,8,3)
 TEST_CMD_unit_lane_units = $(call sim_cmd,dv/lane_units/lane_units.f,,bb_lane_units_tb,$(SEED),+cases=dv/tests/cases/lane_llr_traceback.hex $(call unit_init,bb_lane))
 TEST_CMD_unit_lane     = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb,$(SEED),$(call unit_init,bb_lane))
 TEST_CMD_unit_lane_k2  = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb,$(SEED),$(call sim_param,K_BEST=2 WINDOW=2) $(call unit_init,bb_lane))
@@ -122,6 +123,7 @@ $(eval $(call vlt_bench,unit_kbest,dv/kbest/bb_kbest_engine_tb.f,bb_kbest_engine
 $(eval $(call vlt_bench,unit_kbest_k2,dv/kbest/bb_kbest_engine_tb.f,bb_kbest_engine_tb,,K_BEST=2 WINDOW=2))
 $(eval $(call vlt_bench,unit_kbest_k4_w3,dv/kbest/bb_kbest_engine_tb.f,bb_kbest_engine_tb,,K_BEST=4 WINDOW=3))
 $(eval $(call vlt_bench,unit_kbest_k8_w5,dv/kbest/bb_kbest_engine_tb.f,bb_kbest_engine_tb,,K_BEST=8 WINDOW=5))
+$(eval $(call vlt_bench,unit_kbest_k8_w3,dv/kbest/bb_kbest_engine_tb.f,bb_kbest_engine_tb,,K_BEST=8 WINDOW=3))
 $(eval $(call vlt_bench,unit_lane_units,dv/lane_units/lane_units.f,bb_lane_units_tb,))
 $(eval $(call vlt_bench,unit_lane,dv/lane/bb_lane_tb.f,bb_lane_tb,$(MODEL)))
 $(eval $(call vlt_bench,unit_lane_k2,dv/lane/bb_lane_tb.f,bb_lane_tb,$(MODEL),K_BEST=2 WINDOW=2))
@@ -142,6 +144,7 @@ vlt_kbest = mkdir -p $(2)/$(3) && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cas
 vlt_run_unit_kbest_k2     = $(call vlt_kbest,$(1),$(2),kbest_k2,2,2) $(3)
 vlt_run_unit_kbest_k4_w3  = $(call vlt_kbest,$(1),$(2),kbest_k4_w3,4,3) $(3)
 vlt_run_unit_kbest_k8_w5  = $(call vlt_kbest,$(1),$(2),kbest_k8_w5,8,5) $(3)
+vlt_run_unit_kbest_k8_w3  = $(call vlt_kbest,$(1),$(2),kbest_k8_w3,8,3) $(3)
 vlt_run_unit_lane_units   = $(call vlt_bin,$(1),unit_lane_units) +cases=dv/tests/cases/lane_llr_traceback.hex $(3)
 vlt_run_unit_lane         = $(call vlt_bin,$(1),unit_lane) $(3)
 vlt_run_unit_lane_k2      = $(call vlt_bin,$(1),unit_lane_k2) $(3)

@@ -432,12 +432,15 @@ Unit benches cover the hardest units: the input slice with random valid and
 ready on both sides (``unit_slice``), the QR against a floating-point QR
 (``unit_qr``) and bit-exactly against the model (``unit_qr_exact``), the
 engine against a brute-force search at the product size and at K = 2, W = 2,
-K = 4, W = 3 and K = 8, W = 5 (``unit_kbest``, ``unit_kbest_k2``,
-``unit_kbest_k4_w3``, ``unit_kbest_k8_w5``), the lane bit-exactly against the
-model with the survivor lists of every level, at the product size and at
-K = 2 (``unit_lane``, ``unit_lane_k2``), the survivor memory and LLR unit with
-a replayed engine (``unit_lane_units``), and the front end, output and
-registers (``unit_front``, ``unit_output``, ``unit_regs``).
+K = 4, W = 3, K = 8, W = 5 and K = 8, W = 3 (``unit_kbest``, ``unit_kbest_k2``,
+``unit_kbest_k4_w3``, ``unit_kbest_k8_w5``, ``unit_kbest_k8_w3``), the lane
+bit-exactly against the model with the survivor lists of every level, at the
+product size and at K = 2 (``unit_lane``, ``unit_lane_k2``), the survivor
+memory and LLR unit with a replayed engine (``unit_lane_units``), and the
+front end, output and registers (``unit_front``, ``unit_output``,
+``unit_regs``). At K = 8, W = 3 a ranking group holds fewer than K
+candidates, so only that bench fills the rest of the group with invalid
+entries.
 
 .. list-table:: Test plan
    :header-rows: 1
@@ -479,7 +482,7 @@ registers (``unit_front``, ``unit_output``, ``unit_regs``).
      - ``unit_lane``, ``unit_kbest``, assertions in the level and LLR unit
    * - the same selection at other K and windows, the reduced build
      - ``unit_kbest_k2``, ``unit_kbest_k4_w3``, ``unit_kbest_k8_w5``,
-       ``unit_lane_k2``, ``top_reduced``
+       ``unit_kbest_k8_w3``, ``unit_lane_k2``, ``top_reduced``
    * - zero column, rank-deficient and full-scale channels
      - ``unit_qr``, ``unit_qr_exact``, ``unit_lane``, ``top_rank_deficient``,
        ``top_saturation``
