@@ -49,8 +49,7 @@ Random test
 
 ``top_random_s1`` to ``top_random_s5`` run the same test on the seeds 1 to 5
 (``+SEED``). Seeds 4 and 5 load no time base under traffic and run 14
-packets instead of 10. They keep checking everything else while seeds 1 to
-3 fail on the timestamp fault listed in the README. The test shuffles a list
+packets instead of 10. The test shuffles a list
 of episodes and runs them with the sources, the sink and the host all
 active:
 
@@ -149,9 +148,10 @@ ends. The simulator prints them after a failure too, Verilator does not::
 The rule for the coverage target is that the hits of a bin are summed over
 the tests that passed, and every bin of every cover point must reach at
 least one. A bin left at zero, or a cover point that no passing test
-reports, fails the target. Known failures do not count, so today the
-target rests on ``top_random_s4`` and ``top_random_s5``, which hit every
-bin between them.
+reports, fails the target. Known failures do not count. In the simulator
+(``make test ONLY='top_random_s'``) the five seeds pass and hit every bin at
+least twice between them, and ``top_random_s4`` and ``top_random_s5`` alone
+hit every bin.
 
 Features against tests
 ----------------------
