@@ -39,7 +39,10 @@ output beat against it:
 At the end of a test the bench drains the output, checks that nothing is
 left in the scoreboard or the model, and compares every event counter,
 STATUS and ``irq`` with the model. The model leaves DEADLINE_MISS and
-OVERRUN open, so tests that raise them check those counts themselves.
+OVERRUN open, so tests that raise them check those counts themselves. A
+vector whose readiness the model left open counts towards NOT_READY when it
+came out in the not-ready form, so the bench adds those beats to the
+model's count.
 
 Random test
 -----------
@@ -209,7 +212,10 @@ ends. The simulator prints them after a failure too, Verilator does not::
 The rule for the coverage target is that the hits of a bin are summed over
 the tests that passed, and every bin of every cover point must reach at
 least one. A bin left at zero, or a cover point that no passing test
-reports, fails the target. Tests listed as known failures do not count.
+reports, fails the target. Known failures do not count. In the simulator
+(``make test ONLY='top_random_s'``) the five seeds pass and hit every bin at
+least twice between them, and ``top_random_s4`` and ``top_random_s5`` alone
+hit every bin.
 
 Features against tests
 ----------------------
@@ -289,7 +295,8 @@ Features against tests
    * - a READY bank released before any vector read it (data side skip,
        vectors past N_sc), one-vector symbols, modulation codes above 4 on
        present and absent streams
-     - ``top_coverage_holes``
+     - ``top_coverage_holes``, and ``top_coverage_holes_reduced`` on the
+       reduced build with its packets cut to 16 subcarriers
      -
    * - queue tags: an entry that waits for its QR while eight later
        packets are pushed and leave, then two more pushes

@@ -1254,6 +1254,7 @@ task automatic run_test(input string name);
     "enable":           test_enable();
     "tuser_unchecked":  test_tuser_unchecked();
     "settings_bank_wait": test_settings_bank_wait();
+    "coverage_holes_reduced": test_coverage_holes();
     // random_<suffix>: one seed of the random test, the seed from +SEED
     default:
     if (name.len() > 7 && name.substr(0, 6) == "random_") test_random();
