@@ -58,21 +58,42 @@ module bb_kbest_engine
   assign chain_list[0]  = root;
   assign chain_ctx[0]   = root_ctx;
 
+  // The product's levels go through a copy without parameters, because the
+  // hierarchical build of Verilator accepts no parameters on a block.
+  localparam bit ProductLevel = K == BB_CFG_PRODUCT.k
+      && CFG.window == BB_CFG_PRODUCT.window
+      && CFG.level_latency == BB_CFG_PRODUCT.level_latency;
+
   for (genvar t = 0; t < Levels; t++) begin : g_level
-    bb_kbest_level #(
-        .CFG(CFG)
-    ) u_level (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .phase    (phase),
-        .in_valid (chain_valid[t]),
-        .in_list  (chain_list[t]),
-        .in_ctx   (chain_ctx[t]),
-        .out_valid(chain_valid[t+1]),
-        .out_list (chain_list[t+1]),
-        .out_rec  (rec[t]),
-        .out_ctx  (chain_ctx[t+1])
-    );
+    if (ProductLevel) begin : g_product
+      bb_kbest_level_product u_level (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .phase    (phase),
+          .in_valid (chain_valid[t]),
+          .in_list  (chain_list[t]),
+          .in_ctx   (chain_ctx[t]),
+          .out_valid(chain_valid[t+1]),
+          .out_list (chain_list[t+1]),
+          .out_rec  (rec[t]),
+          .out_ctx  (chain_ctx[t+1])
+      );
+    end else begin : g_sized
+      bb_kbest_level #(
+          .CFG(CFG)
+      ) u_level (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .phase    (phase),
+          .in_valid (chain_valid[t]),
+          .in_list  (chain_list[t]),
+          .in_ctx   (chain_ctx[t]),
+          .out_valid(chain_valid[t+1]),
+          .out_list (chain_list[t+1]),
+          .out_rec  (rec[t]),
+          .out_ctx  (chain_ctx[t+1])
+      );
+    end
   end
 
   assign rec_valid = chain_valid[Levels:1];

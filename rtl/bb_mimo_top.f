@@ -27,6 +27,7 @@ rtl/bb_kbest_rank.sv
 rtl/bb_kbest_merge.sv
 rtl/bb_kbest_update.sv
 rtl/bb_kbest_level.sv
+rtl/bb_kbest_level_product.sv
 rtl/bb_kbest_engine.sv
 rtl/bb_survivor_mem.sv
 rtl/bb_llr_unit.sv
