@@ -1,6 +1,7 @@
 +incdir+dv/model
 rtl/bb_pkg.sv
 rtl/bb_kbest_pkg.sv
+rtl/bb_kbest_level_product.sv
 -y rtl
 -y rtl/macros
 +libext+.sv
