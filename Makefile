@@ -75,15 +75,19 @@ test-model:
 
 # ---------------------------------------------------------------------------
 # Verilator: every bench, plain for test-verilator and with line, branch and
-# covergroup coverage for coverage. dv/bb_sim.vlt keeps the parts of the K-best
-# level out of line, which cuts the C++ of the top-level bench by a third.
+# covergroup coverage for coverage. The build is hierarchical, so the
+# product's K-best level (bb_kbest_level_product) is verilated and compiled
+# once on its own and the sixteen levels of the top-level bench call that one
+# library. Without it every level instance adds its own copy of the level's
+# C++. dv/bb_sim.vlt keeps the parts of the level out of line.
 VLT_DIR   := $(BUILD)/vlt
 COV_DIR   := $(BUILD)/coverage
 VLT_OPT   ?= -O0
+VLT_BLOCK_OPT ?= -O2
 VLT_JOBS  ?= 4
 VLT_RUNS  ?= 3
 VLT_LIMIT ?= 7200
-VLT_FLAGS := --cc --exe --main --timing --assert -Wno-lint -Wno-style \
+VLT_FLAGS := --cc --exe --timing --assert --hierarchical -Wno-lint -Wno-style \
   --x-assign fast --x-initial unique dv/bb_sim.vlt
 # The coverage counters inside combinational blocks make Verilator see loops
 # through the AXI ready signals, which it reports as UNOPTFLAT.
@@ -92,9 +96,18 @@ COV_LINE_MIN   := 90
 COV_BRANCH_MIN := 90
 VLT_SOURCES := dv/bb_sim.vlt $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.h')
 
+# The hierarchy blocks, where the run time goes, are compiled first with
+# VLT_BLOCK_OPT. The benches' own C++ holds one very long coroutine, which
+# stays at VLT_OPT because the compiler needs many minutes for it at -O2.
+vlt_blocks = libs=$$(sed -n 's/^  \(V[^ ]*\.a\) \\$$/\1/p' $(1)/V$(2)_hier.mk 2>/dev/null); \
+  test -z "$$libs" || $(MAKE) -C $(1) -f V$(2).mk -j $(VLT_JOBS) OPT_FAST=$(VLT_BLOCK_OPT) OPT_SLOW=-O0 $$libs
+
 # $(call vlt_build,folder,file lists,top,C++ sources,extra options)
-vlt_build = verilator $(VLT_FLAGS) $(5) --top-module $(3) -o $(3) --Mdir $(1) \
-  $(foreach list,$(2),-f $(list)) $(4) -CFLAGS -I$(CURDIR)/dv/model && \
+# The hierarchical build writes its make file before it makes the folder.
+vlt_build = mkdir -p $(1) && verilator $(VLT_FLAGS) $(5) --top-module $(3) -o $(3) --Mdir $(1) \
+  $(foreach list,$(2),-f $(list)) $(4) dv/bb_vlt_main.cpp -CFLAGS -I$(CURDIR)/dv/model \
+  -CFLAGS -DBB_VLT_TOP=V$(3) && \
+  { $(call vlt_blocks,$(1),$(3)); } && \
   $(MAKE) -C $(1) -f V$(3).mk -j $(VLT_JOBS) OPT_FAST=$(VLT_OPT) OPT_SLOW=-O0 $(3)
 
 # $(call vlt_bench,bench,file lists,top,C++ sources,top parameters)
