@@ -226,8 +226,11 @@ cycles later.
 The engine (``bb_kbest_engine``) chains ``levels`` copies of
 ``bb_kbest_level`` with identical parameters. Everything row-specific (the row
 number, R values, modulations, zero-diagonal bits and a-priori bits) travels
-with the list, so every level is the same module. In the product a level
-takes 14 cycles:
+with the list, so every level is the same module. At the product's K, window
+and level latency the engine places the levels through
+``bb_kbest_level_product``, a copy without parameters and with flat ports,
+which Verilator's hierarchical build compiles once for all sixteen. In the
+product a level takes 14 cycles:
 
 .. list-table::
    :header-rows: 1
