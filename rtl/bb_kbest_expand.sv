@@ -265,30 +265,43 @@ module bb_kbest_expand
 `ifndef SYNTHESIS
   // The unit has no reset, so each check follows one parent from the input
   // to its children four cycles later and holds from any start state.
+  // The checks read a delayed copy of the input instead of a ##4 sequence,
+  // because Verilator evaluates every step of such a sequence in every cycle
+  // for every child, which was a quarter of the run time of the top-level
+  // bench. check_live keeps them off until the copy has filled.
   localparam int unsigned Stages = 4;
 
   logic [Stages-1:0][BB_METRIC_W-1:0] check_c;
   logic [Stages-1:0][BB_METRIC_W-1:0] check_a;
+  logic [Stages-1:0]                  check_valid;
+  logic [Stages-1:0]                  check_live;
+
+  // started by an initial block, so kept out of the always_ff
+  initial check_live = '0;
+  always @(posedge clk) check_live <= {check_live[Stages-2:0], 1'b1};
 
   always_ff @(posedge clk) begin
-    check_c <= {check_c[Stages-2:0], in_c};
-    check_a <= {check_a[Stages-2:0], in_a};
+    check_c     <= {check_c[Stages-2:0], in_c};
+    check_a     <= {check_a[Stages-2:0], in_a};
+    check_valid <= {check_valid[Stages-2:0], in_valid};
   end
 
   // metrics never decrease from parent to child
   for (genvar j = 0; j < Children; j++) begin : g_monotone
-    assert property (@(posedge clk)
-                     in_valid |-> ##Stages out_cand[j].invalid || out_cand[j].c >= check_c[Stages-1])
+    assert property (@(posedge clk) check_live[Stages-1] && check_valid[Stages-1]
+                     |-> out_cand[j].invalid || out_cand[j].c >= check_c[Stages-1])
     else $error("child channel metric below its parent");
-    assert property (@(posedge clk)
-                     in_valid |-> ##Stages out_cand[j].invalid || out_cand[j].a >= check_a[Stages-1])
+    assert property (@(posedge clk) check_live[Stages-1] && check_valid[Stages-1]
+                     |-> out_cand[j].invalid || out_cand[j].a >= check_a[Stages-1])
     else $error("child a-priori metric below its parent");
-    assert property (@(posedge clk) !in_valid |-> ##Stages out_cand[j].invalid)
+    assert property (@(posedge clk) check_live[Stages-1] && !check_valid[Stages-1]
+                     |-> out_cand[j].invalid)
     else $error("child of an invalid parent");
   end
 
   // a valid parent always has its first child
-  assert property (@(posedge clk) in_valid |-> ##Stages !out_cand[0].invalid)
+  assert property (@(posedge clk) check_live[Stages-1] && check_valid[Stages-1]
+                   |-> !out_cand[0].invalid)
   else $error("valid parent without children");
 `endif
 

@@ -104,8 +104,21 @@ module bb_kbest_merge #(
   assign inputs_known    = !$isunknown({in_metric_x, in_metric_y});
   assign inputs_in_order = inputs_known && in_order(in_metric_x) && in_order(in_metric_y);
 
+  // a delayed copy instead of a ##2 sequence, as in bb_kbest_expand
+  logic [1:0] check_in_order;
+  logic [1:0] check_live;
+
+  // started by an initial block, so kept out of the always_ff
+  initial check_live = '0;
+  always @(posedge clk) check_live <= {check_live[0], 1'b1};
+
+  always_ff @(posedge clk) begin
+    check_in_order <= {check_in_order[0], inputs_in_order};
+  end
+
   for (genvar n = 0; n + 1 < ITEMS; n++) begin : g_sorted
-    assert property (@(posedge clk) inputs_in_order |-> ##2 out_metric[n] <= out_metric[n+1])
+    assert property (@(posedge clk) check_live[1] && check_in_order[1]
+                     |-> out_metric[n] <= out_metric[n+1])
     else $error("merge output out of order at %0d", n);
   end
 `endif

@@ -77,9 +77,22 @@ module bb_kbest_rank #(
 
 `ifndef SYNTHESIS
   // Any input leaves in order two cycles later. The unit has no reset, so the
-  // check follows the input and holds from any start state.
+  // check follows the input and holds from any start state. As in
+  // bb_kbest_expand, a delayed copy stands in for a ##2 sequence.
+  logic [1:0] check_known;
+  logic [1:0] check_live;
+
+  // started by an initial block, so kept out of the always_ff
+  initial check_live = '0;
+  always @(posedge clk) check_live <= {check_live[0], 1'b1};
+
+  always_ff @(posedge clk) begin
+    check_known <= {check_known[0], !$isunknown(in_metric)};
+  end
+
   for (genvar n = 0; n + 1 < KEEP; n++) begin : g_sorted
-    assert property (@(posedge clk) !$isunknown(in_metric) |-> ##2 out_metric[n] <= out_metric[n+1])
+    assert property (@(posedge clk) check_live[1] && check_known[1]
+                     |-> out_metric[n] <= out_metric[n+1])
     else $error("rank output out of order at %0d", n);
   end
 `endif
