@@ -1,0 +1,41 @@
+#!/bin/bash
+# Compile a verilated bench: vlt_compile.sh folder top jobs design-level block-level bench-level
+set -euo pipefail
+folder=$1
+top=$2
+jobs=$3
+design_opt=$4
+block_opt=$5
+bench_opt=$6
+cd "$folder"
+
+# A bench's initial block with its tests becomes one coroutine of about
+# 150,000 lines, which the compiler needs many minutes for at -O2. Files
+# holding a function of more than 50,000 lines are compiled at the bench's
+# level, everything else at the design's. Such a file is not compiled with
+# the precompiled header, whose options must match the file's.
+long=$(awk '/^[A-Za-z].*\) \{$/ { start = FNR } /^}$/ && FNR - start > 50000 { print FILENAME }' \
+  V"${top}"_*.cpp | grep -v '__Slow\.cpp$' | sort -u || true)
+
+{
+  echo "include V${top}.mk"
+  echo "OPT_FAST := ${design_opt}"
+  echo "OPT_SLOW := -O0"
+  echo "OPT_GLOBAL := -O2"
+  for file in $long; do
+    echo "${file%.cpp}.o: OPT_FAST := ${bench_opt}"
+    echo "${file%.cpp}.o: VK_PCH_I_FAST := -include V${top}__pch.h"
+  done
+  # hierarchy blocks and the bench's objects side by side, on one job server
+  echo ".PHONY: vlt_all vlt_blocks vlt_objects"
+  echo "vlt_all: vlt_blocks vlt_objects"
+  echo "vlt_blocks:"
+  echo "	\$(if \$(VM_HIER_LIBS),+\$(MAKE) -f V${top}.mk OPT_FAST=${block_opt} OPT_SLOW=-O0 OPT_GLOBAL=-O2 \$(VM_HIER_LIBS))"
+  echo "vlt_objects: \$(VK_USER_OBJS) \$(VK_GLOBAL_OBJS) \$(VK_OBJS)"
+} > V"${top}"_levels.mk
+
+for file in $long; do
+  echo "vlt_compile.sh: $file at ${bench_opt}"
+done
+make -f V"${top}"_levels.mk -j "$jobs" vlt_all
+make -f V"${top}"_levels.mk "$top"
