@@ -200,11 +200,19 @@ def group_bins(records):
     return points
 
 
+def passed(text):
+    """The suite's rule: a PASS line and no FAIL line."""
+    return re.search(r"\bPASS\b", text) is not None and re.search(r"\bFAIL\b", text) is None
+
+
 def report_bins(logs):
-    """The bench's own COVER lines, summed over every test log."""
+    """The bench's own COVER lines, summed over the logs of the tests that passed."""
     points = defaultdict(lambda: defaultdict(int))
     for log in logs:
-        for number, line in enumerate(open(log, errors="replace"), 1):
+        text = open(log, errors="replace").read()
+        if not passed(text):
+            continue
+        for number, line in enumerate(text.split("\n"), 1):
             line = line.rstrip("\n")
             if not line.startswith("COVER"):
                 continue
