@@ -146,9 +146,7 @@ ends. The simulator prints them after a failure too, Verilator does not::
 The rule for the coverage target is that the hits of a bin are summed over
 the tests that passed, and every bin of every cover point must reach at
 least one. A bin left at zero, or a cover point that no passing test
-reports, fails the target. Known failures do not count, so today the
-target rests on ``top_random_s4`` and ``top_random_s5``, which hit every
-bin between them.
+reports, fails the target. Known failures do not count.
 
 Features against tests
 ----------------------
@@ -228,7 +226,8 @@ What is run and what is not
 ---------------------------
 
 In the simulator every test of ``make test`` runs, the five random seeds
-included. In Verilator (``make test-verilator``) only the seven tests of
-``VLT_TESTS`` in the Makefile have run, and the random test has not. No tool
-of this version reads the ``COVER`` lines yet, so the coverage target above
-is not checked in CI.
+included. ``make coverage`` runs the same tests in Verilator and reads the
+``COVER`` lines of the tests that passed. It has completed one run, in which
+every test but ``unit_output`` passed and ``unit_output`` passed when run
+after a fix of its build (see Known issues in ``README.rst``). It is not
+checked in CI yet.
