@@ -21,9 +21,10 @@ latency2: depth 19
 progress2: depth 21
 
 [engines]
-# A failing abc run leaves no readable trace here, so rerun that task with
-# smtbmc yices to get the VCD.
-abc: abc bmc3
+# bmc3 runs on CaDiCaL (-c), which takes latency2 to depth 19 about five
+# times faster than the default solver. A failing abc run leaves no readable
+# trace here, so rerun that task with smtbmc yices to get the VCD.
+abc: abc bmc3 -c
 hold: abc pdr
 
 [script]
