@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Apply the faults of mutants.tsv to copies of the repository and run their tests."""
 import argparse
+import heapq
 import os
 import re
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 
@@ -167,51 +169,93 @@ def main():
         print(f"\n{len(rows)} rows, {len(rows) - len(gone)} applied, {len(gone)} line gone")
         return 1 if gone else 0
 
-    # every test must pass on an unmutated copy, which also sets the time limit
+    # Every test must pass on an unmutated copy, which also sets the time
+    # limit of its mutants. The mutants of a test start as soon as its own
+    # baseline has passed, the longest tests first, so that the last slots of
+    # the pool are not held by one long run.
     tests = sorted({r["test"] for r in rows})
+    baselines = {}
+    results = {}
 
     def baseline(test):
         base = os.path.join(work, "base", test)
         copy_repository(base, entries)
-        return test, run_test(test, base, os.path.join(base, "build", "base.log"), 1800, python)
-
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baselines = dict(pool.map(baseline, tests))
-    for test, (state, seconds) in sorted(baselines.items()):
-        print(f"baseline {test:24s} {state:8s} {seconds:6.1f} s")
+        baselines[test] = run_test(test, base, os.path.join(base, "build", "base.log"), 1800,
+                                   python)
 
     def mutant(row):
         ident, test = row["id"], row["test"]
         copy = os.path.join(work, ident)
         log_path = os.path.join(copy, "build", "mutant.log")
         if not applied[ident]:
-            return ident, "line gone", 0.0
+            return "line gone", 0.0
         if baselines[test][0] != "passed":
-            return ident, "no baseline", 0.0
+            return "no baseline", 0.0
 
         elaborate = subprocess.run(ELABORATE, cwd=copy, capture_output=True, text=True)
         if elaborate.returncode != 0:
             with open(log_path, "w") as log:
                 log.write(elaborate.stdout + elaborate.stderr)
-            return ident, "build error", 0.0
+            return "build error", 0.0
 
         limit = args.limit or max(300.0, 10 * baselines[test][1])
         state, seconds = run_test(test, copy, log_path, limit, python)
         if state == "timeout":
-            return ident, "timeout", seconds
+            return "timeout", seconds
         if state == "passed":
-            return ident, "survived", seconds
+            return "survived", seconds
 
         # A diagnostic that names the mutated line comes from compiling it,
         # because the checks that fire at run time sit in other lines.
         text = test_log(copy, test)
         site = f"{os.path.basename(row['file'])}:{row['line']}"
         if not text or re.search(rf"{re.escape(site)}\b", text):
-            return ident, "build error", seconds
-        return ident, "killed", seconds
+            return "build error", seconds
+        return "killed", seconds
 
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = {ident: (state, seconds) for ident, state, seconds in pool.map(mutant, rows)}
+    # Baselines come first, those with the most mutants ahead; a mutant is
+    # queued behind them once its baseline is done, ranked by that time.
+    waiting = {test: [] for test in tests}
+    for index, row in enumerate(rows):
+        waiting[row["test"]].append((index, row))
+    queue = [(0, -len(waiting[test]), waiting[test][0][0], "base", test) for test in tests]
+    heapq.heapify(queue)
+    lock = threading.Condition()
+    running = [0]
+
+    def worker():
+        while True:
+            with lock:
+                while not queue and running[0]:
+                    lock.wait()
+                if not queue:
+                    lock.notify_all()
+                    return
+                _, _, _, kind, item = heapq.heappop(queue)
+                running[0] += 1
+            try:
+                if kind == "base":
+                    baseline(item)
+                else:
+                    results[item["id"]] = mutant(item)
+            finally:
+                with lock:
+                    running[0] -= 1
+                    if kind == "base":
+                        seconds = baselines.get(item, ("failed", 0.0))[1]
+                        baselines.setdefault(item, ("failed", 0.0))
+                        for index, row in waiting[item]:
+                            heapq.heappush(queue, (1, -seconds, index, "mutant", row))
+                    lock.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+    for test, (state, seconds) in sorted(baselines.items()):
+        print(f"baseline {test:24s} {state:8s} {seconds:6.1f} s")
 
     # survivors whose last eqy run proved them equivalent
     for ident, (state, seconds) in results.items():
