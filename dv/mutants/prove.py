@@ -5,13 +5,17 @@ import os
 import shutil
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from run import HERE, PROVED, ROOT, apply, read_rows, run_group  # noqa: E402
 
 WORK = "build/eqy"
 LIMIT = 600
-JOBS = 4
+# Two eqy runs at once, each with a partition job per core. The long runs
+# then share the machine, and the last one left still uses all of it.
+RUNS = 2
+JOBS = os.cpu_count() or 4
 
 
 def read_jobs(path):
@@ -37,7 +41,7 @@ def copy_mutant(row):
     return base if apply(row, base) else None
 
 
-def prove(row, job):
+def prove(row, job, jobs=JOBS):
     """passed, different, undecided or error, after one eqy run on the mutated copy."""
     base = os.path.join(ROOT, WORK, row["id"])
     stem = os.path.splitext(os.path.basename(job))[0]
@@ -45,7 +49,7 @@ def prove(row, job):
 
     # eqy reads the product files and the copy by their repository paths
     log_path = os.path.join(base, stem + ".log")
-    command = ["eqy", "-f", "-j", str(JOBS), "-d", work, job]
+    command = ["eqy", "-f", "-j", str(jobs), "-d", work, job]
     code = run_group(command, ROOT, log_path, LIMIT)
     if code is None:
         return "undecided"
@@ -62,6 +66,8 @@ def prove(row, job):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--ids", default="", help="comma-separated row ids (default proved.txt)")
+    parser.add_argument("--jobs", type=int, default=RUNS, help="eqy runs at once")
+    parser.add_argument("--eqy-jobs", type=int, default=JOBS, help="partition jobs of each eqy run")
     args = parser.parse_args()
 
     rows = {r["id"]: r for r in read_rows(os.path.join(ROOT, HERE, "mutants.tsv"))}
@@ -69,7 +75,9 @@ def main():
     wanted = args.ids.split(",") if args.ids else list(jobs)
     os.makedirs(os.path.join(ROOT, PROVED), exist_ok=True)
 
+    # copies of the mutated files, then every job of every id in one pool
     failing = 0
+    ready = []
     for ident in wanted:
         own = jobs.get(ident, [f"{HERE}/eqy/{ident}.eqy"])
         if ident not in rows or not all(os.path.exists(os.path.join(ROOT, job)) for job in own):
@@ -84,14 +92,25 @@ def main():
             print(f"{ident:4s} {rows[ident]['file']:28s} line gone")
             failing += 1
             continue
+        ready.append((ident, own))
 
+    def timed(task):
+        ident, job = task
+        start = time.time()
+        return prove(rows[ident], job, args.eqy_jobs), time.time() - start
+
+    tasks = [(ident, job) for ident, own in ready for job in own]
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        outcomes = dict(zip(tasks, pool.map(timed, tasks)))
+
+    for ident, own in ready:
         passed = 0
         for job in own:
-            start = time.time()
-            state = prove(rows[ident], job)
+            state, seconds = outcomes[(ident, job)]
             passed += state == "passed"
-            print(f"{ident:4s} {job:28s} {state:10s} {time.time() - start:6.1f} s")
+            print(f"{ident:4s} {job:28s} {state:10s} {seconds:6.1f} s")
         if passed == len(own):
+            marker = os.path.join(ROOT, PROVED, ident + ".ok")
             open(marker, "w").write("\n".join(own) + "\n")
         else:
             failing += 1
