@@ -19,12 +19,26 @@ all: lint test elab
 
 # ---------------------------------------------------------------------------
 # lint: Verilator and slang on every shipped build, product and reduced, and
-# the C compiler on the register header
+# the C compiler on the register header, all at once. Each part prints its
+# messages when it ends, and every part runs even when another one fails.
+LINT_VLT   := lint-vlt-$(TOP) lint-vlt-$(REDUCED)
+LINT_SLANG := lint-slang-$(TOP) lint-slang-$(REDUCED)
+LINT_PARTS := $(LINT_VLT) $(LINT_SLANG) lint-header
+.PHONY: $(LINT_PARTS)
+
 lint:
-	verilator --lint-only -Wall $(LINT_CFG) -f $(RTL_F) -f $(MACRO_F) --top-module $(TOP)
-	slang --top $(TOP) -f $(RTL_F) -f $(MACRO_F)
-	verilator --lint-only -Wall $(LINT_CFG) -f $(RTL_F) -f $(MACRO_F) --top-module $(REDUCED)
-	slang --top $(REDUCED) -f $(RTL_F) -f $(MACRO_F)
+	$(MAKE) --no-print-directory -k -j $(words $(LINT_PARTS)) -O $(LINT_PARTS)
+
+# Verilator's lint runs its whole optimizer on the flattened design. Statement
+# splitting and reordering only arrange code for the C++ and warn of nothing,
+# and without them the product build lints in a sixth less time.
+$(LINT_VLT): lint-vlt-%:
+	verilator --lint-only -Wall -fno-split -fno-reorder $(LINT_CFG) -f $(RTL_F) -f $(MACRO_F) --top-module $*
+
+$(LINT_SLANG): lint-slang-%:
+	slang --top $* -f $(RTL_F) -f $(MACRO_F)
+
+lint-header:
 	$(CC) -std=c99 -Wall -Wextra -Werror -fsyntax-only include/bb_mimo_regs.h
 
 # ---------------------------------------------------------------------------
@@ -78,27 +92,36 @@ test-model:
 
 # ---------------------------------------------------------------------------
 # Verilator: every bench, plain for test-verilator and with line, branch and
-# covergroup coverage for coverage. dv/bb_sim.vlt keeps the parts of the K-best
-# level out of line, which cuts the C++ of the top-level bench by a third.
+# covergroup coverage for coverage. The build is hierarchical, so the
+# product's K-best level (bb_kbest_level_product) is verilated and compiled
+# once on its own and the sixteen levels of the top-level bench call that one
+# library. Without it every level instance adds its own copy of the level's
+# C++. dv/bb_sim.vlt keeps the parts of the level out of line.
 VLT_DIR   := $(BUILD)/vlt
 COV_DIR   := $(BUILD)/coverage
-VLT_OPT   ?= -O0
+VLT_OPT   ?= -O1
+VLT_BLOCK_OPT ?= -O2
+VLT_BENCH_OPT ?= -O0
 VLT_JOBS  ?= 4
-VLT_RUNS  ?= 3
+VLT_CORES ?= 8
 VLT_LIMIT ?= 7200
-VLT_FLAGS := --cc --exe --main --timing --assert -Wno-lint -Wno-style \
+VLT_FLAGS := --cc --exe --timing --assert --hierarchical -Wno-lint -Wno-style \
   --x-assign fast --x-initial unique dv/bb_sim.vlt
 # The coverage counters inside combinational blocks make Verilator see loops
 # through the AXI ready signals, which it reports as UNOPTFLAT.
 COV_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
 COV_LINE_MIN   := 90
 COV_BRANCH_MIN := 90
-VLT_SOURCES := dv/bb_sim.vlt $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.h')
+VLT_SOURCES := dv/bb_sim.vlt dv/vlt_compile.sh $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.h')
 
 # $(call vlt_build,folder,file lists,top,C++ sources,extra options)
-vlt_build = verilator $(VLT_FLAGS) $(5) --top-module $(3) -o $(3) --Mdir $(1) \
-  $(foreach list,$(2),-f $(list)) $(4) -CFLAGS -I$(CURDIR)/dv/model && \
-  $(MAKE) -C $(1) -f V$(3).mk -j $(VLT_JOBS) OPT_FAST=$(VLT_OPT) OPT_SLOW=-O0 $(3)
+# The hierarchical build writes its make file before it makes the folder.
+# dv/vlt_compile.sh compiles the hierarchy blocks at VLT_BLOCK_OPT, the rest
+# of the design at VLT_OPT and the bench's long coroutine at VLT_BENCH_OPT.
+vlt_build = mkdir -p $(1) && verilator $(VLT_FLAGS) $(5) --top-module $(3) -o $(3) --Mdir $(1) \
+  $(foreach list,$(2),-f $(list)) $(4) dv/bb_vlt_main.cpp -CFLAGS -I$(CURDIR)/dv/model \
+  -CFLAGS -DBB_VLT_TOP=V$(3) && \
+  dv/vlt_compile.sh $(1) $(3) $(VLT_JOBS) $(VLT_OPT) $(VLT_BLOCK_OPT) $(VLT_BENCH_OPT)
 
 # $(call vlt_bench,bench,file lists,top,C++ sources,top parameters)
 define vlt_bench
@@ -153,35 +176,42 @@ vlt_run_unit_lane_k2      = $(call vlt_bin,$(1),unit_lane_k2) $(3)
 vlt_top_args = $(shell sed -n 's/^$(1)[[:space:]]\+//p' dv/tb/bb_tests.txt)
 $(foreach test,$(TOP_TESTS),$(eval vlt_run_top_$(test) = $$(call vlt_bin,$$(1),$(if $(filter reduced,$(call vlt_top_args,$(test))),top_reduced,top)) +TEST=$(test) \
   $$(filter +%,$$(call vlt_top_args,$(test))) $$(if $$(filter random-init,$$(call vlt_top_args,$(test))),+verilator+rand+reset+2) $$(3)))
-# the long top-level tests start first, so that they set the run time
-VLT_LONG  := top_full_rate_4096 top_qr_time top_stall_tolerance
-VLT_TESTS := $(filter $(VLT_LONG),$(addprefix top_,$(TOP_TESTS))) \
+# The long top-level tests start first, so that they set the run time, and
+# top_prior_wait (two waits of 65,535 cycles) is the longest.
+VLT_LONG  := top_prior_wait top_qr_time top_full_rate_4096 top_stall_tolerance
+VLT_TESTS := $(filter $(addprefix top_,$(TOP_TESTS)),$(VLT_LONG)) \
   $(filter-out $(VLT_LONG),$(addprefix top_,$(TOP_TESTS))) $(VLT_UNITS)
+vlt_bench_of = $(if $(filter unit_%,$(1)),$(1),$(if $(filter reduced,$(call vlt_top_args,$(1:top_%=%))),top_reduced,top))
 
-# $(call vlt_list,list file,build folder,plusargs of each test)
+# Suite and build lists: $(call vlt_list,folder,build folder,plusargs of each test)
+# run_suite.py starts each bench's build ahead of its tests and each test as
+# soon as its build is done, on VLT_CORES cores: a build takes VLT_JOBS, a
+# test one.
 define vlt_list
-$(shell mkdir -p $(dir $(1)))
-$(file > $(1),# generated by the Makefile)
-$(foreach test,$(VLT_TESTS),$(file >> $(1),$(test)$(TAB)$(call vlt_run_$(test),$(2),$(2)/cases,$(call $(3),$(test)))))
+$(shell mkdir -p $(1))
+$(file > $(1)/tests.list,# generated by the Makefile)
+$(foreach test,$(VLT_TESTS),$(file >> $(1)/tests.list,$(test)$(TAB)$(call vlt_bench_of,$(test))$(TAB)$(call vlt_run_$(test),$(2),$(2)/cases,$(call $(3),$(test)))))
+$(file > $(1)/builds.list,# generated by the Makefile)
+$(foreach bench,$(VLT_BENCHES),$(file >> $(1)/builds.list,$(bench)$(TAB)$(VLT_JOBS)$(TAB)1$(TAB)$(MAKE) --no-print-directory $(2)/$(bench)/$(VLT_TOP_$(bench))))
 endef
 
 .PHONY: test-verilator vlt-build coverage coverage-build
 vlt-build: $(foreach bench,$(VLT_BENCHES),$(VLT_DIR)/$(bench)/$(VLT_TOP_$(bench)))
 
-test-verilator: vlt-build
-	$(call vlt_list,$(VLT_DIR)/tests.list,$(VLT_DIR),)
-	$(PYTHON) dv/run_suite.py --list $(VLT_DIR)/tests.list --known dv/known_failures.txt \
-	  --jobs $(VLT_RUNS) --logs $(VLT_DIR)/logs $(if $(ONLY),--only '$(ONLY)')
+test-verilator:
+	$(call vlt_list,$(VLT_DIR),$(VLT_DIR),)
+	$(PYTHON) dv/run_suite.py --list $(VLT_DIR)/tests.list --builds $(VLT_DIR)/builds.list \
+	  --known dv/known_failures.txt --jobs $(VLT_CORES) --logs $(VLT_DIR)/logs $(if $(ONLY),--only '$(ONLY)')
 
 # coverage: every test under coverage, then the merged figures against the targets
 cov_file = +verilator+coverage+file+$(COV_DIR)/data/$(1).dat
 coverage-build: $(foreach bench,$(VLT_BENCHES),$(COV_DIR)/$(bench)/$(VLT_TOP_$(bench)))
 
-coverage: coverage-build
-	$(call vlt_list,$(COV_DIR)/tests.list,$(COV_DIR),cov_file)
+coverage:
+	$(call vlt_list,$(COV_DIR),$(COV_DIR),cov_file)
 	rm -rf $(COV_DIR)/data $(COV_DIR)/logs && mkdir -p $(COV_DIR)/data
-	suite=0; $(PYTHON) dv/run_suite.py --list $(COV_DIR)/tests.list --known dv/known_failures.txt \
-	  --jobs $(VLT_RUNS) --logs $(COV_DIR)/logs || suite=$$?; \
+	suite=0; $(PYTHON) dv/run_suite.py --list $(COV_DIR)/tests.list --builds $(COV_DIR)/builds.list \
+	  --known dv/known_failures.txt --jobs $(VLT_CORES) --logs $(COV_DIR)/logs || suite=$$?; \
 	$(PYTHON) dv/coverage/coverage.py --tests $(COV_DIR)/tests.list --data $(COV_DIR)/data \
 	  --logs $(COV_DIR)/logs --exclusions dv/coverage/exclusions.txt --out $(COV_DIR)/report \
 	  --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN) && exit $$suite
