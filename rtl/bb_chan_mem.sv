@@ -142,9 +142,7 @@ module bb_chan_mem #(
               ended_q[b] <= 1'b1;
               kept_q[b]  <= chan_end_rows;
             end
-            if (bank_release[b]) begin
-              state_q[b] <= BANK_FREE;
-            end else if (qr_done[b]) begin
+            if (qr_done[b]) begin
               state_q[b] <= BANK_READY;
             end
           end
@@ -251,6 +249,12 @@ module bb_chan_mem #(
     assert property (@(posedge clk) disable iff (!rst_n)
         chan_end && (chan_end_bank == 1'(b)) |->
         (state_q[b] == BANK_FILL && !ended_q[b]) || (claim && (claim_bank == 1'(b))));
+
+    // a release is due only once the rows are written, and the bank leaves
+    // FILL at that same edge
+    a_release_not_fill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_release[b] |-> state_q[b] != BANK_FILL);
 
     a_rows_bound :
     assert property (@(posedge clk) disable iff (!rst_n) ended_q[b] |-> written_q[b] <= kept_q[b]);
