@@ -318,7 +318,5 @@ What is run and what is not
 
 In the simulator every test of ``make test`` runs, the five random seeds
 included. ``make coverage`` runs the same tests in Verilator and reads the
-``COVER`` lines of the tests that passed. It has completed one run, in which
-every test but ``unit_output`` passed and ``unit_output`` passed when run
-after a fix of its build (see Known issues in ``README.rst``). It is not
-checked in CI yet.
+``COVER`` lines of the tests that passed. Both run in CI, and in the last
+run every test passed in both.
