@@ -60,9 +60,9 @@ module bb_kbest_engine_tb #(
   initial clk = 1'b0;
   always #1 clk = !clk;
 
-  // phase toggles every cycle, also in reset
+  // phase holds in reset and toggles every cycle after it, as in the top
   initial phase = 1'b0;
-  always @(posedge clk) phase <= !phase;
+  always @(posedge clk) if (rst_n) phase <= !phase;
 
   case_t cases[MaxVecs];
   int    vec_count;

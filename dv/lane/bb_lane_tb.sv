@@ -53,9 +53,9 @@ module bb_lane_tb #(
 
   always #1 clk = ~clk;
 
-  // in_valid only in phase-low cycles
+  // in_valid only in phase-low cycles; phase holds in reset, as in the top
   initial phase = 1'b1;
-  always @(posedge clk) phase <= ~phase;
+  always @(posedge clk) if (rst_n) phase <= ~phase;
 
   bb_lane #(
       .CFG(CFG)
