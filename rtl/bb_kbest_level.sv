@@ -76,6 +76,21 @@ module bb_kbest_level
     logic [ParentW-1:0]      parent;
   } pick_t;
 
+  // ---------------------------------------------------------------- local phase
+  // The lane's phase can arrive late in the cycle, and the parent selection
+  // and most enables of the level hang on it, so we register copies of the
+  // next cycle's phase. The phase holds in reset and toggles from the first
+  // cycle after it, so the next phase is the input itself in reset and its
+  // inverse otherwise. Every expansion gets a copy of the selection to keep
+  // its fanout small.
+  logic            phase_local;
+  logic [Half-1:0] upper_half;
+
+  always_ff @(posedge clk) begin
+    phase_local <= rst_n ? !phase : phase;
+    upper_half  <= {Half{rst_n ? phase : !phase}};
+  end
+
   // ---------------------------------------------------------------- valid
   logic [Latency-1:0] valid_pipe;
 
@@ -95,7 +110,7 @@ module bb_kbest_level
   bb_kbest_ctx_t [Holds-1:0]        hold_ctx;
 
   always_ff @(posedge clk) begin
-    if (!phase) begin
+    if (!phase_local) begin
       hold_list <= in_list;
       // no list between vectors, so idle slots expand nothing
       for (int n = 0; n < K; n++) hold_list[n].valid <= in_valid && in_list[n].valid;
@@ -117,7 +132,7 @@ module bb_kbest_level
   end
 
   always_ff @(posedge clk) begin
-    if (!phase) thresh <= build_thresh;
+    if (!phase_local) thresh <= build_thresh;
   end
 
   // ---------------------------------------------------------------- row settings
@@ -169,7 +184,7 @@ module bb_kbest_level
   logic                                met_linf;
 
   always_ff @(posedge clk) begin
-    if (phase) begin
+    if (phase_local) begin
       for (int o = 0; o < KB_ODD; o++) res_odd[o] <= thresh[2*o+1];
       res_pi    <= build_pi;
       res_scale <= hold_ctx[0].apriori_scale;
@@ -180,19 +195,16 @@ module bb_kbest_level
   // ---------------------------------------------------------------- expansion
   // The lower half of the parents enters in cycle 1 (phase high), the upper
   // half in cycle 2.
-  logic                           upper_half;
   cand_t [Half-1:0][Children-1:0] cand;
-
-  assign upper_half = !phase;
 
   for (genvar i = 0; i < Half; i++) begin : g_expand
     bb_surv_t               parent;
     logic     [ParentW-1:0] position;
 
     if (K > 2) begin : g_position
-      assign position = {upper_half, (ParentW - 1)'(i)};
+      assign position = {upper_half[i], (ParentW - 1)'(i)};
     end else begin : g_position_half
-      assign position = upper_half;
+      assign position = upper_half[i];
     end
 
     assign parent = hold_list[position];
@@ -318,7 +330,7 @@ module bb_kbest_level
   cand_t [K-1:0]                  early_cand;
 
   always_ff @(posedge clk) begin
-    if (phase) begin
+    if (phase_local) begin
       early_metric <= half_metric;
       early_cand   <= half_cand;
     end
@@ -366,7 +378,7 @@ module bb_kbest_level
   end
 
   always_ff @(posedge clk) begin
-    if (phase) begin
+    if (phase_local) begin
       coef_odd        <= build_coef;
       upd_half_points <= build_half_points;
     end
@@ -461,9 +473,16 @@ module bb_kbest_level
   end
 
 `ifndef SYNTHESIS
-  // one list per two cycles, in the phase-low cycle
+  // one list per two cycles, in the phase-low cycle, also by the local phase
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !phase)
   else $error("list offered in a phase-high cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !phase_local)
+  else $error("list offered in a local phase-high cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phase_local == phase && upper_half == {Half{!phase}})
+  else $error("local phase differs from the lane's");
 
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
   else $error("lists closer than two cycles");
