@@ -78,17 +78,16 @@ module bb_kbest_level
 
   // ---------------------------------------------------------------- local phase
   // The lane's phase can arrive late in the cycle, and the parent selection
-  // and most enables of the level hang on it, so we register copies of the
-  // next cycle's phase. The phase holds in reset and toggles from the first
-  // cycle after it, so the next phase is the input itself in reset and its
-  // inverse otherwise. Every expansion gets a copy of the selection to keep
-  // its fanout small.
-  logic            phase_local;
-  logic [Half-1:0] upper_half;
+  // and most enables of the level hang on it, so we register the next cycle's
+  // phase, once for the enables and once, inverted, for the selection alone.
+  // The phase holds in reset and toggles from the first cycle after it, so
+  // the next phase is the input itself in reset and its inverse otherwise.
+  logic phase_local;
+  logic upper_half;
 
   always_ff @(posedge clk) begin
     phase_local <= rst_n ? !phase : phase;
-    upper_half  <= {Half{rst_n ? phase : !phase}};
+    upper_half  <= rst_n ? phase : !phase;
   end
 
   // ---------------------------------------------------------------- valid
@@ -202,9 +201,9 @@ module bb_kbest_level
     logic     [ParentW-1:0] position;
 
     if (K > 2) begin : g_position
-      assign position = {upper_half[i], (ParentW - 1)'(i)};
+      assign position = {upper_half, (ParentW - 1)'(i)};
     end else begin : g_position_half
-      assign position = upper_half[i];
+      assign position = upper_half;
     end
 
     assign parent = hold_list[position];
@@ -481,7 +480,7 @@ module bb_kbest_level
   else $error("list offered in a local phase-high cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    phase_local == phase && upper_half == {Half{!phase}})
+    phase_local == phase && upper_half == !phase)
   else $error("local phase differs from the lane's");
 
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
