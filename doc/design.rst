@@ -356,6 +356,18 @@ Schnorr-Euchner rank) comes from list order. Missing children get the largest
 key, so every list that a rank or merge stage sees is sorted, valid or not.
 Between vectors the level's list slots carry no valid parent.
 
+The lane's ``phase`` (``cycle_parity`` of the top, inverted for lane 1) goes
+into no logic of the level except registers of its own: ``phase_local``,
+which enables the slot and stage registers, and one ``upper_half`` bit per
+expansion, which selects the lower or upper half of the parents. They are
+loaded with the phase of the next cycle. The phase holds in reset and
+toggles from the first cycle after it, so that is the input itself in reset
+and its inverse otherwise. The parent selection and the first expansion stage
+take about 1.7 ns, which left no room for the 600 ps that a level alone sees
+on its input, so these paths now start at a register inside the level. The
+level asserts every cycle after reset that the copies match the input, and
+a bench that drives ``phase`` must hold it in reset as the top does.
+
 The survivor memory (``bb_survivor_mem``) keeps the K (parent, symbol)
 records of levels 1 to 7 for every vector in flight, each level in its own
 one-port RAM written in phase-low cycles and read in phase-high cycles. Depths

@@ -4,10 +4,11 @@ Design review
 The plan was reviewed before design work, by working concrete cases through
 it and keeping only the faults that could be shown. A second reading of the
 plan against the requirements added the cases S1 to S5. A review of the
-landed RTL and benches added the cases C1 to C18. The cases C3 to C5 were
+landed RTL and benches added the cases C1 to C19. The cases C3 to C5 were
 found by the tests written for C2 and the first-cycle accesses, C13 by the
 constrained-random test, C14 by the gate-level reset check, C17 by a
-proof and C18 by the event timing test. The table keeps each
+proof, C18 by the event timing test and C19 by the synthesis of one K-best
+level. The table keeps each
 finding, its severity, what we did about it and the test or run that covers
 it. Test names are those of ``make test`` (``top_*`` are top-level tests,
 ``unit_*`` unit benches), and every test named here passes on this version.
@@ -360,3 +361,21 @@ Runs that have not been made are said so in their row.
        specification gives the delay of every code and how a W1C or counter
        clear meets it. The model and the bench follow that rule.
      - ``top_event_timing``, ``top_events``, ``top_registers``.
+   * - C19
+     - One K-best level missed 480 MHz by 261 ps at the slow corner. Its
+       ``phase`` input, which a level alone sees 600 ps after the clock,
+       drove the parent selection of every expansion, and about 1.7 ns of
+       logic followed it into the first expansion stage. In the top the input
+       comes from ``cycle_parity``, and that path was timed in no run because
+       the levels are black boxes in the top's synthesis.
+     - medium
+     - The level registers the next cycle's phase from its input, once for
+       its enables and once for the parent selection, so these paths start
+       at a register of the level. Every cycle of the pipeline stays the
+       same, and assertions check the registers against the input and the
+       list slots against them every cycle after reset. The K-best and lane
+       benches hold the phase in reset, as the top does.
+     - ``make synth-level`` (met with 22 ps to spare), ``unit_kbest``,
+       ``unit_kbest_k8_w3``, ``unit_lane``, ``top_qpsk_4x2``,
+       ``top_all_modulations``, ``top_reduced``, ``top_random_init``,
+       ``top_random_s1``.
