@@ -1,0 +1,193 @@
+// Edge cases of the specification's event, queue and time rules, included in the testbench module
+
+// first cycle from irq_watch_from on in which irq is high, -1 while none
+longint irq_watch_from = -1;
+longint irq_rise = -1;
+
+always @(negedge clk)
+  if (irq_watch_from >= 0 && irq_rise < 0 && !in_reset && cyc >= irq_watch_from && irq === 1'b1)
+    irq_rise = cyc;
+
+task automatic watch_irq(input longint from);
+  irq_rise       = -1;
+  irq_watch_from = from;
+endtask
+
+// a read whose setup cycle is exactly the given one
+task automatic read_at(input longint setup, input logic [11:0] addr, output logic [31:0] value);
+  require(cyc < setup, $sformatf("read of %s planned for cycle %0d, already at %0d",
+                                 reg_name(addr), setup, cyc));
+  wait_until_cycle(setup - 1);
+  apb_read(addr, value);
+  require(apb_setup_cycle == setup, $sformatf("read of %s set up in %0d, planned %0d",
+                                              reg_name(addr), apb_setup_cycle, setup));
+endtask
+
+task automatic count_of(input int code, output longint value);
+  logic [31:0] word;
+  apb_read(REG_COUNT0 + 12'(4 * code), word);
+  value = longint'(word);
+endtask
+
+// the vectors of a packet, one per cycle, the first transferred at the given edge
+task automatic send_packet_data(input bb_packet p, input longint first_transfer);
+  for (int unsigned sym = 0; sym < p.n_sym; sym++)
+    for (int unsigned sc = 0; sc < p.n_sc; sc++)
+      send_vector(p, sym, sc, 1'b0, sc == p.n_sc - 1,
+                  (sym == 0 && sc == 0) ? first_transfer : -1);
+endtask
+
+// One descriptor A of deadline D leaves the queue at edge D + offset. The
+// channel of a later packet B skips A first. A then leaves when its data is
+// finished: by its own one-vector packet joined at that edge, or, with
+// by_skip, by the opening vector of B, which the data side takes past A.
+// STATUS is read in cycle D + status_read, irq is enabled for DEADLINE_MISS
+// alone and watched from cycle D - 2.
+task automatic deadline_edge_case(input int offset, input bit by_skip, input int status_read);
+  bb_packet a;
+  bb_packet b;
+  bb_seen_t seen;
+  logic [31:0] status;
+  logic [31:0] last_event;
+  longint deadline;
+  longint join_edge;
+  longint misses;
+  longint skips;
+  longint base_misses;
+  longint base_skips;
+  longint t;
+  bit miss;
+  bit miss_first;
+  int k;
+  string what;
+  what = $sformatf("%s at D%s%0d, STATUS read in D + %0d", by_skip ? "skip by B's opening vector" :
+                   "A's own vector", offset < 0 ? " - " : " + ", offset < 0 ? -offset : offset,
+                   status_read);
+
+  join_quiet();
+  apb_write(REG_IRQ_ENABLE, 32'h0);
+  a = new_packet(1, 1, 1, '{0, 0, 0, 0});
+  b = new_packet(4, 1, 1, '{1, 0, 0, 0});
+  deadline = cyc + 500;
+  a.desc.deadline = 64'(deadline);
+  push_packet(a);
+  push_packet(b);
+  k = chan_tlast_cycles.size();
+  queue_chan(b, full_rate());
+  wait_chan_last(k, t);
+  require(qr_ready_cycle(b, t) < deadline - 20, $sformatf(
+          "%s: B's channel READY by %0d, after the deadline %0d", what, qr_ready_cycle(b, t),
+          deadline));
+
+  // the channel side's skip of A has taken effect; start from a clear STATUS
+  wait_cycles(8);
+  apb_write(REG_STATUS, 32'h7FF);
+  apb_write(REG_IRQ_ENABLE, 32'(1 << BB_EV_DEADLINE_MISS));
+  count_of(BB_EV_DEADLINE_MISS, base_misses);
+  count_of(BB_EV_PACKET_SKIPPED, base_skips);
+  apb_check(REG_QUEUE_STATUS, 32'd2, {what, ": QUEUE_STATUS before the deadline"});
+  watch_irq(deadline - 2);
+
+  join_edge = deadline + offset;
+  if (by_skip) send_packet_data(b, join_edge - 1);
+  else send_vector(a, 0, 0, 1'b0, 1'b1, join_edge - 1);
+
+  read_at(deadline + status_read, REG_STATUS, status);
+  wait_until_cycle(deadline + 19);
+  count_of(BB_EV_DEADLINE_MISS, misses);
+  count_of(BB_EV_PACKET_SKIPPED, skips);
+  apb_read(REG_LAST_EVENT, last_event);
+  wait_until_cycle(deadline + 40);
+  $display("deadline edge, %s: STATUS %h, DEADLINE_MISS +%0d, irq from %0d, LAST_EVENT %h", what,
+           status, misses - base_misses, irq_rise < 0 ? -1 : irq_rise - deadline, last_event);
+
+  // A is in the queue in cycle D only when it leaves at D or later, and it
+  // raises no miss when it leaves at the edge that ends cycle D
+  miss = (offset > 0);
+  require(misses - base_misses == longint'(miss), $sformatf(
+          "%s: DEADLINE_MISS counted %0d times, expected %0d", what, misses - base_misses, miss));
+  require(skips - base_skips == longint'(by_skip), $sformatf(
+          "%s: PACKET_SKIPPED counted %0d times, expected %0d", what, skips - base_skips, by_skip));
+
+  if (!by_skip) begin
+    // A's NOT_READY takes effect at D + 1, the miss at D + 2
+    require(status[BB_EV_DEADLINE_MISS] == (miss && status_read >= 3), $sformatf(
+            "%s: STATUS %h, DEADLINE_MISS bit expected %0b", what, status, miss && status_read >= 3));
+    require(irq_rise == (miss ? deadline + 4 : -1), $sformatf(
+            "%s: irq high from cycle %0d, expected %0d (D = %0d)", what, irq_rise,
+            miss ? deadline + 4 : -1, deadline));
+    require(last_event == {16'h0, 8'(a.id()), 8'(miss ? BB_EV_DEADLINE_MISS : BB_EV_NOT_READY)},
+            $sformatf("%s: LAST_EVENT %h", what, last_event));
+  end else if (!miss) begin
+    // the skip takes effect at the edge after the join, D or D + 1
+    require(status[BB_EV_DEADLINE_MISS] == 1'b0 && status[BB_EV_PACKET_SKIPPED] ==
+            (join_edge + 1 < deadline + status_read), $sformatf(
+            "%s: STATUS %h", what, status));
+    require(irq_rise == -1, $sformatf("%s: irq high from cycle D + %0d", what,
+                                      irq_rise - deadline));
+    require(last_event == {16'h0, 8'(a.id()), 8'(BB_EV_PACKET_SKIPPED)}, $sformatf(
+            "%s: LAST_EVENT %h", what, last_event));
+  end else begin
+    // A's miss, raised at D, and its skip, raised at D + 1, can both take
+    // effect at D + 2. Whether the two codes share one turn, one taking
+    // effect at D + 3, the specification leaves open, so we take either
+    // and check that STATUS, irq and LAST_EVENT agree on it.
+    miss_first = (irq_rise == deadline + 4);
+    require(irq_rise == deadline + 4 || irq_rise == deadline + 5, $sformatf(
+            "%s: irq high from cycle %0d, expected D + 4 or D + 5", what, irq_rise));
+    if (status_read == 2)
+      require(!status[BB_EV_DEADLINE_MISS] && !status[BB_EV_PACKET_SKIPPED], $sformatf(
+              "%s: STATUS %h, neither event may show yet", what, status));
+    else if (!miss_first)
+      require(!status[BB_EV_DEADLINE_MISS] && status[BB_EV_PACKET_SKIPPED], $sformatf(
+              "%s: STATUS %h with the skip first by irq", what, status));
+    else
+      require(status[BB_EV_DEADLINE_MISS], $sformatf(
+              "%s: STATUS %h with the miss first by irq", what, status));
+    if (status_read == 3 && miss_first && status[BB_EV_PACKET_SKIPPED])
+      require(last_event == {16'h0, 8'(a.id()), 8'(BB_EV_DEADLINE_MISS)}, $sformatf(
+              "%s: LAST_EVENT %h with both at one edge", what, last_event));
+    $display("figures: %s: %s", what, !miss_first ? "PACKET_SKIPPED took effect first" :
+             (status_read == 3 && status[BB_EV_PACKET_SKIPPED]) ?
+             "both took effect at D + 2" : "DEADLINE_MISS took effect at D + 2");
+  end
+
+  // B's data, if not sent yet, and both descriptors gone
+  if (!by_skip) send_packet_data(b, -1);
+  drain();
+  seen = by_skip ? sb.seen_of(b.id(), 0, 0) : sb.seen_of(a.id(), 0, 0);
+  require(seen.transfer == join_edge - 1 && seen.stamp == join_edge - 1, $sformatf(
+          "%s: first vector taken at %0d with input cycle %0d, planned join at %0d", what,
+          seen.transfer, seen.stamp, join_edge));
+  require(sb.not_ready_of(a.id()) == longint'(!by_skip) && sb.ready_of(b.id()) == 4, $sformatf(
+          "%s: %0d of A not ready, %0d of B ready", what, sb.not_ready_of(a.id()),
+          sb.ready_of(b.id())));
+  apb_check(REG_QUEUE_STATUS, 32'd0, {what, ": QUEUE_STATUS after the packets"});
+  count_of(BB_EV_DEADLINE_MISS, misses);
+  require(misses - base_misses == longint'(miss), $sformatf(
+          "%s: DEADLINE_MISS counted %0d times by the end", what, misses - base_misses));
+  apb_write(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+// 22. a descriptor finished by its own first vector at its deadline edge,
+// one cycle before and one after
+task automatic test_deadline_edge();
+  for (int offset = -1; offset <= 1; offset++)
+    for (int status_read = 2; status_read <= 3; status_read++)
+      deadline_edge_case(offset, 1'b0, status_read);
+endtask
+
+// 23. the same, the descriptor skipped by the next packet's first vector
+task automatic test_deadline_edge_skip();
+  for (int offset = -1; offset <= 1; offset++)
+    for (int status_read = 2; status_read <= 3; status_read++)
+      deadline_edge_case(offset, 1'b1, status_read);
+endtask
+
+task automatic run_spec_test(input string name);
+  case (name)
+    "deadline_edge": test_deadline_edge();
+    "deadline_edge_skip": test_deadline_edge_skip();
+    default: $fatal(1, "FAIL: unknown test %s", name);
+  endcase
+endtask
