@@ -184,10 +184,179 @@ task automatic test_deadline_edge_skip();
       deadline_edge_case(offset, 1'b1, status_read);
 endtask
 
+// a fresh block between the runs of a test, so no queue entry is left over
+task automatic restart();
+  join_quiet();
+  drain();
+  do_reset(2);
+  wait_cycles(4);
+endtask
+
+// Three descriptors of one deadline D, no channel and no data. Their misses
+// are raised at D and take effect one at every edge, D + 2, D + 3 and D + 4,
+// the head of the queue first. One register is read in cycle D + read_cycle.
+task automatic miss_order_run(input logic [11:0] addr, input int read_cycle);
+  bb_packet q[3];
+  logic [31:0] value;
+  logic [31:0] expected;
+  longint deadline;
+  int shown;
+  restart();
+  deadline = cyc + 250;
+  foreach (q[n]) begin
+    q[n] = new_packet(4, 1, 1, '{0, 0, 0, 0});
+    q[n].desc.deadline = 64'(deadline);
+    push_packet(q[n]);
+  end
+  apb_write(REG_IRQ_ENABLE, 32'(1 << BB_EV_DEADLINE_MISS));
+  watch_irq(deadline);
+  read_at(deadline + read_cycle, addr, value);
+  shown = read_cycle - 2;
+  if (shown < 0) shown = 0;
+  if (shown > 3) shown = 3;
+  if (addr == REG_LAST_EVENT)
+    expected = {16'h0, 8'(q[shown-1].id()), 8'(BB_EV_DEADLINE_MISS)};
+  else expected = 32'(shown);
+  $display("three misses at D: %s %h in a read set up in D + %0d", reg_name(addr), value,
+           read_cycle);
+  require(value === expected, $sformatf("three misses at D: %s %h in D + %0d, expected %h",
+                                        reg_name(addr), value, read_cycle, expected));
+  wait_until_cycle(deadline + 200);
+  require(irq_rise == deadline + 4, $sformatf("three misses at D: irq from D + %0d, expected D + 4",
+                                               irq_rise - deadline));
+  expect_count(BB_EV_DEADLINE_MISS, 3);
+  apb_check(REG_LAST_EVENT, {16'h0, 8'(q[2].id()), 8'(BB_EV_DEADLINE_MISS)},
+            "three misses at D: LAST_EVENT at the end");
+endtask
+
+// An opening vector joined at J skips the two descriptors ahead of it. The
+// skips take effect at J + 1 and J + 2, the head first.
+task automatic skip_order_run(input logic [11:0] addr, input int read_cycle);
+  bb_packet q[3];
+  logic [31:0] value;
+  logic [31:0] expected;
+  longint join_edge;
+  int shown;
+  restart();
+  foreach (q[n]) begin
+    q[n] = new_packet(1, 1, 1, '{0, 0, 0, 0});
+    push_packet(q[n]);
+  end
+  join_edge = cyc + 30;
+  send_vector(q[2], 0, 0, 1'b0, 1'b1, join_edge - 1);
+  read_at(join_edge + read_cycle, addr, value);
+  shown = read_cycle - 1;
+  if (shown < 0) shown = 0;
+  if (shown > 2) shown = 2;
+  if (addr == REG_LAST_EVENT)
+    expected = (shown == 0) ? {16'h0, 8'(q[2].id()), 8'(BB_EV_NOT_READY)} :
+                              {16'h0, 8'(q[shown-1].id()), 8'(BB_EV_PACKET_SKIPPED)};
+  else expected = 32'(shown);
+  $display("two skips at J: %s %h in a read set up in J + %0d", reg_name(addr), value, read_cycle);
+  require(vector_join_cycle == join_edge, $sformatf(
+          "two skips at J: vector joined at %0d, planned %0d", vector_join_cycle, join_edge));
+  require(value === expected, $sformatf("two skips at J: %s %h in J + %0d, expected %h",
+                                        reg_name(addr), value, read_cycle, expected));
+  wait_cycles(20);
+  expect_count(BB_EV_PACKET_SKIPPED, 2);
+endtask
+
+// 24. misses and skips pending together take effect one an edge, head first
+task automatic test_event_order();
+  for (int r = 2; r <= 5; r++) miss_order_run(REG_COUNT0 + 12'(4 * BB_EV_DEADLINE_MISS), r);
+  for (int r = 3; r <= 5; r++) miss_order_run(REG_LAST_EVENT, r);
+  for (int r = 1; r <= 3; r++) skip_order_run(REG_COUNT0 + 12'(4 * BB_EV_PACKET_SKIPPED), r);
+  for (int r = 1; r <= 3; r++) skip_order_run(REG_LAST_EVENT, r);
+  restart();
+endtask
+
+// A descriptor A whose channel was skipped by the channel of B leaves the
+// queue when its one vector is joined at J. QUEUE_STATUS read in J +
+// read_cycle, or, with fill, two more descriptors fill the queue and a
+// push of a fifth has its access cycle at J + read_cycle. A push at J meets
+// the leaving descriptor and is refused, because fullness is taken before
+// the cycle.
+task automatic queue_leave_run(input bit fill, input int read_cycle);
+  bb_packet a;
+  bb_packet b;
+  bb_packet extra[2];
+  bb_packet late;
+  logic [31:0] value;
+  longint join_edge;
+  longint t;
+  longint overflows;
+  int k;
+  int n;
+  bit refused;
+  string what;
+  what = $sformatf("%s in J + %0d", fill ? "push to the full queue" : "QUEUE_STATUS", read_cycle);
+  restart();
+  a = new_packet(1, 1, 1, '{0, 0, 0, 0});
+  b = new_packet(4, 1, 1, '{1, 0, 0, 0});
+  push_packet(a);
+  push_packet(b);
+  if (fill) foreach (extra[m]) begin
+    extra[m] = new_packet(4, 1, 1, '{1, 0, 0, 0});
+    push_packet(extra[m]);
+  end
+  k = chan_tlast_cycles.size();
+  queue_chan(b, full_rate());
+  wait_chan_last(k, t);
+  wait_cycles(8);
+  apb_check(REG_QUEUE_STATUS, fill ? 32'd4 : 32'd2, {what, ": QUEUE_STATUS before the join"});
+  join_edge = cyc + 60;
+  send_vector(a, 0, 0, 1'b0, 1'b1, join_edge - 1);
+
+  if (!fill) begin
+    read_at(join_edge + read_cycle, REG_QUEUE_STATUS, value);
+    $display("leaving descriptor: QUEUE_STATUS %0d in a read set up in J + %0d", value,
+             read_cycle);
+    require(value == ((read_cycle <= 0) ? 2 : 1), $sformatf(
+            "%s: QUEUE_STATUS %0d, expected %0d", what, value, (read_cycle <= 0) ? 2 : 1));
+  end else begin
+    late = new_packet(4, 1, 1, '{1, 0, 0, 0});
+    apb_write(REG_DESC_ID, 32'(late.desc.pkt_id));
+    apb_write(REG_DESC_NSC, 32'(late.desc.n_sc));
+    apb_write(REG_DESC_NSYM, 32'(late.desc.n_sym));
+    apb_write(REG_DESC_STREAMS, streams_word(late.desc));
+    apb_write(REG_DESC_G, 32'(late.desc.g));
+    apb_write(REG_DESC_DL_LO, late.desc.deadline[31:0]);
+    apb_write(REG_DESC_DL_HI, late.desc.deadline[63:32]);
+    count_of(BB_EV_QUEUE_OVERFLOW, overflows);
+    n = push_results.size();
+    wait_until_cycle(join_edge + read_cycle - 2);
+    apb_write(REG_DESC_PUSH, 32'h1);
+    require(apb_setup_cycle + 1 == join_edge + read_cycle, $sformatf(
+            "%s: push access cycle %0d, planned %0d", what, apb_setup_cycle + 1,
+            join_edge + read_cycle));
+    refused = (read_cycle <= 0);
+    wait_cycles(4);
+    apb_read(REG_QUEUE_STATUS, value);
+    count_of(BB_EV_QUEUE_OVERFLOW, t);
+    $display("push with its access cycle at J + %0d: QUEUE_STATUS %0d, QUEUE_OVERFLOW +%0d, model %s",
+             read_cycle, value, t - overflows,
+             (push_results.size() > n && push_results[n] != 0) ? "took it" : "refused it");
+    require(value == (refused ? 3 : 4) && t - overflows == longint'(refused), $sformatf(
+            "%s: QUEUE_STATUS %0d and QUEUE_OVERFLOW +%0d, expected %0d and +%0d", what, value,
+            t - overflows, refused ? 3 : 4, refused));
+  end
+  require(vector_join_cycle == join_edge, $sformatf(
+          "%s: vector joined at %0d, planned %0d", what, vector_join_cycle, join_edge));
+endtask
+
+// 25. the edge at which a finished descriptor leaves the queue, and a push that meets it
+task automatic test_queue_leave();
+  for (int r = 0; r <= 2; r++) queue_leave_run(1'b0, r);
+  for (int r = -1; r <= 1; r++) queue_leave_run(1'b1, r);
+  restart();
+endtask
+
 task automatic run_spec_test(input string name);
   case (name)
     "deadline_edge": test_deadline_edge();
     "deadline_edge_skip": test_deadline_edge_skip();
+    "event_order": test_event_order();
+    "queue_leave": test_queue_leave();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask
