@@ -351,12 +351,140 @@ task automatic test_queue_leave();
   restart();
 endtask
 
+// irq enabled for one code alone, from a clear STATUS, watched from now
+task automatic irq_for(input int code);
+  apb_write(REG_IRQ_ENABLE, 32'h0);
+  apb_write(REG_STATUS, 32'h7FF);
+  apb_write(REG_IRQ_ENABLE, 32'(1 << code));
+  wait_cycles(2);
+  require(irq === 1'b0, $sformatf("irq high with only %s enabled and STATUS clear",
+                                  event_names[code]));
+  watch_irq(cyc);
+endtask
+
+// An event taking effect at edge e raises irq from cycle e + 2
+task automatic expect_irq_edge(input string what, input int code, input longint effect_edge);
+  wait_until_cycle(effect_edge + 10);
+  $display("figures: %s: irq from %0d, effect planned at edge %0d", what, irq_rise, effect_edge);
+  require(irq_rise == effect_edge + 2, $sformatf(
+          "%s: irq high from cycle %0d, expected %0d for the effect at edge %0d", what, irq_rise,
+          effect_edge + 2, effect_edge));
+  apb_write(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+// 26. the edge of the events that top_event_timing leaves out, by irq
+task automatic test_event_edges();
+  bb_packet p;
+  bb_packet q[4];
+  bb_desc_t bad;
+  bb_seen_t seen;
+  bit accepted;
+  longint edge_at;
+  longint first;
+  longint dropped;
+  longint t;
+  int k;
+
+  // DESC_INVALID and QUEUE_OVERFLOW at the edge that ends the push's access cycle
+  p = new_packet(4, 1, 1, '{0, 0, 0, 0});
+  bad = p.desc;
+  bad.n_sym = 0;
+  irq_for(BB_EV_DESC_INVALID);
+  push_desc(bad, accepted);
+  expect_irq_edge("DESC_INVALID", BB_EV_DESC_INVALID, apb_setup_cycle + 1);
+  foreach (q[n]) begin
+    q[n] = new_packet(1, 1, 1, '{0, 0, 0, 0});
+    push_packet(q[n]);
+  end
+  irq_for(BB_EV_QUEUE_OVERFLOW);
+  push_desc(p.desc, accepted);
+  require(!accepted, "model took a push to a full queue");
+  expect_irq_edge("QUEUE_OVERFLOW", BB_EV_QUEUE_OVERFLOW, apb_setup_cycle + 1);
+  restart();
+
+  // INDEX_ERROR at the join of the vector past N_sc, in a packet whose
+  // channel is READY
+  p = new_packet(2, 1, 1, '{0, 0, 0, 0});
+  push_packet(p);
+  k = chan_tlast_cycles.size();
+  queue_chan(p, full_rate());
+  wait_chan_last(k, t);
+  wait_until_cycle(qr_ready_cycle(p, t));
+  irq_for(BB_EV_INDEX_ERROR);
+  edge_at = cyc + 40;
+  send_vector(p, 0, 0, 1'b0, 1'b0, edge_at - 2);
+  send_vector(p, 0, 5, 1'b0, 1'b0);
+  send_vector(p, 0, 1, 1'b0, 1'b1);
+  expect_irq_edge("INDEX_ERROR", BB_EV_INDEX_ERROR, edge_at);
+  restart();
+  seen = sb.seen_of(p.id(), 0, 5);
+  require(seen.transfer == edge_at - 1 && seen.stamp == edge_at - 1 && seen.flags.index_err,
+          $sformatf("INDEX_ERROR: vector taken at %0d, stamp %0d, flags %b, planned join %0d",
+                    seen.transfer, seen.stamp, seen.flags, edge_at));
+  require(sb.ready_of(p.id()) == 2, "INDEX_ERROR: the packet's two vectors are not ready");
+
+  // APRIORI_ERROR of a flagged vector that meets a newer beat, at its join
+  p = new_packet(2, 2, 1, '{1, 0, 0, 0});
+  push_packet(p);
+  send_prior(p, 1, 1);
+  send_vector(p, 0, 0, 1'b0, 1'b0);
+  send_vector(p, 0, 1, 1'b0, 1'b1);
+  join_quiet();
+  irq_for(BB_EV_APRIORI_ERROR);
+  edge_at = cyc + 30;
+  send_vector(p, 1, 0, 1'b1, 1'b0, edge_at - 1);
+  send_vector(p, 1, 1, 1'b1, 1'b1);
+  expect_irq_edge("APRIORI_ERROR of a vector alone", BB_EV_APRIORI_ERROR, edge_at);
+  restart();
+  seen = sb.seen_of(p.id(), 1, 0);
+  require(seen.stamp == edge_at - 1 && seen.flags.apriori_err && !seen.flags.apriori_used,
+          $sformatf("APRIORI_ERROR: vector stamp %0d, flags %b, planned join %0d", seen.stamp,
+                    seen.flags, edge_at));
+  seen = sb.seen_of(p.id(), 1, 1);
+  require(seen.flags.apriori_used, "APRIORI_ERROR: the held beat was not used by its vector");
+
+  // APRIORI_ERROR of an older beat dropped alone while a flagged vector waits
+  p = new_packet(2, 2, 1, '{1, 0, 0, 0});
+  push_packet(p);
+  apb_write(REG_PRIOR_WAIT, 32'd500);
+  send_vector(p, 0, 0, 1'b0, 1'b0);
+  send_vector(p, 0, 1, 1'b0, 1'b1);
+  send_vector(p, 1, 0, 1'b1, 1'b0);
+  send_vector(p, 1, 1, 1'b1, 1'b1);
+  wait_cycles(40);
+  irq_for(BB_EV_APRIORI_ERROR);
+  edge_at = cyc + 30;
+  send_prior(p, 0, 1, edge_at - 1);
+  send_prior(p, 1, 0, edge_at + 20);
+  send_prior(p, 1, 1);
+  expect_irq_edge("APRIORI_ERROR of an older beat", BB_EV_APRIORI_ERROR, edge_at);
+  restart();
+  seen = sb.seen_of(p.id(), 1, 0);
+  require(seen.flags.apriori_used && !seen.flags.apriori_err, $sformatf(
+          "older beat: the waiting vector's flags %b", seen.flags));
+  apb_write(REG_PRIOR_WAIT, PRIOR_WAIT_RESET);
+
+  // OVERRUN of the 65th vector of a stall, at its input cycle + L + 1
+  p = new_packet(100, 1, 1, '{0, 0, 0, 0});
+  push_packet(p);
+  irq_for(BB_EV_OVERRUN);
+  first = cyc + 30;
+  add_stall(first + LATENCY - 10, 300);
+  send_packet_data(p, first);
+  dropped = sb.dropped;
+  expect_irq_edge("OVERRUN", BB_EV_OVERRUN, first + 64 + LATENCY + 1);
+  restart();
+  require(sb.dropped - dropped == 36, $sformatf("OVERRUN: %0d vectors dropped, expected 36",
+                                                sb.dropped - dropped));
+endtask
+
 task automatic run_spec_test(input string name);
   case (name)
     "deadline_edge": test_deadline_edge();
     "deadline_edge_skip": test_deadline_edge_skip();
     "event_order": test_event_order();
     "queue_leave": test_queue_leave();
+    "event_edges": test_event_edges();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask

@@ -1256,7 +1256,8 @@ task automatic run_test(input string name);
     "tuser_unchecked":  test_tuser_unchecked();
     "settings_bank_wait": test_settings_bank_wait();
     "coverage_holes_reduced": test_coverage_holes();
-    "deadline_edge", "deadline_edge_skip", "event_order", "queue_leave": run_spec_test(name);
+    "deadline_edge", "deadline_edge_skip", "event_order", "queue_leave",
+    "event_edges": run_spec_test(name);
     // random_<suffix>: one seed of the random test, the seed from +SEED
     default:
     if (name.len() > 7 && name.substr(0, 6) == "random_") test_random();
