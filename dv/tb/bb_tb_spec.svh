@@ -478,6 +478,124 @@ task automatic test_event_edges();
                                                 sb.dropped - dropped));
 endtask
 
+// flags a vector must show, from its TUSER symbol and subcarrier
+task automatic expect_prior_flags(input bb_packet p, input int unsigned sym, input int unsigned sc,
+                                  input bit used);
+  bb_seen_t seen;
+  seen = sb.seen_of(p.id(), sym, sc);
+  require(seen.stamp >= 0 && seen.flags.apriori_used == used && seen.flags.apriori_err == !used,
+          $sformatf("vector of symbol %0d subcarrier %0d: flags %b, a-priori %s expected", sym, sc,
+                    seen.flags, used ? "used" : "error"));
+endtask
+
+// 27. the a-priori order compares symbols modulo 4096 as signed 12-bit numbers
+task automatic test_prior_wrap();
+  bb_packet p;
+  longint t;
+  int k;
+  int unsigned beats[$];
+  p = new_packet(4, 4, 1, '{1, 0, 0, 0});
+  push_packet(p);
+  k = chan_tlast_cycles.size();
+  queue_chan(p, full_rate());
+  wait_chan_last(k, t);
+
+  // The symbols after the opening one carry 4095, 0 and 2047 in TUSER,
+  // which is not checked there. Beats as (symbol, subcarrier), in order:
+  //   (4095,2) for vector (4095,1): newer, the vector goes alone
+  //   (0,0)    for vector (4095,3): newer across the wrap
+  //   (4094,3) for vector (0,1):    older across the wrap, dropped
+  //   (2048,2) for vector (0,2):    2048 behind, older, dropped
+  //   (2047,0) for vector (0,3):    2047 ahead, newer
+  beats = '{4095, 0, 4095, 2, 0, 0, 4094, 3, 0, 1, 2048, 2, 0, 2, 2047, 0};
+  for (int n = 0; n < beats.size(); n += 2) send_prior(p, beats[n], beats[n+1]);
+  for (int unsigned sc = 0; sc < 4; sc++)
+    send_vector(p, 0, sc, 1'b0, sc == 3, (sc == 0) ? qr_ready_cycle(p, t) : -1);
+  for (int unsigned sc = 0; sc < 4; sc++) send_vector(p, 4095, sc, 1'b1, sc == 3);
+  for (int unsigned sc = 0; sc < 4; sc++) send_vector(p, 0, sc, 1'b1, sc == 3);
+  for (int unsigned sc = 0; sc < 4; sc++) send_vector(p, 2047, sc, sc == 0, sc == 3);
+  drain();
+
+  expect_prior_flags(p, 4095, 0, 1'b1);
+  expect_prior_flags(p, 4095, 1, 1'b0);
+  expect_prior_flags(p, 4095, 2, 1'b1);
+  expect_prior_flags(p, 4095, 3, 1'b0);
+  expect_prior_flags(p, 0, 0, 1'b1);
+  expect_prior_flags(p, 0, 1, 1'b1);
+  expect_prior_flags(p, 0, 2, 1'b1);
+  expect_prior_flags(p, 0, 3, 1'b0);
+  expect_prior_flags(p, 2047, 0, 1'b1);
+  require(sb.ready_of(p.id()) == 16, "prior_wrap: the packet is not all ready");
+  expect_count(BB_EV_APRIORI_ERROR, 5);
+endtask
+
+// A flagged vector transferred at t waits with no beat; PRIOR_WAIT is
+// written with its access cycle at t + at. Returns the seen vector.
+task automatic wait_written(input bb_packet p, input int unsigned sc, input int unsigned old_wait,
+                            input int unsigned new_wait, input longint at, input longint beat_at,
+                            output bb_seen_t seen, output longint transfer);
+  apb_write(REG_PRIOR_WAIT, 32'(old_wait));
+  join_quiet();
+  transfer = cyc + 20;
+  send_vector(p, 1, sc, 1'b1, sc == p.n_sc - 1, transfer);
+  if (beat_at >= 0) send_prior(p, 1, sc, transfer + beat_at);
+  wait_until_cycle(transfer + at - 2);
+  apb_write(REG_PRIOR_WAIT, 32'(new_wait));
+  require(apb_setup_cycle + 1 == transfer + at, $sformatf(
+          "PRIOR_WAIT write in cycle %0d, planned %0d", apb_setup_cycle + 1, transfer + at));
+  join_quiet();
+  wait_cycles(LATENCY + 10);
+  seen = sb.seen_of(p.id(), 1, sc);
+endtask
+
+// 28. PRIOR_WAIT written while a flagged vector waits: the running count
+// meets the new value from the edge after the write
+task automatic test_prior_wait_write();
+  bb_packet p;
+  bb_seen_t seen;
+  longint t;
+  longint transfer;
+  int k;
+  p = new_packet(4, 2, 1, '{2, 0, 0, 0});
+  push_packet(p);
+  k = chan_tlast_cycles.size();
+  queue_chan(p, full_rate());
+  wait_chan_last(k, t);
+  for (int unsigned sc = 0; sc < 4; sc++)
+    send_vector(p, 0, sc, 1'b0, sc == 3, (sc == 0) ? qr_ready_cycle(p, t) : -1);
+
+  // lowered below the count: joined alone at the edge after the write
+  wait_written(p, 0, 1000, 20, 100, -1, seen, transfer);
+  $display("figures: W 1000 lowered to 20 in cycle t + 100: input cycle t + %0d", seen.stamp - transfer);
+  require(seen.stamp == transfer + 100 && seen.flags.apriori_err, $sformatf(
+          "lowered PRIOR_WAIT: input cycle t + %0d, flags %b, expected t + 100 and an error",
+          seen.stamp - transfer, seen.flags));
+
+  // lowered to the count of the edge after the write: one edge more
+  wait_written(p, 1, 1000, 101, 100, -1, seen, transfer);
+  $display("figures: W 1000 lowered to 101 in cycle t + 100: input cycle t + %0d", seen.stamp - transfer);
+  require(seen.stamp == transfer + 101 && seen.flags.apriori_err, $sformatf(
+          "PRIOR_WAIT lowered to the count: input cycle t + %0d, flags %b, expected t + 101",
+          seen.stamp - transfer, seen.flags));
+
+  // raised before the wait ran out: the late beat is still used
+  wait_written(p, 2, 30, 500, 20, 150, seen, transfer);
+  $display("figures: W 30 raised to 500 in cycle t + 20: input cycle t + %0d", seen.stamp - transfer);
+  require(seen.stamp == transfer + 150 && seen.flags.apriori_used, $sformatf(
+          "raised PRIOR_WAIT: input cycle t + %0d, flags %b, expected t + 150 with the beat used",
+          seen.stamp - transfer, seen.flags));
+
+  // raised in the cycle the old value runs out: too late
+  wait_written(p, 3, 30, 500, 31, 150, seen, transfer);
+  $display("figures: W 30 raised to 500 in cycle t + 31: input cycle t + %0d", seen.stamp - transfer);
+  require(seen.stamp == transfer + 30 && seen.flags.apriori_err, $sformatf(
+          "PRIOR_WAIT raised at the timeout: input cycle t + %0d, flags %b, expected t + 30",
+          seen.stamp - transfer, seen.flags));
+  drain();
+  apb_write(REG_PRIOR_WAIT, PRIOR_WAIT_RESET);
+  require(sb.ready_of(p.id()) == 8, "prior_wait_write: the packet is not all ready");
+endtask
+
 task automatic run_spec_test(input string name);
   case (name)
     "deadline_edge": test_deadline_edge();
@@ -485,6 +603,8 @@ task automatic run_spec_test(input string name);
     "event_order": test_event_order();
     "queue_leave": test_queue_leave();
     "event_edges": test_event_edges();
+    "prior_wrap": test_prior_wrap();
+    "prior_wait_write": test_prior_wait_write();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask
