@@ -596,6 +596,76 @@ task automatic test_prior_wait_write();
   require(sb.ready_of(p.id()) == 8, "prior_wait_write: the packet is not all ready");
 endtask
 
+// 29. the time base across the carry into bit 32: TIME_HI as captured,
+// timestamps and the deadline compare on all 64 bits
+task automatic test_time_wide();
+  localparam longint unsigned CARRY = 64'h0000_0002_0000_0000;
+  bb_packet p;
+  bb_packet passed;
+  bb_packet ahead;
+  logic [31:0] value;
+  longint load_cycle;
+  longint carry_cycle;
+  longint miss_cycle;
+  longint t;
+  longint misses;
+  int k;
+
+  // a packet READY before the load, whose vectors straddle the carry
+  p = new_packet(16, 1, 2, '{1, 2, 0, 0});
+  push_packet(p);
+  k = chan_tlast_cycles.size();
+  queue_chan(p, full_rate());
+  wait_chan_last(k, t);
+  wait_until_cycle(qr_ready_cycle(p, t));
+
+  apb_write(REG_TIME_LOAD_LO, 32'(CARRY - 600));
+  apb_write(REG_TIME_LOAD_HI, 32'((CARRY - 600) >> 32));
+  apb_write(REG_TIME_CMD, 32'h1);
+  load_cycle  = apb_setup_cycle + 2;
+  carry_cycle = load_cycle + 600;
+  require(sb.stamp_of(carry_cycle) == longint'(CARRY), "time_wide: load not where planned");
+
+  // deadline 0x0_FFFF_FFFF is behind in the upper half only: missed at once
+  passed = new_packet(4, 1, 1, '{0, 0, 0, 0});
+  passed.desc.deadline = 64'h0000_0000_FFFF_FFFF;
+  push_packet(passed);
+  wait_cycles(5);
+  expect_count(BB_EV_DEADLINE_MISS, 1);
+
+  // deadline 0x2_0000_0010 is ahead in the upper half only: missed 16 cycles after the carry
+  apb_write(REG_STATUS, 32'h7FF);
+  apb_write(REG_IRQ_ENABLE, 32'(1 << BB_EV_DEADLINE_MISS));
+  watch_irq(cyc);
+  ahead = new_packet(4, 1, 1, '{0, 0, 0, 0});
+  ahead.desc.deadline = CARRY + 16;
+  push_packet(ahead);
+  miss_cycle = carry_cycle + 16;
+  send_packet_data(p, carry_cycle - 8);
+
+  // TIME_HI keeps the upper half of the last TIME_LO read across the carry
+  read_at(carry_cycle - 1, REG_TIME_LO, value);
+  require(value == 32'hFFFF_FFFF, $sformatf("TIME_LO %h the cycle before the carry", value));
+  read_at(carry_cycle + 2, REG_TIME_HI, value);
+  require(value == 32'h1, $sformatf("TIME_HI %h after the carry, captured before it", value));
+  read_at(carry_cycle + 5, REG_TIME_LO, value);
+  require(value == 32'h5, $sformatf("TIME_LO %h five cycles after the carry", value));
+  read_at(carry_cycle + 8, REG_TIME_HI, value);
+  require(value == 32'h2, $sformatf("TIME_HI %h captured after the carry", value));
+
+  read_at(miss_cycle + 2, REG_COUNT0 + 12'(4 * BB_EV_DEADLINE_MISS), value);
+  require(value == 1, $sformatf("DEADLINE_MISS %0d in D + 2 of a deadline past the carry", value));
+  read_at(miss_cycle + 5, REG_COUNT0 + 12'(4 * BB_EV_DEADLINE_MISS), value);
+  require(value == 2, $sformatf("DEADLINE_MISS %0d in D + 5 of a deadline past the carry", value));
+  require(irq_rise == miss_cycle + 4, $sformatf(
+          "irq from D + %0d for a deadline past the carry, expected D + 4", irq_rise - miss_cycle));
+  apb_write(REG_IRQ_ENABLE, 32'h0);
+  drain();
+  require(sb.ready_of(p.id()) == 16, "time_wide: the packet across the carry is not all ready");
+  count_of(BB_EV_DEADLINE_MISS, misses);
+  require(misses == 2, $sformatf("time_wide: %0d deadline misses at the end, expected 2", misses));
+endtask
+
 task automatic run_spec_test(input string name);
   case (name)
     "deadline_edge": test_deadline_edge();
@@ -605,6 +675,7 @@ task automatic run_spec_test(input string name);
     "event_edges": test_event_edges();
     "prior_wrap": test_prior_wrap();
     "prior_wait_write": test_prior_wait_write();
+    "time_wide": test_time_wide();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask

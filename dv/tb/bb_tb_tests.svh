@@ -1257,7 +1257,8 @@ task automatic run_test(input string name);
     "settings_bank_wait": test_settings_bank_wait();
     "coverage_holes_reduced": test_coverage_holes();
     "deadline_edge", "deadline_edge_skip", "event_order", "queue_leave",
-    "event_edges", "prior_wrap", "prior_wait_write": run_spec_test(name);
+    "event_edges", "prior_wrap", "prior_wait_write",
+    "time_wide": run_spec_test(name);
     // random_<suffix>: one seed of the random test, the seed from +SEED
     default:
     if (name.len() > 7 && name.substr(0, 6) == "random_") test_random();
