@@ -666,6 +666,99 @@ task automatic test_time_wide();
   require(misses == 2, $sformatf("time_wide: %0d deadline misses at the end, expected 2", misses));
 endtask
 
+// 30. beats held in the three input slices at a reset are gone after it
+task automatic test_reset_held();
+  bb_packet x;
+  bb_beat beats[$];
+  longint t;
+  int k;
+  x = new_packet(4, 2, 1, '{1, 0, 0, 0});
+
+  // With the queue empty the channel start beat and the opening vector wait
+  // in their slices, and the a-priori beats are held. Two beats each fill
+  // the slices, so the sources present nothing more.
+  x.chan_beats(beats, rng, full_rate());
+  u_chan_src.push(beats[0]);
+  u_chan_src.push(beats[1]);
+  send_vector(x, 0, 0, 1'b0, 1'b0);
+  send_vector(x, 0, 1, 1'b0, 1'b0);
+  send_prior(x, 1, 0);
+  send_prior(x, 1, 1);
+  wait_cycles(30);
+  require(chan_beats == 2 && u_rx_src.accepted == 2 && prior_beats == 2 && sources_idle(),
+          $sformatf("reset_held: %0d channel beats, %0d vectors, %0d a-priori beats taken",
+                    chan_beats, u_rx_src.accepted, prior_beats));
+  require(chan_tready === 1'b0 && rx_tready === 1'b0 && prior_tready === 1'b0,
+          "reset_held: a slice has room with two beats held");
+  do_reset(2);
+
+  // the whole packet again; the held vectors of symbol 1 find no beat of theirs
+  push_packet(x);
+  apb_write(REG_PRIOR_WAIT, 32'd40);
+  k = chan_tlast_cycles.size();
+  queue_chan(x, full_rate());
+  wait_chan_last(k, t);
+  send_prior(x, 1, 2);
+  send_prior(x, 1, 3);
+  for (int unsigned sc = 0; sc < 4; sc++)
+    send_vector(x, 0, sc, 1'b0, sc == 3, (sc == 0) ? qr_ready_cycle(x, t) : -1);
+  for (int unsigned sc = 0; sc < 4; sc++) send_vector(x, 1, sc, 1'b1, sc == 3);
+  drain();
+  expect_prior_flags(x, 1, 0, 1'b0);
+  expect_prior_flags(x, 1, 1, 1'b0);
+  expect_prior_flags(x, 1, 2, 1'b1);
+  expect_prior_flags(x, 1, 3, 1'b1);
+  require(sb.ready_of(x.id()) == 8, "reset_held: the packet after the reset is not all ready");
+  for (int n = 0; n < BB_EVENTS; n++)
+    expect_count(n, (n == BB_EV_APRIORI_ERROR) ? 2 : 0);
+  apb_check(REG_QUEUE_STATUS, 32'd0, "reset_held: QUEUE_STATUS at the end");
+  apb_write(REG_PRIOR_WAIT, PRIOR_WAIT_RESET);
+endtask
+
+// The descriptor's DESC_PUSH write has its access cycle, and so its push
+// edge, at D + offset. It is in the queue from the cycle after, so its miss
+// is raised at the end of that cycle or of cycle D, whichever is later, and
+// takes effect two edges after.
+task automatic deadline_push_case(input int offset);
+  bb_packet p;
+  longint deadline;
+  longint raised;
+  int n;
+  restart();
+  p = new_packet(4, 1, 1, '{0, 0, 0, 0});
+  deadline = cyc + 300;
+  p.desc.deadline = 64'(deadline);
+  apb_write(REG_DESC_ID, 32'(p.desc.pkt_id));
+  apb_write(REG_DESC_NSC, 32'(p.desc.n_sc));
+  apb_write(REG_DESC_NSYM, 32'(p.desc.n_sym));
+  apb_write(REG_DESC_STREAMS, streams_word(p.desc));
+  apb_write(REG_DESC_G, 32'(p.desc.g));
+  apb_write(REG_DESC_DL_LO, p.desc.deadline[31:0]);
+  apb_write(REG_DESC_DL_HI, p.desc.deadline[63:32]);
+  apb_write(REG_IRQ_ENABLE, 32'(1 << BB_EV_DEADLINE_MISS));
+  watch_irq(cyc);
+  n = push_results.size();
+  wait_until_cycle(deadline + offset - 2);
+  apb_write(REG_DESC_PUSH, 32'h1);
+  require(apb_setup_cycle + 1 == deadline + offset && push_results.size() == n + 1 &&
+          push_results[n] != 0, $sformatf("push at D + %0d: access cycle %0d, planned %0d",
+                                          offset, apb_setup_cycle + 1 - deadline, offset));
+  raised = (deadline + offset + 1 > deadline) ? deadline + offset + 1 : deadline;
+  wait_until_cycle(deadline + 20);
+  $display("figures: push edge at D%s%0d: irq from D + %0d", offset < 0 ? " - " : " + ",
+           offset < 0 ? -offset : offset, irq_rise - deadline);
+  require(irq_rise == raised + 4, $sformatf(
+          "push edge at D + %0d: irq from D + %0d, expected D + %0d", offset, irq_rise - deadline,
+          raised + 4 - deadline));
+  expect_count(BB_EV_DEADLINE_MISS, 1);
+endtask
+
+// 31. a descriptor pushed around its own deadline
+task automatic test_deadline_push();
+  for (int offset = -2; offset <= 1; offset++) deadline_push_case(offset);
+  restart();
+endtask
+
 task automatic run_spec_test(input string name);
   case (name)
     "deadline_edge": test_deadline_edge();
@@ -676,6 +769,8 @@ task automatic run_spec_test(input string name);
     "prior_wrap": test_prior_wrap();
     "prior_wait_write": test_prior_wait_write();
     "time_wide": test_time_wide();
+    "reset_held": test_reset_held();
+    "deadline_push": test_deadline_push();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask
