@@ -759,6 +759,69 @@ task automatic test_deadline_push();
   restart();
 endtask
 
+// A stray vector dropped at J and a stray channel beat transferred at
+// J - 1 + offset, both dropped for framing. Reads one register in cycle
+// J + read_cycle.
+task automatic framing_pair_run(input bb_packet vector_packet, input bb_packet chan_packet,
+                                input int offset, input logic [11:0] addr, input int read_cycle,
+                                output logic [31:0] value, output longint base);
+  bb_beat beats[$];
+  bb_beat b;
+  longint join_edge;
+  join_quiet();
+  wait_cycles(10);
+  count_of(BB_EV_FRAMING_DROP, base);
+  join_edge = cyc + 20;
+  chan_packet.chan_beats(beats, rng, full_rate());
+  b          = beats[3];
+  b.last     = 1'b1;
+  b.at_cycle = join_edge - 1 + offset;
+  u_chan_src.push(b);
+  stray_vector(vector_packet, join_edge - 1);
+  read_at(join_edge + read_cycle, addr, value);
+  require(framing_drop_cycle == join_edge, $sformatf(
+          "framing pair: vector dropped at %0d, planned %0d", framing_drop_cycle, join_edge));
+  wait_cycles(10);
+endtask
+
+// 32. a vector and a channel beat dropped for framing at one edge: LAST_EVENT names the vector's packet
+task automatic test_framing_same_edge();
+  bb_packet vector_packet;
+  bb_packet chan_packet;
+  logic [31:0] at_join;
+  logic [31:0] after_join;
+  logic [31:0] last_event;
+  longint base;
+  longint base_after;
+  int found;
+  next_id = 8'h71;
+  vector_packet = new_packet(4, 2, 1, '{0, 0, 0, 0});
+  chan_packet = new_packet(4, 1, 1, '{0, 0, 0, 0});
+
+  // The specification does not give the edge at which a channel beat leaves
+  // its slice, so we find the transfer offset that drops it at the vector's
+  // edge J: nothing shows in J, both show in J + 1.
+  found = 0;
+  for (int offset = -2; offset <= 1; offset++) begin
+    framing_pair_run(vector_packet, chan_packet, offset, REG_COUNT0 + 12'(4 * BB_EV_FRAMING_DROP),
+                     0, at_join, base);
+    framing_pair_run(vector_packet, chan_packet, offset, REG_COUNT0 + 12'(4 * BB_EV_FRAMING_DROP),
+                     1, after_join, base_after);
+    $display("framing pair, channel beat at J - 1 %s %0d: FRAMING_DROP +%0d in J, +%0d in J + 1",
+             offset < 0 ? "-" : "+", offset < 0 ? -offset : offset, longint'(at_join) - base,
+             longint'(after_join) - base_after);
+    if (longint'(at_join) == base && longint'(after_join) == base_after + 2) begin
+      found++;
+      framing_pair_run(vector_packet, chan_packet, offset, REG_LAST_EVENT, 1, last_event, base);
+      require(last_event == {16'h0, 8'(vector_packet.id()), 8'(BB_EV_FRAMING_DROP)}, $sformatf(
+              "framing pair at one edge: LAST_EVENT %h, expected the vector's packet %h",
+              last_event, vector_packet.id()));
+    end
+  end
+  require(found == 1, $sformatf("framing pair: %0d channel beat offsets dropped it at J", found));
+  expect_count(BB_EV_FRAMING_DROP, 2 * (8 + found));
+endtask
+
 task automatic run_spec_test(input string name);
   case (name)
     "deadline_edge": test_deadline_edge();
@@ -771,6 +834,7 @@ task automatic run_spec_test(input string name);
     "time_wide": test_time_wide();
     "reset_held": test_reset_held();
     "deadline_push": test_deadline_push();
+    "framing_same_edge": test_framing_same_edge();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask
