@@ -159,6 +159,59 @@ symbol and packet id after the opening vector are random. Every vector must
 be ready, with its own TUSER fields carried to the output, and no event may
 be raised.
 
+Edges of the event and queue rules
+----------------------------------
+
+These tests place one request at an exact edge and check what the
+specification gives there, each in several runs that differ by one cycle.
+Where a test needs a fresh queue between runs it resets the block.
+
+``top_deadline_edge`` has a descriptor A of deadline D, whose channel is
+skipped by the channel of the next packet, leave the queue when its own
+one-vector packet is joined at D - 1, D or D + 1. Only the join at D + 1
+leaves A in the queue in cycle D, so only that run may raise DEADLINE_MISS.
+It must take effect at D + 2, after A's NOT_READY of D + 1, so STATUS shows
+it to a read set up in D + 3 but not in D + 2, ``irq`` rises in D + 4 and
+LAST_EVENT names code 3 for A. ``top_deadline_edge_skip`` does the same with
+A finished by the opening vector of the next packet, which skips it. In the
+run at D + 1 the miss (raised at D) and the skip (raised at D + 1) can both
+take effect at D + 2, and the test takes either that or one of them at
+D + 3, as long as STATUS, ``irq`` and LAST_EVENT agree.
+``top_deadline_push`` pushes a descriptor with its push edge at D - 2 to
+D + 1. It is in the queue from the cycle after the push, so ``irq`` must
+rise in D + 4, D + 4, D + 5 and D + 6.
+
+``top_event_order`` raises three misses at one deadline, and two skips by
+one opening vector. They must take effect one an edge, the head of the
+queue first, which the counters and LAST_EVENT show cycle by cycle.
+``top_queue_leave`` reads QUEUE_STATUS in J, J + 1 and J + 2 around the join
+J that finishes a descriptor whose channel was skipped, and pushes into the
+full queue with the push edge at J - 1, J and J + 1. Only the last push is
+taken, because fullness is taken before the cycle.
+``top_event_edges`` measures by ``irq`` the effect edge of DESC_INVALID,
+QUEUE_OVERFLOW, INDEX_ERROR, APRIORI_ERROR of a vector alone and of an older
+beat, and OVERRUN of the 65th vector of a stall, whose effect comes one edge
+after t + L. ``top_framing_same_edge`` drops a stray vector and a stray
+channel beat for framing at one edge. The specification does not give the
+edge at which a channel beat leaves its slice, so the test finds the one
+transfer cycle that puts both drops at the vector's edge, from the counter
+in J and J + 1, and there LAST_EVENT must name the vector's packet.
+
+``top_prior_wrap`` sends a-priori beats whose symbols differ from their
+vectors' across the wrap of the 12-bit symbol (4095 against 0, 4094 against
+0) and by 2047 and 2048, so the order is checked modulo 4096 with 2048
+behind. ``top_prior_wait_write`` writes PRIOR_WAIT while a flagged vector
+waits: lowered below the count, lowered to the count of the next edge,
+raised in time and raised at the edge the old value ran out.
+``top_time_wide`` loads the time base 600 cycles below the carry into bit
+32. Vectors straddle the carry, TIME_HI must keep the upper half of the last
+TIME_LO read, and two deadlines that differ from the time base in the upper
+half only must be missed at once and 16 cycles after the carry.
+``top_reset_held`` resets the block with two beats held in each input
+slice, a channel start beat and an opening vector waiting for a descriptor
+and two a-priori beats waiting for a packet. After the reset none of them
+may be used.
+
 The bench follows the meeting rules exactly. The STATUS bases of a W1C are
 taken before the events of the write's own edge, and a counter clear in the
 model keeps the increments of its own edge. The model also holds a channel
@@ -302,6 +355,41 @@ Features against tests
        packets are pushed and leave, then two more pushes
      - ``top_queue_tag_reuse``
      -
+   * - DEADLINE_MISS of a descriptor that leaves the queue at the edge
+       that ends the cycle of its deadline, one edge before and one after
+     - ``top_deadline_edge``, ``top_deadline_edge_skip`` (known failure)
+     -
+   * - DEADLINE_MISS of a descriptor pushed around its own deadline
+     - ``top_deadline_push``
+     -
+   * - misses and skips pending together: one an edge, head of the queue
+       first
+     - ``top_event_order``
+     -
+   * - the edge at which a finished descriptor leaves the queue, and a push
+       that meets it in a full queue
+     - ``top_queue_leave``
+     -
+   * - the effect edge of DESC_INVALID, QUEUE_OVERFLOW, INDEX_ERROR,
+       APRIORI_ERROR and OVERRUN
+     - ``top_event_edges``
+     -
+   * - LAST_EVENT for a vector and a channel beat dropped at one edge
+     - ``top_framing_same_edge``
+     -
+   * - a-priori order modulo 4096 across the symbol wrap
+     - ``top_prior_wrap``
+     -
+   * - PRIOR_WAIT written while a flagged vector waits
+     - ``top_prior_wait_write``
+     -
+   * - the time base across the carry into bit 32: TIME_HI, timestamps,
+       64-bit deadlines
+     - ``top_time_wide``
+     -
+   * - beats held in the input slices at a reset
+     - ``top_reset_held``
+     -
 
 Running the suite
 -----------------
@@ -319,4 +407,7 @@ What is run and what is not
 In the simulator every test of ``make test`` runs, the five random seeds
 included. ``make coverage`` runs the same tests in Verilator and reads the
 ``COVER`` lines of the tests that passed. Both run in CI, and in the last
-run every test passed in both.
+run every test passed in both. The tests of the section on edges of the
+event and queue rules joined later and have run in the simulator only
+(``make test ONLY=...``), where ``top_deadline_edge_skip`` fails as listed
+in ``dv/known_failures.txt`` and the others pass.
