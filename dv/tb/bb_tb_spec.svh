@@ -1,4 +1,4 @@
-// Edge cases of the specification's event, queue and time rules, included in the testbench module
+// Edge cases of the event, queue and time rules, included in the testbench module
 
 // first cycle from irq_watch_from on in which irq is high, -1 while none
 longint irq_watch_from = -1;
@@ -129,9 +129,9 @@ task automatic deadline_edge_case(input int offset, input bit by_skip, input int
             "%s: LAST_EVENT %h", what, last_event));
   end else begin
     // A's miss, raised at D, and its skip, raised at D + 1, can both take
-    // effect at D + 2. Whether the two codes share one turn, one taking
-    // effect at D + 3, the specification leaves open, so we take either
-    // and check that STATUS, irq and LAST_EVENT agree on it.
+    // effect at D + 2. The two codes may also share one turn, one of them
+    // then taking effect at D + 3, so we take either and check that
+    // STATUS, irq and LAST_EVENT agree on it.
     miss_first = (irq_rise == deadline + 4);
     require(irq_rise == deadline + 4 || irq_rise == deadline + 5, $sformatf(
             "%s: irq high from cycle %0d, expected D + 4 or D + 5", what, irq_rise));
@@ -798,9 +798,9 @@ task automatic test_framing_same_edge();
   vector_packet = new_packet(4, 2, 1, '{0, 0, 0, 0});
   chan_packet = new_packet(4, 1, 1, '{0, 0, 0, 0});
 
-  // The specification does not give the edge at which a channel beat leaves
-  // its slice, so we find the transfer offset that drops it at the vector's
-  // edge J: nothing shows in J, both show in J + 1.
+  // The edge at which a channel beat leaves its slice is not fixed, so we
+  // find the transfer offset that drops it at the vector's edge J: nothing
+  // shows in J, both show in J + 1.
   found = 0;
   for (int offset = -2; offset <= 1; offset++) begin
     framing_pair_run(vector_packet, chan_packet, offset, REG_COUNT0 + 12'(4 * BB_EV_FRAMING_DROP),
