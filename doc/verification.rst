@@ -185,9 +185,11 @@ rise in D + 4, D + 4, D + 5 and D + 6.
 one opening vector. They must take effect one an edge, the head of the
 queue first, which the counters and LAST_EVENT show cycle by cycle.
 ``top_queue_leave`` reads QUEUE_STATUS in J, J + 1 and J + 2 around the join
-J that finishes a descriptor whose channel was skipped, and pushes into the
-full queue with the push edge at J - 1, J and J + 1. Only the last push is
-taken, because fullness is taken before the cycle.
+J of the one vector that finishes a descriptor whose channel was skipped,
+and pushes into the full queue with the push edge at J - 1, J and J + 1.
+The descriptor leaves at J, so only the last push is taken, because
+fullness is taken before the cycle. ``top_queue_leave_skip`` does the same
+with the descriptor skipped at J by the opening vector of the next packet.
 ``top_event_edges`` measures by ``irq`` the effect edge of DESC_INVALID,
 QUEUE_OVERFLOW, INDEX_ERROR, APRIORI_ERROR of a vector alone and of an older
 beat, and OVERRUN of the 65th vector of a stall, whose effect comes one edge
@@ -368,7 +370,7 @@ Features against tests
      -
    * - the edge at which a finished descriptor leaves the queue, and a push
        that meets it in a full queue
-     - ``top_queue_leave``
+     - ``top_queue_leave``, ``top_queue_leave_skip`` (known failure)
      -
    * - the effect edge of DESC_INVALID, QUEUE_OVERFLOW, INDEX_ERROR,
        APRIORI_ERROR and OVERRUN
@@ -409,5 +411,6 @@ included. ``make coverage`` runs the same tests in Verilator and reads the
 ``COVER`` lines of the tests that passed. Both run in CI, and in the last
 run every test passed in both. The tests of the section on edges of the
 event and queue rules joined later and have run in the simulator only
-(``make test ONLY=...``), where ``top_deadline_edge_skip`` fails as listed
-in ``dv/known_failures.txt`` and the others pass.
+(``make test ONLY=...``), where ``top_deadline_edge_skip`` and
+``top_queue_leave_skip`` fail as listed in ``dv/known_failures.txt`` and
+the others pass.

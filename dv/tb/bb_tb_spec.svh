@@ -89,7 +89,9 @@ task automatic deadline_edge_case(input int offset, input bit by_skip, input int
   watch_irq(deadline - 2);
 
   join_edge = deadline + offset;
-  if (by_skip) send_packet_data(b, join_edge - 1);
+  if (by_skip)
+    for (int unsigned sc = 0; sc < 4; sc++)
+      send_vector(b, 0, sc, 1'b0, sc == 3, (sc == 0) ? join_edge - 1 : -1);
   else send_vector(a, 0, 0, 1'b0, 1'b1, join_edge - 1);
 
   read_at(deadline + status_read, REG_STATUS, status);
@@ -271,16 +273,18 @@ task automatic test_event_order();
 endtask
 
 // A descriptor A whose channel was skipped by the channel of B leaves the
-// queue when its one vector is joined at J. QUEUE_STATUS read in J +
-// read_cycle, or, with fill, two more descriptors fill the queue and a
-// push of a fifth has its access cycle at J + read_cycle. A push at J meets
-// the leaving descriptor and is refused, because fullness is taken before
-// the cycle.
-task automatic queue_leave_run(input bit fill, input int read_cycle);
+// queue when its one vector is joined at J, or with by_skip when the
+// opening vector of B skips it at J. B sends one of its two symbols, so it
+// stays. QUEUE_STATUS is read in J + read_cycle, or, with fill, two more
+// descriptors fill the queue and a push of a fifth has its access cycle at
+// J + read_cycle. A push at J meets the leaving descriptor and is refused,
+// because fullness is taken before the cycle.
+task automatic queue_leave_run(input bit fill, input bit by_skip, input int read_cycle);
   bb_packet a;
   bb_packet b;
   bb_packet extra[2];
   bb_packet late;
+  bb_seen_t seen;
   logic [31:0] value;
   longint join_edge;
   longint t;
@@ -289,10 +293,11 @@ task automatic queue_leave_run(input bit fill, input int read_cycle);
   int n;
   bit refused;
   string what;
-  what = $sformatf("%s in J + %0d", fill ? "push to the full queue" : "QUEUE_STATUS", read_cycle);
+  what = $sformatf("%s in J + %0d, A finished by %s", fill ? "push to the full queue" :
+                   "QUEUE_STATUS", read_cycle, by_skip ? "B's opening vector" : "its own vector");
   restart();
   a = new_packet(1, 1, 1, '{0, 0, 0, 0});
-  b = new_packet(4, 1, 1, '{1, 0, 0, 0});
+  b = new_packet(4, 2, 1, '{1, 0, 0, 0});
   push_packet(a);
   push_packet(b);
   if (fill) foreach (extra[m]) begin
@@ -305,12 +310,14 @@ task automatic queue_leave_run(input bit fill, input int read_cycle);
   wait_cycles(8);
   apb_check(REG_QUEUE_STATUS, fill ? 32'd4 : 32'd2, {what, ": QUEUE_STATUS before the join"});
   join_edge = cyc + 60;
-  send_vector(a, 0, 0, 1'b0, 1'b1, join_edge - 1);
+  if (by_skip)
+    for (int unsigned sc = 0; sc < 4; sc++)
+      send_vector(b, 0, sc, 1'b0, sc == 3, (sc == 0) ? join_edge - 1 : -1);
+  else send_vector(a, 0, 0, 1'b0, 1'b1, join_edge - 1);
 
   if (!fill) begin
     read_at(join_edge + read_cycle, REG_QUEUE_STATUS, value);
-    $display("leaving descriptor: QUEUE_STATUS %0d in a read set up in J + %0d", value,
-             read_cycle);
+    $display("%s: QUEUE_STATUS %0d", what, value);
     require(value == ((read_cycle <= 0) ? 2 : 1), $sformatf(
             "%s: QUEUE_STATUS %0d, expected %0d", what, value, (read_cycle <= 0) ? 2 : 1));
   end else begin
@@ -333,22 +340,24 @@ task automatic queue_leave_run(input bit fill, input int read_cycle);
     wait_cycles(4);
     apb_read(REG_QUEUE_STATUS, value);
     count_of(BB_EV_QUEUE_OVERFLOW, t);
-    $display("push with its access cycle at J + %0d: QUEUE_STATUS %0d, QUEUE_OVERFLOW +%0d, model %s",
-             read_cycle, value, t - overflows,
+    $display("%s: QUEUE_STATUS %0d, QUEUE_OVERFLOW +%0d, model %s", what, value, t - overflows,
              (push_results.size() > n && push_results[n] != 0) ? "took it" : "refused it");
     require(value == (refused ? 3 : 4) && t - overflows == longint'(refused), $sformatf(
             "%s: QUEUE_STATUS %0d and QUEUE_OVERFLOW +%0d, expected %0d and +%0d", what, value,
             t - overflows, refused ? 3 : 4, refused));
   end
-  require(vector_join_cycle == join_edge, $sformatf(
-          "%s: vector joined at %0d, planned %0d", what, vector_join_cycle, join_edge));
+  restart();
+  seen = by_skip ? sb.seen_of(b.id(), 0, 0) : sb.seen_of(a.id(), 0, 0);
+  require(seen.transfer == join_edge - 1 && seen.stamp == join_edge - 1, $sformatf(
+          "%s: the vector that finishes A taken at %0d, input cycle %0d, planned join at %0d",
+          what, seen.transfer, seen.stamp, join_edge));
 endtask
 
-// 25. the edge at which a finished descriptor leaves the queue, and a push that meets it
-task automatic test_queue_leave();
-  for (int r = 0; r <= 2; r++) queue_leave_run(1'b0, r);
-  for (int r = -1; r <= 1; r++) queue_leave_run(1'b1, r);
-  restart();
+// 25. the edge at which a finished descriptor leaves the queue, and a push
+// that meets it, with the descriptor finished by its own vector or skipped
+task automatic queue_leave_runs(input bit by_skip);
+  for (int r = 0; r <= 2; r++) queue_leave_run(1'b0, by_skip, r);
+  for (int r = -1; r <= 1; r++) queue_leave_run(1'b1, by_skip, r);
 endtask
 
 // irq enabled for one code alone, from a clear STATUS, watched from now
@@ -827,7 +836,8 @@ task automatic run_spec_test(input string name);
     "deadline_edge": test_deadline_edge();
     "deadline_edge_skip": test_deadline_edge_skip();
     "event_order": test_event_order();
-    "queue_leave": test_queue_leave();
+    "queue_leave": queue_leave_runs(1'b0);
+    "queue_leave_skip": queue_leave_runs(1'b1);
     "event_edges": test_event_edges();
     "prior_wrap": test_prior_wrap();
     "prior_wait_write": test_prior_wait_write();

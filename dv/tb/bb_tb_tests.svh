@@ -1256,7 +1256,7 @@ task automatic run_test(input string name);
     "tuser_unchecked":  test_tuser_unchecked();
     "settings_bank_wait": test_settings_bank_wait();
     "coverage_holes_reduced": test_coverage_holes();
-    "deadline_edge", "deadline_edge_skip", "event_order", "queue_leave",
+    "deadline_edge", "deadline_edge_skip", "event_order", "queue_leave", "queue_leave_skip",
     "event_edges", "prior_wrap", "prior_wait_write",
     "time_wide", "reset_held", "deadline_push",
     "framing_same_edge": run_spec_test(name);
