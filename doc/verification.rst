@@ -209,6 +209,9 @@ raised in time and raised at the edge the old value ran out.
 32. Vectors straddle the carry, TIME_HI must keep the upper half of the last
 TIME_LO read, and two deadlines that differ from the time base in the upper
 half only must be missed at once and 16 cycles after the carry.
+``top_time_wrap`` does the same across the wrap of the time base to zero,
+where a descriptor without its channel and with the deadline of all ones
+must be missed in the last cycle before the wrap.
 ``top_reset_held`` resets the block with two beats held in each input
 slice, a channel start beat and an opening vector waiting for a descriptor
 and two a-priori beats waiting for a packet. After the reset none of them
@@ -388,6 +391,9 @@ Features against tests
    * - the time base across the carry into bit 32: TIME_HI, timestamps,
        64-bit deadlines
      - ``top_time_wide``
+     -
+   * - the time base across its wrap to zero, a deadline of all ones
+     - ``top_time_wrap``
      -
    * - beats held in the input slices at a reset
      - ``top_reset_held``

@@ -831,6 +831,58 @@ task automatic test_framing_same_edge();
   expect_count(BB_EV_FRAMING_DROP, 2 * (8 + found));
 endtask
 
+// 33. the time base across its wrap to zero: timestamps, TIME_HI, and a
+// deadline of all ones, which the time base reaches in the cycle before
+task automatic test_time_wrap();
+  bb_packet p;
+  bb_packet late;
+  logic [31:0] value;
+  longint load_cycle;
+  longint wrap_cycle;
+  longint t;
+  int k;
+
+  p = new_packet(16, 1, 2, '{3, 0, 0, 0});
+  push_packet(p);
+  k = chan_tlast_cycles.size();
+  queue_chan(p, full_rate());
+  wait_chan_last(k, t);
+  wait_until_cycle(qr_ready_cycle(p, t));
+
+  // the READY packet keeps its deadline of all ones, the late one has no channel
+  late = new_packet(4, 1, 1, '{0, 0, 0, 0});
+  push_packet(late);
+  apb_write(REG_TIME_LOAD_LO, 32'hFFFF_FDA8);
+  apb_write(REG_TIME_LOAD_HI, 32'hFFFF_FFFF);
+  apb_write(REG_TIME_CMD, 32'h1);
+  load_cycle = apb_setup_cycle + 2;
+  wrap_cycle = load_cycle + 600;
+  require(sb.stamp_of(wrap_cycle) == 0, "time_wrap: load not where planned");
+  apb_write(REG_STATUS, 32'h7FF);
+  apb_write(REG_IRQ_ENABLE, 32'(1 << BB_EV_DEADLINE_MISS));
+  watch_irq(cyc);
+  send_packet_data(p, wrap_cycle - 8);
+
+  read_at(wrap_cycle - 2, REG_TIME_LO, value);
+  require(value == 32'hFFFF_FFFE, $sformatf("TIME_LO %h two cycles before the wrap", value));
+  read_at(wrap_cycle + 1, REG_TIME_HI, value);
+  require(value == 32'hFFFF_FFFF, $sformatf("TIME_HI %h after the wrap, captured before it", value));
+  read_at(wrap_cycle + 4, REG_TIME_LO, value);
+  require(value == 32'h4, $sformatf("TIME_LO %h four cycles after the wrap", value));
+  read_at(wrap_cycle + 7, REG_TIME_HI, value);
+  require(value == 32'h0, $sformatf("TIME_HI %h captured after the wrap", value));
+
+  // the late descriptor's miss, raised at the end of the last cycle before the wrap
+  wait_until_cycle(wrap_cycle + 400);
+  require(irq_rise == wrap_cycle - 1 + 4, $sformatf(
+          "deadline of all ones: irq from %0d cycles after the wrap, expected 3", irq_rise - wrap_cycle));
+  expect_count(BB_EV_DEADLINE_MISS, 1);
+  apb_write(REG_IRQ_ENABLE, 32'h0);
+  drain();
+  require(sb.ready_of(p.id()) == 16, "time_wrap: the packet across the wrap is not all ready");
+  expect_count(BB_EV_DEADLINE_MISS, 1);
+endtask
+
 task automatic run_spec_test(input string name);
   case (name)
     "deadline_edge": test_deadline_edge();
@@ -845,6 +897,7 @@ task automatic run_spec_test(input string name);
     "reset_held": test_reset_held();
     "deadline_push": test_deadline_push();
     "framing_same_edge": test_framing_same_edge();
+    "time_wrap": test_time_wrap();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask
