@@ -182,14 +182,18 @@ D + 1. It is in the queue from the cycle after the push, so ``irq`` must
 rise in D + 4, D + 4, D + 5 and D + 6.
 
 ``top_event_order`` raises three misses at one deadline, and two skips by
-one opening vector. They must take effect one an edge, the head of the
+one opening vector. They must take effect one per edge, the head of the
 queue first, which the counters and LAST_EVENT show cycle by cycle.
 ``top_queue_leave`` reads QUEUE_STATUS in J, J + 1 and J + 2 around the join
 J of the one vector that finishes a descriptor whose channel was skipped,
 and pushes into the full queue with the push edge at J - 1, J and J + 1.
 The descriptor leaves at J, so only the last push is taken, because
-fullness is taken before the cycle. ``top_queue_leave_skip`` does the same
-with the descriptor skipped at J by the opening vector of the next packet.
+fullness is taken before the cycle. The model retires the descriptor
+before it sees the push of the same edge and takes the push at J, so the
+test checks QUEUE_STATUS and QUEUE_OVERFLOW against the rule itself and
+resets the block after each run, before the model's counts are compared.
+``top_queue_leave_skip`` does the same with the descriptor skipped at J by
+the opening vector of the next packet.
 ``top_event_edges`` measures by ``irq`` the effect edge of DESC_INVALID,
 QUEUE_OVERFLOW, INDEX_ERROR, APRIORI_ERROR of a vector alone and of an older
 beat, and OVERRUN of the 65th vector of a stall, whose effect comes one edge
@@ -367,8 +371,8 @@ Features against tests
    * - DEADLINE_MISS of a descriptor pushed around its own deadline
      - ``top_deadline_push``
      -
-   * - misses and skips pending together: one an edge, head of the queue
-       first
+   * - misses and skips pending together: one per edge, head of the
+       queue first
      - ``top_event_order``
      -
    * - the edge at which a finished descriptor leaves the queue, and a push
