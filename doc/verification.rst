@@ -420,7 +420,8 @@ In the simulator every test of ``make test`` runs, the five random seeds
 included. ``make coverage`` runs the same tests in Verilator and reads the
 ``COVER`` lines of the tests that passed. Both run in CI, and in the last
 run every test passed in both. The tests of the section on edges of the
-event and queue rules joined later and have run in the simulator only
-(``make test ONLY=...``), where ``top_deadline_edge_skip`` and
-``top_queue_leave_skip`` fail as listed in ``dv/known_failures.txt`` and
-the others pass.
+event and queue rules joined later. They have run in the simulator
+(``make test ONLY=...``) and in Verilator without coverage
+(``make test-verilator ONLY=...``), not yet under ``make coverage``. In
+both, ``top_deadline_edge_skip`` and ``top_queue_leave_skip`` fail as
+listed in ``dv/known_failures.txt`` and the other eleven pass.
