@@ -1,2 +1,4 @@
 -f dv/qr/bb_qr_rtl.f
 dv/qr/bb_qr_tb.sv
+dv/formal/bb_qr_props.sv
+dv/formal/bb_qr_bind.sv
