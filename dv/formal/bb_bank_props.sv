@@ -8,7 +8,9 @@ module bb_bank_props #(
     input logic             claim_bank,
     input logic [BANKS-1:0] qr_write,
     input logic [BANKS-1:0] vec_read,
-    input logic [BANKS-1:0] bank_release
+    input logic [BANKS-1:0] bank_release,
+    input logic [BANKS-1:0] bank_free,
+    input logic [BANKS-1:0] bank_ready
 );
 
   // claims not yet released, and banks read since their claim
@@ -46,6 +48,14 @@ module bb_bank_props #(
 
     a_read_held :
     assert property (@(posedge clk) disable iff (!rst_n) !vec_read[b] || held_q[b]);
+
+    // the shadow follows the bank state, and vectors read only a ready bank
+    a_held_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) held_q[b] == !bank_free[b]);
+
+    a_read_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(read_q[b] || vec_read[b]) || bank_ready[b]);
 
     // once a vector has read the bank, the QR never writes it again in this claim
     a_no_write_after_read :

@@ -25,7 +25,9 @@ bind bb_chan_mem bb_bank_props #(
     .claim_bank  (claim_bank),
     .qr_write    (qr_write),
     .vec_read    (vec_read),
-    .bank_release(bank_release)
+    .bank_release(bank_release),
+    .bank_free   (bank_free),
+    .bank_ready  (bank_ready)
 );
 
 bind bb_desc_queue bb_queue_props #(
