@@ -233,14 +233,15 @@ mutants-prove:
 # must start at once. Under make -j the solver runner takes its job slots
 # from make, which queued tasks behind the long ones until the timeout, so
 # the runs start from one shell without the jobserver.
-.PHONY: formal formal-output formal-top formal-queue
+.PHONY: formal formal-output formal-top formal-queue formal-qr-bank
 formal:
 	mkdir -p $(BUILD)/formal
 	MAKEFLAGS= $(MAKE) --no-print-directory formal-output & output=$$!; \
 	MAKEFLAGS= $(MAKE) --no-print-directory formal-top & top=$$!; \
 	MAKEFLAGS= $(MAKE) --no-print-directory formal-queue & queue=$$!; \
+	MAKEFLAGS= $(MAKE) --no-print-directory formal-qr-bank & qr_bank=$$!; \
 	status=0; wait $$output || status=1; wait $$top || status=1; wait $$queue || status=1; \
-	exit $$status
+	wait $$qr_bank || status=1; exit $$status
 
 formal-output:
 	mkdir -p $(BUILD)/formal
@@ -253,6 +254,10 @@ formal-top:
 formal-queue:
 	mkdir -p $(BUILD)/formal
 	MAKEFLAGS= sby -f --prefix $(BUILD)/formal/bb_queue dv/formal/bb_queue.sby
+
+formal-qr-bank:
+	mkdir -p $(BUILD)/formal
+	MAKEFLAGS= sby -f -j 2 --prefix $(BUILD)/formal/bb_qr_bank dv/formal/bb_qr_bank.sby
 
 # ---------------------------------------------------------------------------
 # elab: synthesis reads the whole design in both builds, no latch, loop or

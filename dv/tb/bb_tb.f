@@ -7,4 +7,7 @@ dv/tb/bb_tb_reduced.sv
 dv/formal/bb_top_props.sv
 dv/formal/bb_bank_props.sv
 dv/formal/bb_queue_props.sv
+dv/formal/bb_qr_props.sv
+dv/formal/bb_fill_props.sv
 dv/formal/bb_props_bind.sv
+dv/formal/bb_fill_bind.sv
