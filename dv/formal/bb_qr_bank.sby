@@ -25,8 +25,10 @@ qr: hierarchy -top bb_qr_formal
 qr: cutpoint w:u_qr.scale_a w:u_qr.scale_norm w:u_qr.step_data w:u_qr.row
 
 # The latency and tags of every row are proved on the pipeline itself. The
-# row counts by bank follow from them alone, so qr_count assumes them.
+# row counts by bank follow from them alone, so qr_count assumes them and
+# leaves the QR's outputs free.
 qr_prove: chformal -remove c:*a_window c:*a_occupancy_count c:*a_out_counted c:*a_occupancy_bound
+qr_count: cutpoint w:u_qr.out_valid w:u_qr.out_rsp
 qr_count: chformal -remove c:*a_out_addr
 qr_count: chformal -assert2assume c:*a_out_valid c:*a_out_bank
 qr: opt_clean
