@@ -303,6 +303,25 @@ Features against tests
      - ``top_queue_tag_reuse``
      -
 
+Formal proofs
+-------------
+
+``make formal`` proves what a bench would reach only by chance. Each
+property is a checker bound into the design, so every top-level test checks
+it too. README.rst (Formal proofs) gives the depth, the cuts, the assumptions
+and the time of every task.
+
+* ``dv/formal/bb_output.sby`` proves the output unit alone: order, marker
+  accounting, latency and progress.
+* ``dv/formal/bb_mimo.sby`` proves the reduced top: the latency and tags of
+  the vector path (bounded), the claim and release of the banks and the
+  descriptor queue.
+* ``dv/formal/bb_queue.sby`` proves the product's descriptor queue.
+* ``dv/formal/bb_qr_bank.sby`` proves the QR's latency and row counts on the
+  QR alone, and then that the QR writes a bank only while it fills, so never
+  once a vector has read it. ``unit_qr`` checks the QR's properties in its
+  bench as well.
+
 Running the suite
 -----------------
 
