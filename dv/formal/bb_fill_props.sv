@@ -34,7 +34,7 @@ module bb_fill_props
 
   localparam int unsigned COUNT_W = $clog2(LATENCY + 1);
 
-  // QR latency and tags, proved on the unit alone
+  // QR latency, tags and counts, proved on the unit alone
   logic [1:0][COUNT_W-1:0] occupancy;
 
   bb_qr_props #(

@@ -1,4 +1,4 @@
-// Latency and row tags of the sorted QR, bound into bb_qr
+// Latency, tags and counts of the sorted QR's rows, bound into bb_qr
 module bb_qr_props #(
     parameter int unsigned LATENCY = bb_qr_pkg::QR_LATENCY,
     parameter int unsigned ADDR_W  = bb_pkg::BB_SC_W,
