@@ -17,21 +17,40 @@ read_lef [dict get $vars SC_LEF]
 foreach lef [dict get $vars ADDITIONAL_LEFS] {
   read_lef $lef
 }
-define_corners WC BC
+
+# One mode for each corner, each with its own copy of the constraints, so
+# that the virtual port clock takes the latency of the tree at that corner.
+# In the top a port faces registers of the same tree at the same corner, and
+# one latency for both corners would read the ports worse by up to the
+# difference between the trees at WC and BC.
+set libs {}
 foreach corner {WC BC} {
   foreach lib [dict get $vars ${corner}_LIB_FILES] {
-    read_liberty -corner $corner $lib
+    if {$lib ni $libs} {
+      lappend libs $lib
+      read_liberty $lib
+    }
   }
 }
 read_def $results/6_final.def
-read_sdc $results/6_final.sdc
-set_propagated_clock [all_clocks]
+set_mode WC
+foreach corner {WC BC} {
+  read_sdc -mode $corner $results/6_final.sdc
+}
 source [dict get $vars SET_RC_TCL]
-read_spef $results/6_final.spef
+read_spef -name final $results/6_final.spef
+foreach corner {WC BC} {
+  define_scene $corner -mode $corner -liberty [dict get $vars ${corner}_LIB_FILES] -spef final
+}
 
-# The virtual port clock takes the tree's latency, as during layout. The
-# command is the router's own, so the build names the script that holds it.
-source $::env(PNR_PORT_CLOCKS_TCL)
+# The virtual port clock takes the tree's latency in each mode. During
+# layout it has one latency that spans both corners. The command is the
+# router's own, so the build names the script that holds it.
+foreach corner {WC BC} {
+  set_mode $corner
+  set_propagated_clock [get_clocks clk]
+  source $::env(PNR_PORT_CLOCKS_TCL)
+}
 
 # routing: every net with two or more pins has wires
 set nets 0
