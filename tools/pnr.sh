@@ -44,7 +44,7 @@ cp "$sdc" "$synth/$top.sdc"
 flow_args=(-f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/$config" DESIGN_NAME="$top"
   PNR_UNIT_DIR="$synth" WORK_HOME="$out" FLOW_VARIANT=base
   OPENROAD_EXE="$laypnr" NUM_CORES="${NUM_CORES:-4}"
-  POST_FLOORPLAN_TCL="$root/tools/align_ports.tcl")
+  POST_FLOORPLAN_TCL="$root/tools/align_ports.tcl" PNR_PORT_CLOCKS_TCL="$root/tools/align_ports.tcl")
 # Under -o make takes the netlist as old, so an earlier layout would stand
 # if it were left in place. An earlier equivalence result goes too.
 results=$out/results/asap7/$top/base
