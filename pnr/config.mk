@@ -45,3 +45,16 @@ ifneq ($(filter bb_chan_mem bb_chan_mem_reduced,$(DESIGN_NAME)),)
 export PLACE_DENSITY       = 0.35
 export HOLD_BUFFER_PERCENT = 100
 endif
+
+# The full channel memory's tree reaches its registers about 0.3 ns later at
+# WC than at BC, so it is laid out with a timing mode for each corner
+# (pnr/corner_modes.tcl). The flow's own repair after the clock tree then runs
+# in pnr/repair_hold.tcl, once both modes have the propagated clock. The
+# flow's metrics reports are left out, because their power report names no
+# corner, which fails with two scenes.
+ifeq ($(DESIGN_NAME),bb_chan_mem)
+export CORNERS                =
+export LAYER_PARASITICS_FILE  = $(dir $(DESIGN_CONFIG))corner_modes.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
+export SKIP_REPORT_METRICS    = 1
+endif

@@ -16,7 +16,31 @@ if {[info exists ::env(HOLD_BUFFER_PERCENT)]} {
 if {![string is integer -strict $buffer_percent] || $buffer_percent < 0 || $buffer_percent > 100} {
   error "HOLD_BUFFER_PERCENT must be an integer from 0 to 100, not $buffer_percent"
 }
-if {[catch {repair_timing -hold -hold_margin 0 -max_buffer_percent $buffer_percent} message]} {
+
+# With a mode for each corner (pnr/corner_modes.tcl) the flow has set the
+# clock as propagated in the mode of its commands only, so the other mode
+# gets it here. Such a unit skips the flow's own repair after the tree, which
+# would have run with the BC clock still ideal, and makes it here instead.
+if {[llength [get_modes]] > 1} {
+  foreach corner {BC WC} {
+    set_mode $corner
+    set_propagated_clock [get_clocks clk]
+  }
+  estimate_parasitics -placement
+  if {$::env(SKIP_CTS_REPAIR_TIMING)} {
+    repair_timing_helper
+    detailed_placement
+  }
+}
+
+# A unit can ask for hold slack in hand (HOLD_SLACK_MARGIN, in ps), which the
+# flow's repair after global routing takes as well.
+set hold_margin 0
+if {[info exists ::env(HOLD_SLACK_MARGIN)] && $::env(HOLD_SLACK_MARGIN) ne ""} {
+  set hold_margin $::env(HOLD_SLACK_MARGIN)
+}
+
+if {[catch {repair_timing -hold -hold_margin $hold_margin -max_buffer_percent $buffer_percent} message]} {
   puts "hold repair stopped: $message"
 }
 detailed_placement
