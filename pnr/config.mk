@@ -51,10 +51,12 @@ endif
 # (pnr/corner_modes.tcl). The flow's own repair after the clock tree then runs
 # in pnr/repair_hold.tcl, once both modes have the propagated clock. The
 # flow's metrics reports are left out, because their power report names no
-# corner, which fails with two scenes.
+# corner, which fails with two scenes. Hold is repaired once more on the
+# extracted routes, where the macro pins had lost a few ps of it.
 ifeq ($(DESIGN_NAME),bb_chan_mem)
 export CORNERS                =
 export LAYER_PARASITICS_FILE  = $(dir $(DESIGN_CONFIG))corner_modes.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 export SKIP_REPORT_METRICS    = 1
+export POST_DETAIL_ROUTE_TCL  = $(dir $(DESIGN_CONFIG))repair_hold_routed.tcl
 endif

@@ -1,0 +1,64 @@
+# Hold repair on the extracted wires of the routed unit
+
+# Hold buffers go in on estimated wires, and the detailed routes of data and
+# clock take some of that slack back (up to 7 ps at the macro pins of the
+# full channel memory). The repaired nets are routed again after this
+# timing, so the repair keeps 10 ps in hand for their new wires.
+set hold_margin 10
+set buffer_percent 80
+if {[info exists ::env(HOLD_BUFFER_PERCENT)]} {
+  set buffer_percent $::env(HOLD_BUFFER_PERCENT)
+}
+
+# parasitics of the routes
+define_process_corner -ext_model_index 0 X
+extract_parasitics -ext_model_file $::env(RCX_RULES)
+set spef $::env(RESULTS_DIR)/5_2_route_hold.spef
+write_spef $spef
+read_spef $spef
+
+# cells before the repair
+set block [ord::get_db_block]
+set before [dict create]
+foreach inst [$block getInsts] {
+  dict set before [$inst getName] [list [$inst getLocation] [[$inst getMaster] getName] [$inst getOrient]]
+}
+
+global_route -start_incremental
+if {[catch {repair_timing -hold -hold_margin $hold_margin -max_buffer_percent $buffer_percent} message]} {
+  puts "routed hold repair stopped: $message"
+}
+detailed_placement
+global_route -end_incremental
+
+# Every net on a cell that is new, moved or resized loses its wires, so that
+# the router lays them again on the new pins.
+set touched [dict create]
+set cells 0
+foreach inst [$block getInsts] {
+  set name [$inst getName]
+  set now [list [$inst getLocation] [[$inst getMaster] getName] [$inst getOrient]]
+  if {[dict exists $before $name] && [dict get $before $name] eq $now} {
+    continue
+  }
+  incr cells
+  foreach iterm [$inst getITerms] {
+    set net [$iterm getNet]
+    if {$net ne "NULL" && [$net getSigType] ni {POWER GROUND}} {
+      dict set touched [$net getName] $net
+    }
+  }
+}
+dict for {name net} $touched {
+  set wire [$net getWire]
+  if {$wire ne "NULL"} {
+    odb::dbWire_destroy $wire
+  }
+}
+puts "routed hold repair: $cells cells new or changed, [dict size $touched] nets to route again"
+
+# the router's DRC report is written again for the final routes
+if {[dict size $touched] > 0} {
+  detailed_route {*}$::all_args
+}
+check_placement -verbose
