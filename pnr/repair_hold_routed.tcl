@@ -31,6 +31,15 @@ if {[catch {repair_timing -hold -hold_margin $hold_margin -max_buffer_percent $b
 detailed_placement
 global_route -end_incremental
 
+# The new nets had no wires when the repair chose its cells, and the weakest
+# hold buffers then missed the slew limit at WC on their wires to the macro
+# pins. Slew and capacitance are repaired on the global routes.
+estimate_parasitics -global_routing
+global_route -start_incremental
+repair_design
+detailed_placement
+global_route -end_incremental
+
 # Every net on a cell that is new, moved or resized loses its wires, so that
 # the router lays them again on the new pins.
 set touched [dict create]
