@@ -28,6 +28,9 @@ def read_signoff(path):
             figures[words[0]] = int(words[1])
         elif len(words) == 2 and words[0] == "area":
             figures["area"] = float(words[1])
+        elif len(words) == 5 and words[:2] == ["limits", "slew"] and words[3] == "capacitance":
+            figures["slew"] = int(words[2])
+            figures["capacitance"] = int(words[4])
         elif len(words) == 7 and words[0] == "slack" and words[3] == "wns" and words[5] == "tns":
             figures[("wns", words[1], words[2])] = float(words[4])
             figures[("tns", words[1], words[2])] = float(words[6])
@@ -35,7 +38,7 @@ def read_signoff(path):
             raise ValueError(f"{path}: line not understood: {line!r}")
     if not ended:
         raise ValueError(f"{path}: cut short, no end line")
-    needed = ["nets", "unrouted", "cells", "area"] + [("wns",) + s for s in SLACKS] + [("tns",) + s for s in SLACKS]
+    needed = ["nets", "unrouted", "cells", "area", "slew", "capacitance"] + [("wns",) + s for s in SLACKS] + [("tns",) + s for s in SLACKS]
     missing = [str(n) for n in needed if n not in figures]
     if missing:
         raise ValueError(f"{path}: missing {', '.join(missing)}")
@@ -98,6 +101,9 @@ def main():
             problems.append(f"{figures['unrouted']} of {figures['nets']} nets unrouted")
         if drc:
             problems.append(f"{drc} DRC violations")
+        for limit in ("slew", "capacitance"):
+            if figures[limit]:
+                problems.append(f"{figures[limit]} pins over their {limit} limit")
         for corner, delay in SLACKS:
             if figures[("wns", corner, delay)] < 0:
                 kind = "setup" if delay == "max" else "hold"

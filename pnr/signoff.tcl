@@ -84,6 +84,7 @@ foreach {corner delay} {WC max BC min} {
   report_checks -corner $corner -path_delay $delay -group_path_count 10 -format end
 }
 report_check_types -max_slew -max_capacitance -violators
+puts $report "limits slew [sta::max_slew_violation_count] capacitance [sta::max_capacitance_violation_count]"
 
 set design_area [sta::format_area [rsz::design_area] 0]
 puts $report "area $design_area"
