@@ -101,7 +101,7 @@ module bb_kbest_engine
   assign out_list  = chain_list[Levels];
 
 `ifndef SYNTHESIS
-  localparam int unsigned EngineLatency = Levels * CFG.level_latency;
+  localparam int unsigned EngineLatency = bb_engine_latency(CFG);
 
   // one vector per two cycles, fixed latency
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !phase)

@@ -1,6 +1,6 @@
 // Detection lane: K-best engine, survivor memory, LLR unit and context buffers
 //
-// A vector enters in a phase-low cycle and leaves exactly BB_LANE_LAT cycles
+// A vector enters in a phase-low cycle and leaves exactly LANE_LAT cycles
 // later. While the engine searches the tree, two one-port buffers keep what the
 // LLR unit needs from the request: a narrow context read just before the leaf,
 // and the a-priori beat with the metadata read just before the output. Both
@@ -23,8 +23,8 @@ module bb_lane
     output rsp_t out_rsp
 );
 
-  localparam int unsigned ENGINE_LAT = CFG.levels * CFG.level_latency;
-  localparam int unsigned LANE_LAT = ENGINE_LAT + BB_LLR_LAT;
+  localparam int unsigned ENGINE_LAT = bb_engine_latency(CFG);
+  localparam int unsigned LANE_LAT = bb_lane_latency(CFG);
 
   // buffer reads, in cycles after the input; both must be phase-high cycles
   localparam int unsigned CTX_READ = ENGINE_LAT - 1;

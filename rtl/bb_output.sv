@@ -105,7 +105,7 @@ module bb_output
   logic              s2_borrow;
   logic [  HALF_W:0] stamp_lo_diff;
 
-  assign stamp_lo_diff = {1'b0, time_base[HALF_W-1:0]} - (HALF_W + 1)'(BB_TS_DELAY);
+  assign stamp_lo_diff = {1'b0, time_base[HALF_W-1:0]} - (HALF_W + 1)'(bb_ts_delay(CFG));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -27,8 +27,9 @@ package bb_pkg;
   };
 
   // Formal proofs and reduced-size layout run on this one. Word widths stay
-  // those of the product because the port structs below fix them, and the
-  // level latency is the product's, so L is the same.
+  // those of the product because the port structs below fix them. The level
+  // latency is the least a K = 2 level takes, so L is shorter than the
+  // product's (102 against 134).
   localparam bb_cfg_t BB_CFG_REDUCED = '{
     k:             2,
     window:        2,
@@ -38,7 +39,7 @@ package bb_pkg;
     subcarriers:   16,
     skid_depth:    4,
     desc_depth:    2,
-    level_latency: 14
+    level_latency: 10
   };
 
   // word widths
@@ -86,14 +87,34 @@ package bb_pkg;
   localparam int unsigned BB_INGEST_LAT = 2;  // join to channel-memory read
   localparam int unsigned BB_MEM_LAT    = 2;
   localparam int unsigned BB_ROT_LAT    = 6;
-  localparam int unsigned BB_ENGINE_LAT = BB_CFG_PRODUCT.levels * BB_CFG_PRODUCT.level_latency;
   localparam int unsigned BB_LLR_LAT    = 8;
-  localparam int unsigned BB_LANE_LAT   = BB_ENGINE_LAT + BB_LLR_LAT;
   localparam int unsigned BB_OUT_LAT    = 3;
-  localparam int unsigned BB_LATENCY    = BB_SLICE_LAT + BB_INGEST_LAT + BB_MEM_LAT
-                                        + BB_ROT_LAT + BB_LANE_LAT + BB_OUT_LAT;
-  // input cycle to skid-buffer write
-  localparam int unsigned BB_TS_DELAY   = BB_LATENCY - BB_OUT_LAT + 1;
+
+  // the parts that follow the level latency of a configuration
+  function automatic int unsigned bb_engine_latency(input bb_cfg_t cfg);
+    return cfg.levels * cfg.level_latency;
+  endfunction
+
+  function automatic int unsigned bb_lane_latency(input bb_cfg_t cfg);
+    return bb_engine_latency(cfg) + BB_LLR_LAT;
+  endfunction
+
+  // L, input cycle to the output port
+  function automatic int unsigned bb_latency(input bb_cfg_t cfg);
+    return BB_SLICE_LAT + BB_INGEST_LAT + BB_MEM_LAT + BB_ROT_LAT + bb_lane_latency(cfg)
+         + BB_OUT_LAT;
+  endfunction
+
+  // input cycle to skid-buffer write, where the timestamp is formed
+  function automatic int unsigned bb_ts_delay(input bb_cfg_t cfg);
+    return bb_latency(cfg) - BB_OUT_LAT + 1;
+  endfunction
+
+  // the product's figures
+  localparam int unsigned BB_ENGINE_LAT = bb_engine_latency(BB_CFG_PRODUCT);
+  localparam int unsigned BB_LANE_LAT   = bb_lane_latency(BB_CFG_PRODUCT);
+  localparam int unsigned BB_LATENCY    = bb_latency(BB_CFG_PRODUCT);
+  localparam int unsigned BB_TS_DELAY   = bb_ts_delay(BB_CFG_PRODUCT);
 
   localparam int unsigned BB_QR_MAX_LAT = 150;
 

@@ -25,7 +25,7 @@ module bb_survivor_mem
   localparam int unsigned LEVELS = CFG.levels;
   localparam int unsigned MEM_LEVELS = LEVELS - 1;
   localparam int unsigned LEVEL_LAT = CFG.level_latency;
-  localparam int unsigned ENGINE_LAT = LEVELS * LEVEL_LAT;
+  localparam int unsigned ENGINE_LAT = bb_engine_latency(CFG);
   localparam int unsigned PTR_W = (K > 1) ? $clog2(K) : 1;
 
   // paths leave BB_LLR_LAT - 3 cycles after the leaf: one capture stage, then

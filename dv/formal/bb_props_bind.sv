@@ -1,6 +1,8 @@
 // Property checkers bound into the design, for proofs and every top-level simulation
 
-bind bb_mimo_top bb_top_props u_top_props (
+bind bb_mimo_top bb_top_props #(
+    .CFG(CFG)
+) u_top_props (
     .clk              (clk),
     .rst_n            (rst_n_sync),
     .join_valid       (u_ingest.u_data.accept),

@@ -2,7 +2,7 @@
 module bb_top_props
   import bb_pkg::*;
 #(
-    parameter int unsigned DELAY = BB_LATENCY - BB_SLICE_LAT
+    parameter bb_cfg_t CFG = BB_CFG_PRODUCT
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -21,6 +21,9 @@ module bb_top_props
     input logic                m_axis_llr_tlast
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // join cycle to the output's arrival stage
+  localparam int unsigned DELAY = bb_latency(CFG) - BB_SLICE_LAT;
 
   // TUSER fields that travel with a vector
   typedef struct packed {

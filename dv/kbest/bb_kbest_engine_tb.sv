@@ -1,11 +1,12 @@
 // K-best engine testbench against brute-force expected lists
 module bb_kbest_engine_tb #(
     parameter int unsigned K_BEST = 16,
-    parameter int unsigned WINDOW = 16
+    parameter int unsigned WINDOW = 16,
+    parameter int unsigned LEVEL_LATENCY = bb_pkg::BB_CFG_PRODUCT.level_latency
 );
   import bb_pkg::*;
 
-  // the product build with the K and window under test
+  // the product build with the K, window and level latency under test
   localparam bb_cfg_t CFG = '{
       k: K_BEST,
       window: WINDOW,
@@ -15,12 +16,12 @@ module bb_kbest_engine_tb #(
       subcarriers: BB_CFG_PRODUCT.subcarriers,
       skid_depth: BB_CFG_PRODUCT.skid_depth,
       desc_depth: BB_CFG_PRODUCT.desc_depth,
-      level_latency: BB_CFG_PRODUCT.level_latency
+      level_latency: LEVEL_LATENCY
   };
   localparam int K = CFG.k;
   localparam int Levels = CFG.levels;
   localparam int MaxVecs = 4096;
-  localparam int Latency = Levels * CFG.level_latency;
+  localparam int Latency = bb_engine_latency(CFG);
 
   typedef struct {
     bb_lane_req_t req;

@@ -2,14 +2,15 @@
 
 module bb_lane_tb #(
     parameter int unsigned K_BEST = 16,
-    parameter int unsigned WINDOW = 16
+    parameter int unsigned WINDOW = 16,
+    parameter int unsigned LEVEL_LATENCY = bb_pkg::BB_CFG_PRODUCT.level_latency
 );
   import bb_pkg::*;
   import bb_stim_pkg::*;
 
   `include "bb_model_dpi.svh"
 
-  // the product build with the K and window under test
+  // the product build with the K, window and level latency under test
   localparam bb_cfg_t CFG = '{
       k: K_BEST,
       window: WINDOW,
@@ -19,14 +20,15 @@ module bb_lane_tb #(
       subcarriers: BB_CFG_PRODUCT.subcarriers,
       skid_depth: BB_CFG_PRODUCT.skid_depth,
       desc_depth: BB_CFG_PRODUCT.desc_depth,
-      level_latency: BB_CFG_PRODUCT.level_latency
+      level_latency: LEVEL_LATENCY
   };
   localparam int LEVELS = CFG.levels;
   localparam int K = CFG.k;
   localparam int REC_W = $bits(bb_surv_rec_t);
   localparam int METRIC_ENTRY_W = 1 + 2 * BB_METRIC_W;
   localparam int METRIC_MAX = (1 << BB_METRIC_W) - 1;
-  localparam int DRAIN_CYCLES = 4 * BB_LANE_LAT;
+  localparam int LANE_LAT = bb_lane_latency(CFG);
+  localparam int DRAIN_CYCLES = 4 * LANE_LAT;
   localparam int REPORT_LIMIT = 20;
 
   typedef bb_surv_rec_t [K-1:0] rec_list_t;
@@ -655,9 +657,9 @@ module bb_lane_tb #(
     item = flight_q.pop_front();
     latency = int'(cycle - item.in_cycle);
     if (lane_latency < 0) lane_latency = latency;
-    if (latency != BB_LANE_LAT)
+    if (latency != LANE_LAT)
       fail($sformatf(
-           "%s #%0d left after %0d cycles, expected %0d", item.name, item.id, latency, BB_LANE_LAT
+           "%s #%0d left after %0d cycles, expected %0d", item.name, item.id, latency, LANE_LAT
            ));
     if (out_rsp.meta !== item.rsp.meta)
       fail($sformatf("%s #%0d meta %h, model %h", item.name, item.id, out_rsp.meta, item.rsp.meta));
@@ -1073,7 +1075,7 @@ module bb_lane_tb #(
              leaf_latency_bad);
     if (leaf_latency_bad != 0) fail("engine leaf latency varies");
     $display("lane: output at %0d cycles after input (specification %0d)", lane_latency,
-             BB_LANE_LAT);
+             LANE_LAT);
     if (outputs_checked != vectors_sent) fail("not every vector left the lane");
     if (sent_q.size() + flight_q.size() + leaf_q.size() != 0) fail("vectors left in flight");
     foreach (stage_q[s])

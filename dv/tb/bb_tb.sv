@@ -10,6 +10,9 @@ module bb_tb
     parameter bb_cfg_t CFG = BB_CFG_PRODUCT
 );
 
+  // input cycle to output port with the buffer empty
+  localparam int unsigned LATENCY = bb_latency(CFG);
+
   // register map
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_CTRL = 12'h004;
@@ -799,7 +802,7 @@ module bb_tb
     max_cycles         = longint'(value);
     rng                = new(seed);
     sink_rng           = new(seed ^ 64'h0123_4567_89AB_CDEF);
-    sb                 = new();
+    sb                 = new(LATENCY, bb_ts_delay(CFG));
     sink_ready_percent = 100;
     bb_model_config(int'(CFG.k), int'(CFG.window), int'(CFG.subcarriers), int'(CFG.desc_depth));
     $display("test %s seed %0d", test_name, seed);

@@ -8,9 +8,6 @@ package bb_tb_pkg;
 
   `include "bb_model_dpi.svh"
 
-  localparam int unsigned LATENCY = 134;
-  // input cycle to the output buffer write, where the timestamp is formed
-  localparam int unsigned STAMP_DELAY = 132;
   localparam int unsigned MAX_ERRORS_SHOWN = 20;
 
   // error bookkeeping
@@ -363,6 +360,10 @@ package bb_tb_pkg;
     longint       last_handoff;
     bit           use_model               = 1;
 
+    // L, and the input cycle to the output buffer write, where the stamp is formed
+    longint       latency;
+    longint       stamp_delay;
+
     // figures
     longint       vectors_in;
     longint       data_out;
@@ -385,7 +386,9 @@ package bb_tb_pkg;
     longint       wait_max;
     bb_seen_t     seen               [int];
 
-    function new();
+    function new(input longint latency, input longint stamp_delay);
+      this.latency     = latency;
+      this.stamp_delay = stamp_delay;
       clear_figures();
       reset();
     endfunction
@@ -428,10 +431,10 @@ package bb_tb_pkg;
       return cycle;
     endfunction
 
-    // The stamp is formed at the buffer write, STAMP_DELAY cycles after the
+    // The stamp is formed at the buffer write, stamp_delay cycles after the
     // input cycle, so a load in between shows in it.
     function longint stamp_for(input longint cycle);
-      return stamp_of(cycle + STAMP_DELAY) - STAMP_DELAY;
+      return stamp_of(cycle + stamp_delay) - stamp_delay;
     endfunction
 
     // block reset: vectors in flight are gone
@@ -472,7 +475,7 @@ package bb_tb_pkg;
                                  input logic last, input longint first_cycle);
       bb_accepted_t a;
       longint expected_first;
-      longint latency;
+      longint taken;
       bit [319:0] model_data;
       bit [103:0] model_user;
       bit model_last;
@@ -528,14 +531,14 @@ package bb_tb_pkg;
              ));
 
       // latency: L when the buffer is empty, else right after the previous beat
-      latency        = first_cycle - a.cycle;
-      expected_first = a.cycle + LATENCY;
+      taken          = first_cycle - a.cycle;
+      expected_first = a.cycle + latency;
       if (last_handoff + 1 > expected_first) expected_first = last_handoff + 1;
-      if (latency < latency_min) latency_min = latency;
-      if (latency > latency_max) latency_max = latency;
-      if (a.cycle + LATENCY > last_handoff) begin
-        if (latency < empty_min) empty_min = latency;
-        if (latency > empty_max) empty_max = latency;
+      if (taken < latency_min) latency_min = taken;
+      if (taken > latency_max) latency_max = taken;
+      if (a.cycle + latency > last_handoff) begin
+        if (taken < empty_min) empty_min = taken;
+        if (taken > empty_max) empty_max = taken;
       end
       if (first_cycle != expected_first)
         fail($sformatf(
