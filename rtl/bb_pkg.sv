@@ -91,9 +91,11 @@ package bb_pkg;
   localparam int unsigned BB_OUT_LAT    = 3;
 
   // the parts that follow the level latency of a configuration
+  /* verilator lint_off UNUSEDSIGNAL */  // the other fields of the configuration
   function automatic int unsigned bb_engine_latency(input bb_cfg_t cfg);
     return cfg.levels * cfg.level_latency;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic int unsigned bb_lane_latency(input bb_cfg_t cfg);
     return bb_engine_latency(cfg) + BB_LLR_LAT;
