@@ -69,8 +69,13 @@ struct ``bb_cfg_t`` holds K, the Schnorr-Euchner window, the level count, the
 buffer depths and the level latency. The product configuration is
 ``BB_CFG_PRODUCT``. ``BB_CFG_REDUCED`` is the small build for proofs and for
 layout at reduced size, and ``rtl/bb_mimo_top_reduced.sv`` wraps the top in
-it. It keeps the word widths, the eight levels and the level latency, so L is
-the same in both builds and only the sizes shrink:
+it. It keeps the word widths and the eight levels. Its K = 2 levels need only
+10 cycles, and it runs them at that, which takes 32 cycles off the tree search
+and gives L = 102. The proofs of the reduced top reach further for it, because
+every cycle of depth costs the solver more than the one before. The parts of
+L that follow the level latency (engine, lane, L itself and the timestamp
+delay) are functions of the configuration in ``rtl/bb_pkg.sv``, and every
+unit and bench takes them from its own configuration:
 
 .. list-table:: Configurations
    :header-rows: 1
@@ -104,7 +109,10 @@ the same in both builds and only the sizes shrink:
      - 2
    * - ``level_latency``, cycles
      - 14
-     - 14
+     - 10
+   * - L, cycles
+     - 134
+     - 102
 
 ``make lint`` and ``make elab`` check both tops (``bb_mimo_top`` and
 ``bb_mimo_top_reduced``).
@@ -314,8 +322,9 @@ with missing children. The group lists of a half are then merged in pairs,
 which takes log2(K/4) rounds, none for K of 2 or 4. The work needs
 10 + 2 x rounds cycles, and the half lists pass a plain register delay after
 the last round that makes the level exactly ``level_latency`` cycles long.
-The latency must be even, because the two halves keep their phases. For
-example:
+The latency must be even, because the two halves keep their phases. The
+product runs at 14 cycles and the reduced build at 10, with no delay. At
+14 cycles the delays are:
 
 .. list-table:: Level sizes
    :header-rows: 1
@@ -359,8 +368,9 @@ Between vectors the level's list slots carry no valid parent.
 The survivor memory (``bb_survivor_mem``) keeps the K (parent, symbol)
 records of levels 1 to 7 for every vector in flight, each level in its own
 one-port RAM written in phase-low cycles and read in phase-high cycles. Depths
-fall from 50 to 7 records toward the leaf, 28,656 bits per lane in the product
-and 2,388 in the reduced build. At the leaf the K parent pointers are followed
+fall from 50 to 7 records toward the leaf, 28,656 bits per lane in the product.
+The reduced build, with its shorter levels, keeps 36 to 5 records, 1,716 bits
+per lane. At the leaf the K parent pointers are followed
 back two levels per cycle. Histories are never moved.
 
 The LLR unit (``bb_llr_unit``) turns the key distance of every leaf entry to

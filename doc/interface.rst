@@ -570,9 +570,11 @@ Tree
 The product is built with K = 16 survivors and a Schnorr-Euchner window of
 W_se = 16 children per parent. A reduced build (K = 2, W_se = 2, 16
 subcarriers, a two-entry queue and a four-beat output buffer) follows the same
-rules with its own K and W_se, and has the same latency L. In the reduced
-build N_sc runs from 1 to 16 (a larger N_sc is DESC_INVALID), QUEUE_STATUS
-counts up to two and the output buffer has five slots, four for data.
+rules with its own K and W_se. Its tree search takes 32 cycles less, so its
+latency is L = 102, and its timestamp is the time base 100 cycles after the
+input cycle minus 100 (132 in the product). In the reduced build N_sc runs
+from 1 to 16 (a larger N_sc is DESC_INVALID), QUEUE_STATUS counts up to two
+and the output buffer has five slots, four for data.
 
 The tree has eight real rows. Row rho = 2k + a is the in-phase (a = 0) or
 quadrature (a = 1) part of sorted stream k. Stage t = 1..8 handles row
