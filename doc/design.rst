@@ -70,12 +70,11 @@ buffer depths and the level latency. The product configuration is
 ``BB_CFG_PRODUCT``. ``BB_CFG_REDUCED`` is the small build for proofs and for
 layout at reduced size, and ``rtl/bb_mimo_top_reduced.sv`` wraps the top in
 it. It keeps the word widths and the eight levels. Its K = 2 levels need only
-10 cycles, and it runs them at that, which takes 32 cycles off the tree search
-and gives L = 102. The proofs of the reduced top reach further for it, because
-every cycle of depth costs the solver more than the one before. The parts of
-L that follow the level latency (engine, lane, L itself and the timestamp
-delay) are functions of the configuration in ``rtl/bb_pkg.sv``, and every
-unit and bench takes them from its own configuration:
+10 cycles and run at that, which takes 32 cycles off the tree search and gives
+L = 102, so the bounded proof of a whole packet is 32 cycles shorter. The
+parts of L that follow the level latency (engine, lane, L itself and the
+timestamp delay) are functions of the configuration in ``rtl/bb_pkg.sv``, and
+every unit and bench takes them from its own configuration:
 
 .. list-table:: Configurations
    :header-rows: 1
