@@ -507,6 +507,8 @@ front end, output and registers (``unit_front``, ``unit_output``,
 ``unit_regs``). At K = 8, W = 3 a ranking group holds fewer than K
 candidates, so only that bench fills the rest of the group with invalid
 entries.
+The two K = 2 benches run at the reduced build's 10 cycles per level, with
+no delay in the level, and the others at the product's 14.
 
 .. list-table:: Test plan
    :header-rows: 1

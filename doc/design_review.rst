@@ -188,8 +188,9 @@ Runs that have not been made are said so in their row.
        L is 134.
      - ``unit_slice`` (random valid and ready on both sides, full rate,
        TREADY unchanged when the inputs move within a cycle); ``unit_regs``;
-       every top-level test at L = 134; ``top_full_rate_4096``; the
-       input-to-output path list of ``make synth``.
+       every top-level test at L = 134 (102 on the reduced build);
+       ``top_full_rate_4096``; the input-to-output path list of
+       ``make synth``.
    * - C2
      - A flagged vector waits without limit for an a-priori beat that never
        comes, so one decoder fault hangs the data input and every packet
@@ -283,9 +284,10 @@ Runs that have not been made are said so in their row.
        queue, each a clocked assertion of one expression over shadow state,
        run in every top-level test and proved on the reduced top with its
        datapath cut. Bank claims and reads and the queue are proved
-       unbounded. The vector path is proved to depth 140, short of the 152
-       that one reduced packet needs, and the QR write rules of the banks run
-       in simulation only. Both are listed as known issues.
+       unbounded. The vector path is proved to depth 115, short of the 135
+       that one reduced packet with its descriptor needs at the reduced
+       build's L of 102, and the QR write rules of the banks run in
+       simulation only. Both are listed as known issues.
      - ``make formal`` (``vector``, ``bank_prove``, ``queue_prove`` and the
        output unit's tasks); every top-level test.
    * - C12
