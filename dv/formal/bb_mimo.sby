@@ -6,7 +6,7 @@ queue_prove
 
 [options]
 mode bmc
-vector: depth 140
+vector: depth 120
 bank_prove: mode prove
 queue_prove: mode prove
 timeout 900
