@@ -284,10 +284,10 @@ Runs that have not been made are said so in their row.
        queue, each a clocked assertion of one expression over shadow state,
        run in every top-level test and proved on the reduced top with its
        datapath cut. Bank claims and reads and the queue are proved
-       unbounded. The vector path is proved to depth 115, short of the 135
-       that one reduced packet with its descriptor needs at the reduced
-       build's L of 102, and the QR write rules of the banks run in
-       simulation only. Both are listed as known issues.
+       unbounded. At the reduced build's L of 102 the vector path is proved
+       to depth 120, short of the 122 that a whole reduced packet needs, or
+       about 136 with its descriptor pushed over APB, and the QR write rules
+       of the banks run in simulation only. Both are listed as known issues.
      - ``make formal`` (``vector``, ``bank_prove``, ``queue_prove`` and the
        output unit's tasks); every top-level test.
    * - C12
