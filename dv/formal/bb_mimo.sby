@@ -6,7 +6,7 @@ queue_prove
 
 [options]
 mode bmc
-vector: depth 120
+vector: depth 122
 bank_prove: mode prove
 queue_prove: mode prove
 timeout 900
