@@ -285,9 +285,10 @@ Runs that have not been made are said so in their row.
        run in every top-level test and proved on the reduced top with its
        datapath cut. Bank claims and reads and the queue are proved
        unbounded. At the reduced build's L of 102 the vector path is proved
-       to depth 120, short of the 122 that a whole reduced packet needs, or
-       about 136 with its descriptor pushed over APB, and the QR write rules
-       of the banks run in simulation only. Both are listed as known issues.
+       to depth 122, which covers a whole reduced packet but not the about
+       136 that one with its descriptor pushed over APB needs, and the QR
+       write rules of the banks run in simulation only. Both are listed as
+       known issues.
      - ``make formal`` (``vector``, ``bank_prove``, ``queue_prove`` and the
        output unit's tasks); every top-level test.
    * - C12
