@@ -9,12 +9,12 @@ block_opt=$5
 bench_opt=$6
 cd "$folder"
 
-# A bench's initial block with its tests becomes one coroutine of about
-# 150,000 lines, which the compiler needs many minutes for at -O2. Files
-# holding a function of more than 50,000 lines are compiled at the bench's
-# level, everything else at the design's. Such a file is not compiled with
-# the precompiled header, whose options must match the file's.
-long=$(awk '/^[A-Za-z].*\) \{$/ { start = FNR } /^}$/ && FNR - start > 50000 { print FILENAME }' \
+# The bench's processes, one coroutine per test, make up most of the C++ and
+# run little, and the compiler needs many minutes for the longest at -O2.
+# Files holding a coroutine of more than 1,000 lines are compiled at the
+# bench's level, everything else at the design's. Such a file is not
+# compiled with the precompiled header, whose options must match the file's.
+long=$(awk '/^VlCoroutine .*\) \{$/ { start = FNR } /^}$/ && start { if (FNR - start > 1000) print FILENAME; start = 0 }' \
   V"${top}"_*.cpp | grep -v '__Slow\.cpp$' | sort -u || true)
 
 {

@@ -1224,40 +1224,43 @@ endtask
 `include "bb_tb_holes.svh"
 `include "bb_tb_regs.svh"
 
+// Every test runs in a process of its own, so that Verilator writes it as a
+// coroutine of its own. Called directly, all the tests and their tasks are
+// inlined into one C++ function that the compiler takes many minutes for.
 task automatic run_test(input string name);
   case (name)
-    "qpsk_4x2":         test_qpsk_4x2();
-    "back_to_back":     test_back_to_back();
-    "full_rate_4096":   test_full_rate_4096();
-    "qr_time":          test_qr_time();
-    "reset_mid_packet": test_reset_mid_packet();
-    "reduced_reset_mid_packet": test_reset_mid_packet();
-    "random_init":      test_random_init();
-    "stall_tolerance":  test_stall_tolerance();
-    "apriori":          test_apriori();
-    "errors":           test_errors();
-    "all_modulations":  test_all_modulations();
-    "accuracy":         test_accuracy();
-    "prior_wait":       test_prior_wait();
-    "queue_tag_reuse":  test_queue_tag_reuse();
-    "reduced":          test_reduced();
-    "first_cycle":      test_first_cycle();
-    "rank_deficient":   test_rank_deficient();
-    "saturation":       test_saturation();
-    "ties":             test_ties();
-    "shape_switch":     test_shape_switch();
-    "coverage_holes":   test_coverage_holes();
-    "registers":        test_registers();
-    "events":           test_events();
-    "event_timing":     test_event_timing();
-    "settings_swap":    test_settings_swap();
-    "enable":           test_enable();
-    "tuser_unchecked":  test_tuser_unchecked();
-    "settings_bank_wait": test_settings_bank_wait();
-    "coverage_holes_reduced": test_coverage_holes();
+    "qpsk_4x2":         fork test_qpsk_4x2(); join
+    "back_to_back":     fork test_back_to_back(); join
+    "full_rate_4096":   fork test_full_rate_4096(); join
+    "qr_time":          fork test_qr_time(); join
+    "reset_mid_packet": fork test_reset_mid_packet(); join
+    "reduced_reset_mid_packet": fork test_reset_mid_packet(); join
+    "random_init":      fork test_random_init(); join
+    "stall_tolerance":  fork test_stall_tolerance(); join
+    "apriori":          fork test_apriori(); join
+    "errors":           fork test_errors(); join
+    "all_modulations":  fork test_all_modulations(); join
+    "accuracy":         fork test_accuracy(); join
+    "prior_wait":       fork test_prior_wait(); join
+    "queue_tag_reuse":  fork test_queue_tag_reuse(); join
+    "reduced":          fork test_reduced(); join
+    "first_cycle":      fork test_first_cycle(); join
+    "rank_deficient":   fork test_rank_deficient(); join
+    "saturation":       fork test_saturation(); join
+    "ties":             fork test_ties(); join
+    "shape_switch":     fork test_shape_switch(); join
+    "coverage_holes":   fork test_coverage_holes(); join
+    "registers":        fork test_registers(); join
+    "events":           fork test_events(); join
+    "event_timing":     fork test_event_timing(); join
+    "settings_swap":    fork test_settings_swap(); join
+    "enable":           fork test_enable(); join
+    "tuser_unchecked":  fork test_tuser_unchecked(); join
+    "settings_bank_wait": fork test_settings_bank_wait(); join
+    "coverage_holes_reduced": fork test_coverage_holes(); join
     // random_<suffix>: one seed of the random test, the seed from +SEED
     default:
-    if (name.len() > 7 && name.substr(0, 6) == "random_") test_random();
+    if (name.len() > 7 && name.substr(0, 6) == "random_") fork test_random(); join
     else $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask
