@@ -157,11 +157,13 @@ $(eval $(call vlt_bench,unit_lane,dv/lane/bb_lane_tb.f,bb_lane_tb,$(MODEL)))
 $(eval $(call vlt_bench,unit_lane_k2,dv/lane/bb_lane_tb.f,bb_lane_tb,$(MODEL),K_BEST=2 WINDOW=2))
 VLT_UNITS := $(filter unit_%,$(VLT_BENCHES))
 
-# The unit tests run for seconds at most, far less than their builds take, so
-# the unit benches compile at VLT_UNIT_OPT (-O0) throughout, the product's
-# K-best level in unit_kbest and unit_lane included.
-VLT_UNIT_OPT ?= -O0
-$(foreach bench,$(VLT_UNITS),$(eval VLT_OPT_$(bench) ?= $(VLT_UNIT_OPT))$(eval VLT_BLOCK_OPT_$(bench) ?= $(VLT_UNIT_OPT)))
+# The unit tests and the three tests of the reduced bench run for far less
+# time than their builds take, so those benches compile at VLT_QUICK_OPT
+# (-O0) throughout, the product's K-best level in unit_kbest and unit_lane
+# included.
+VLT_QUICK     := $(VLT_UNITS) top_reduced
+VLT_QUICK_OPT ?= -O0
+$(foreach bench,$(VLT_QUICK),$(eval VLT_OPT_$(bench) ?= $(VLT_QUICK_OPT))$(eval VLT_BLOCK_OPT_$(bench) ?= $(VLT_QUICK_OPT)))
 
 # run commands: $(call vlt_run_<test>,build folder,case folder,plusargs)
 vlt_bin = timeout $(VLT_LIMIT) $(1)/$(2)/$(VLT_TOP_$(2)) +verilator+seed+$(SEED)
