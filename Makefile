@@ -166,7 +166,9 @@ VLT_QUICK_OPT ?= -O0
 $(foreach bench,$(VLT_QUICK),$(eval VLT_OPT_$(bench) ?= $(VLT_QUICK_OPT))$(eval VLT_BLOCK_OPT_$(bench) ?= $(VLT_QUICK_OPT)))
 
 # run commands: $(call vlt_run_<test>,build folder,case folder,plusargs)
-vlt_bin = timeout $(VLT_LIMIT) $(1)/$(2)/$(VLT_TOP_$(2)) +verilator+seed+$(SEED)
+# timeout stays in the caller's process group (--foreground), so that stopping
+# the suite's group stops the tests too.
+vlt_bin = timeout --foreground $(VLT_LIMIT) $(1)/$(2)/$(VLT_TOP_$(2)) +verilator+seed+$(SEED)
 vlt_run_unit_ram          = $(call vlt_bin,$(1),unit_ram) +SEED=$(SEED) $(3)
 vlt_run_unit_slice        = $(call vlt_bin,$(1),unit_slice) $(3)
 vlt_run_unit_output       = $(call vlt_bin,$(1),unit_output) $(3)
