@@ -7,6 +7,8 @@
 // are done with it, which can happen out of order, so the array is compacted
 // every cycle and the data side names its entry by a tag that moves with it.
 // A push takes the lowest tag that no live entry holds, so tags never repeat.
+// An entry that leaves with a PACKET_SKIPPED or DEADLINE_MISS still to raise
+// hands it to a short list of departed descriptors, whose events go first.
 module bb_desc_queue #(
     parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
     parameter type desc_t = bb_pkg::bb_desc_t,
@@ -72,6 +74,7 @@ module bb_desc_queue #(
 
   localparam int unsigned HALF_W = BB_TIME_W / 2;
   localparam int unsigned IDX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned GONE = DEPTH;
 
   typedef struct packed {
     desc_t            desc;
@@ -210,13 +213,32 @@ module bb_desc_queue #(
     end
   end
 
-  // event emitters, one instance per cycle and code
+  // departed descriptors with events still to raise, oldest first
+  typedef struct packed {
+    logic [PKT_W-1:0] pkt_id;
+    logic             skip_chan_pend;
+    logic             skip_data_pend;
+    logic             miss_pend;
+  } gone_t;
+
+  gone_t [GONE-1:0] gone_q;
+  logic  [GONE-1:0] gone_valid_q;
+  gone_t [GONE-1:0] gone_upd;
+  logic  [GONE-1:0] gone_keep;
+  gone_t [GONE-1:0] gone_next;
+  logic  [GONE-1:0] gone_valid_next;
+
+  // event emitters, one instance per cycle and code, departed records first
   logic [DEPTH-1:0] miss_sel;
   logic [DEPTH-1:0] skip_sel;
+  logic [ GONE-1:0] gone_miss_sel;
+  logic [ GONE-1:0] gone_skip_sel;
 
   always_comb begin
     miss_sel = '0;
     skip_sel = '0;
+    gone_miss_sel = '0;
+    gone_skip_sel = '0;
     ev_deadline_pkt = '0;
     ev_skipped_pkt = '0;
     for (int s = DEPTH - 1; s >= 0; s--) begin
@@ -231,10 +253,28 @@ module bb_desc_queue #(
         ev_skipped_pkt = entry_q[s].desc.pkt_id;
       end
     end
+    for (int g = GONE - 1; g >= 0; g--) begin
+      if (gone_valid_q[g] && gone_q[g].miss_pend) begin
+        gone_miss_sel = '0;
+        gone_miss_sel[g] = 1'b1;
+        ev_deadline_pkt = gone_q[g].pkt_id;
+      end
+      if (gone_valid_q[g] && (gone_q[g].skip_chan_pend || gone_q[g].skip_data_pend)) begin
+        gone_skip_sel = '0;
+        gone_skip_sel[g] = 1'b1;
+        ev_skipped_pkt = gone_q[g].pkt_id;
+      end
+    end
+    if (gone_miss_sel != '0) begin
+      miss_sel = '0;
+    end
+    if (gone_skip_sel != '0) begin
+      skip_sel = '0;
+    end
   end
 
-  assign ev_deadline_miss  = |miss_sel;
-  assign ev_packet_skipped = |skip_sel;
+  assign ev_deadline_miss  = (miss_sel != '0) || (gone_miss_sel != '0);
+  assign ev_packet_skipped = (skip_sel != '0) || (gone_skip_sel != '0);
 
   // per-entry update
   always_comb begin
@@ -306,9 +346,81 @@ module bb_desc_queue #(
           entry_upd[s].skip_data_pend = 1'b0;
         end
       end
+    end
+  end
 
-      leave[s] = entry_upd[s].chan_done && entry_upd[s].data_done &&
-          !entry_upd[s].skip_chan_pend && !entry_upd[s].skip_data_pend && !entry_upd[s].miss_pend;
+  // departed records after this cycle's events
+  always_comb begin
+    for (int g = 0; g < GONE; g++) begin
+      gone_upd[g] = gone_q[g];
+      if (gone_miss_sel[g]) begin
+        gone_upd[g].miss_pend = 1'b0;
+      end
+      if (gone_skip_sel[g]) begin
+        if (gone_q[g].skip_chan_pend) begin
+          gone_upd[g].skip_chan_pend = 1'b0;
+        end else begin
+          gone_upd[g].skip_data_pend = 1'b0;
+        end
+      end
+      gone_keep[g] = gone_valid_q[g] &&
+          (gone_upd[g].skip_chan_pend || gone_upd[g].skip_data_pend || gone_upd[g].miss_pend);
+    end
+  end
+
+  // leave once both sides are done
+  // An entry with an event still to raise leaves only while the departed
+  // list has room for it. Otherwise it stays, and its event keeps its place.
+  logic [DEPTH-1:0] done;
+  logic [DEPTH-1:0] pending;
+  logic [DEPTH-1:0] departs;
+
+  always_comb begin
+    int unsigned used;
+    used = $countones(gone_keep);
+    for (int s = 0; s < DEPTH; s++) begin
+      done[s] = valid_q[s] && entry_upd[s].chan_done && entry_upd[s].data_done;
+      pending[s] = entry_upd[s].skip_chan_pend || entry_upd[s].skip_data_pend ||
+          entry_upd[s].miss_pend;
+      departs[s] = done[s] && pending[s] && (used < GONE);
+      leave[s] = done[s] && (!pending[s] || departs[s]);
+      used = used + int'(departs[s]);
+    end
+  end
+
+  always_comb begin
+    int unsigned n;
+    gone_next = '0;
+    gone_valid_next = '0;
+    n = 0;
+    for (int g = 0; g < GONE; g++) begin
+      if (gone_keep[g]) begin
+        gone_next[n] = gone_upd[g];
+        gone_valid_next[n] = 1'b1;
+        n++;
+      end
+    end
+    for (int s = 0; s < DEPTH; s++) begin
+      if (departs[s]) begin
+        gone_next[n] = '{
+            pkt_id: entry_upd[s].desc.pkt_id,
+            skip_chan_pend: entry_upd[s].skip_chan_pend,
+            skip_data_pend: entry_upd[s].skip_data_pend,
+            miss_pend: entry_upd[s].miss_pend
+        };
+        gone_valid_next[n] = 1'b1;
+        n++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gone_q       <= '0;
+      gone_valid_q <= '0;
+    end else begin
+      gone_q       <= gone_next;
+      gone_valid_q <= gone_valid_next;
     end
   end
 
@@ -438,6 +550,20 @@ module bb_desc_queue #(
 
   a_tags_distinct :
   assert property (@(posedge clk) disable iff (!rst_n) !tag_repeated(valid_q, entry_q));
+
+  function automatic logic gone_idle(input logic [GONE-1:0] valid, input gone_t [GONE-1:0] gone);
+    gone_idle = 1'b0;
+    for (int g = 0; g < GONE; g++) begin
+      gone_idle = gone_idle ||
+          (valid[g] && !(gone[g].skip_chan_pend || gone[g].skip_data_pend || gone[g].miss_pend));
+    end
+  endfunction
+
+  a_gone_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) ((gone_valid_q + 1'b1) & gone_valid_q) == '0);
+
+  a_gone_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) !gone_idle(gone_valid_q, gone_q));
 `endif
 
 endmodule
