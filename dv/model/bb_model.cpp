@@ -814,10 +814,14 @@ void Top::reset() {
   for (long long& value : edge_base_) value = 0;
   skips_pending_ = 0;
   ready_unknown_ = 0;
+  queue_at_edge_ = 0;
+  edges_marked_ = false;
 }
 
 void Top::mark_edge() {
   std::copy(effective_, effective_ + kEvents, edge_base_);
+  queue_at_edge_ = queue_.size();
+  edges_marked_ = true;
   if (skips_pending_ > 0) {
     ++effective_[kEvPacketSkipped];
     --skips_pending_;
@@ -880,9 +884,13 @@ void Top::retire() {
   }
 }
 
+// Fullness is taken before the cycle, so a descriptor that leaves at the
+// push's own edge still fills its slot. At cycle level that is the queue as
+// the edge began, ahead of this edge's joins and channel beats.
 bool Top::push(const Desc& desc) {
   bool valid = desc_valid(desc);
-  bool full = queue_.size() >= config_.queue_depth;
+  size_t before = edges_marked_ ? std::max(queue_at_edge_, queue_.size()) : queue_.size();
+  bool full = before >= config_.queue_depth;
   if (!valid) count(kEvDescInvalid);
   if (full) count(kEvQueueOverflow);
   if (!valid || full) return false;
@@ -1062,8 +1070,9 @@ void Top::resolve_pending(const std::shared_ptr<Packet>& packet) {
       continue;
     }
     unsigned sc = output.meta.subcarrier;
-    bool row = packet->chan == ChanState::kComplete && sc < packet->written.size() &&
-               packet->written[sc];
+    bool index_error = output.meta.flags & kFlagIndexErr;
+    bool row = packet->chan == ChanState::kComplete &&
+               (index_error || (sc < packet->written.size() && packet->written[sc]));
     if (row) {
       output.readiness = Readiness::kUnknown;
       ++ready_unknown_;
@@ -1188,17 +1197,20 @@ void Top::rx_join(const int re[kStreams], const int im[kStreams], uint64_t user,
     count(kEvAprioriError);
   }
 
-  // checks; a channel start taken at edge e is seen by vectors joined after e
+  // Checks; a channel start taken at edge e is seen by vectors joined after e.
+  // The two checks are independent. An index error has no row, but only the
+  // bank's state makes it not ready.
   const Packet& packet = *data_packet_;
-  if (subcarrier >= packet.desc.n_sc) {
+  bool index_error = subcarrier >= packet.desc.n_sc;
+  if (index_error) {
     output->meta.flags |= kFlagIndexErr;
-    output->readiness = Readiness::kNotReady;
     count(kEvIndexError);
-  } else if (packet.chan == ChanState::kOpen && packet.first_cycle <= cycle) {
+  }
+  if (packet.chan == ChanState::kOpen && packet.first_cycle <= cycle) {
     output->readiness = Readiness::kPending;
     pending_.push_back(output);
   } else if (packet.chan == ChanState::kComplete && packet.first_cycle <= cycle) {
-    bool row = packet.written[subcarrier];
+    bool row = index_error || packet.written[subcarrier];
     if (!row) {
       output->readiness = Readiness::kNotReady;
       count(kEvNotReady);
@@ -1247,10 +1259,8 @@ bool Top::pop(OutBeat& beat) {
   beat.flags = output->meta.flags;
   beat.ready_known = output->readiness != Readiness::kUnknown;
 
-  if (output->readiness == Readiness::kNotReady) {
-    if (!(beat.flags & kFlagIndexErr)) beat.flags |= kFlagNotReady;
-    return true;
-  }
+  if (output->readiness == Readiness::kNotReady) beat.flags |= kFlagNotReady;
+  if (output->readiness == Readiness::kNotReady || (beat.flags & kFlagIndexErr)) return true;
 
   const Packet& packet = *output->packet;
   Vec vec;

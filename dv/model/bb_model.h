@@ -334,6 +334,10 @@ class Top {
   long long edge_base_[kEvents] = {};
   long long skips_pending_ = 0;
   int ready_unknown_ = 0;
+
+  // queue size as the latest edge began, for the fullness of a push
+  size_t queue_at_edge_ = 0;
+  bool edges_marked_ = false;
   int anomalies_ = 0;
 };
 

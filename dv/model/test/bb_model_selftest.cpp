@@ -635,6 +635,33 @@ void event_timing() {
   check_eq(top.events(bb::kEvPacketSkipped), 0, "timing clear after the skips");
 }
 
+// A descriptor that leaves a full queue at an edge does not make room for a
+// push at that edge, only for one at the next.
+void queue_leave_push() {
+  bb::Top top;
+  bb::Desc desc;
+  desc.n_sc = 4;
+  desc.n_sym = 1;
+  desc.n_streams = 1;
+  for (unsigned id = 1; id <= 4; ++id) {
+    desc.pkt_id = id;
+    check(top.push(desc), "leave push");
+  }
+  int re[4], im[4];
+  make_samples(11, re, im);
+  uint64_t cycle = 0;
+
+  top.mark_edge();
+  top.chan_beat(re, im, chan_user(0, 0, 2), false, cycle++);
+  top.mark_edge();
+  top.rx_beat(re, im, rx_user(0, 0, 1, false), true, cycle++);
+  check_eq(top.queue_size(), 3, "leave skipped descriptor finished");
+  desc.pkt_id = 5;
+  check(!top.push(desc), "leave push at the leaving edge refused");
+  top.mark_edge();
+  check(top.push(desc), "leave push at the next edge taken");
+}
+
 }  // namespace
 
 int main() {
@@ -651,6 +678,7 @@ int main() {
   event_timing();
   front_join();
   top_tree();
+  queue_leave_push();
   std::printf("selftest: %d checks, %d failures, CORDIC overflows %llu\n", g_checks, g_failures,
               static_cast<unsigned long long>(bb::cordic_overflows()));
   return g_failures == 0 && g_checks > 0 ? 0 : 1;
