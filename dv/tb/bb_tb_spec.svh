@@ -57,7 +57,6 @@ task automatic deadline_edge_case(input int offset, input bit by_skip, input int
   longint base_skips;
   longint t;
   bit miss;
-  bit miss_first;
   int k;
   string what;
   what = $sformatf("%s at D%s%0d, STATUS read in D + %0d", by_skip ? "skip by B's opening vector" :
@@ -130,28 +129,15 @@ task automatic deadline_edge_case(input int offset, input bit by_skip, input int
     require(last_event == {16'h0, 8'(a.id()), 8'(BB_EV_PACKET_SKIPPED)}, $sformatf(
             "%s: LAST_EVENT %h", what, last_event));
   end else begin
-    // A's miss, raised at D, and its skip, raised at D + 1, can both take
-    // effect at D + 2. The two codes may also share one turn, one of them
-    // then taking effect at D + 3, so we take either and check that
-    // STATUS, irq and LAST_EVENT agree on it.
-    miss_first = (irq_rise == deadline + 4);
-    require(irq_rise == deadline + 4 || irq_rise == deadline + 5, $sformatf(
-            "%s: irq high from cycle %0d, expected D + 4 or D + 5", what, irq_rise));
-    if (status_read == 2)
-      require(!status[BB_EV_DEADLINE_MISS] && !status[BB_EV_PACKET_SKIPPED], $sformatf(
-              "%s: STATUS %h, neither event may show yet", what, status));
-    else if (!miss_first)
-      require(!status[BB_EV_DEADLINE_MISS] && status[BB_EV_PACKET_SKIPPED], $sformatf(
-              "%s: STATUS %h with the skip first by irq", what, status));
-    else
-      require(status[BB_EV_DEADLINE_MISS], $sformatf(
-              "%s: STATUS %h with the miss first by irq", what, status));
-    if (status_read == 3 && miss_first && status[BB_EV_PACKET_SKIPPED])
-      require(last_event == {16'h0, 8'(a.id()), 8'(BB_EV_DEADLINE_MISS)}, $sformatf(
-              "%s: LAST_EVENT %h with both at one edge", what, last_event));
-    $display("figures: %s: %s", what, !miss_first ? "PACKET_SKIPPED took effect first" :
-             (status_read == 3 && status[BB_EV_PACKET_SKIPPED]) ?
-             "both took effect at D + 2" : "DEADLINE_MISS took effect at D + 2");
+    // A's miss, raised at D, and its skip, raised at D + 1, both take effect
+    // at D + 2, one turn of each code, so LAST_EVENT takes DEADLINE_MISS
+    require(irq_rise == deadline + 4, $sformatf(
+            "%s: irq high from cycle %0d, expected D + 4", what, irq_rise - deadline));
+    require(status[BB_EV_DEADLINE_MISS] == (status_read >= 3) &&
+            status[BB_EV_PACKET_SKIPPED] == (status_read >= 3), $sformatf(
+            "%s: STATUS %h, both bits expected %0b", what, status, status_read >= 3));
+    require(last_event == {16'h0, 8'(a.id()), 8'(BB_EV_DEADLINE_MISS)}, $sformatf(
+            "%s: LAST_EVENT %h with both at one edge", what, last_event));
   end
 
   // B's data, if not sent yet, and both descriptors gone
@@ -345,8 +331,12 @@ task automatic queue_leave_run(input bit fill, input bit by_skip, input int read
     require(value == (refused ? 3 : 4) && t - overflows == longint'(refused), $sformatf(
             "%s: QUEUE_STATUS %0d and QUEUE_OVERFLOW +%0d, expected %0d and +%0d", what, value,
             t - overflows, refused ? 3 : 4, refused));
+    require(push_results.size() == n + 1 && push_results[n] == int'(!refused), $sformatf(
+            "%s: the model %s the push", what, (push_results.size() > n && push_results[n] != 0) ?
+            "took" : "refused"));
   end
-  restart();
+  drain();
+  check_events();
   seen = by_skip ? sb.seen_of(b.id(), 0, 0) : sb.seen_of(a.id(), 0, 0);
   require(seen.transfer == join_edge - 1 && seen.stamp == join_edge - 1, $sformatf(
           "%s: the vector that finishes A taken at %0d, input cycle %0d, planned join at %0d",
@@ -883,6 +873,43 @@ task automatic test_time_wrap();
   expect_count(BB_EV_DEADLINE_MISS, 1);
 endtask
 
+// 34. A vector beyond N_sc is checked for its bank as well. In a packet whose
+// channel never came it carries both flags and raises both events, in a
+// ready packet only the index error.
+task automatic test_index_not_ready();
+  bb_packet p;
+  bb_packet q;
+  longint t;
+  int k;
+  p = new_packet(2, 1, 1, '{0, 0, 0, 0});
+  push_packet(p);
+  send_vector(p, 0, 0, 1'b0, 1'b0);
+  send_vector(p, 0, 5, 1'b0, 1'b1);
+  drain();
+  $display("index error without a channel: %0d not ready, %0d index errors",
+           sb.not_ready_of(p.id()), sb.index_err_out);
+  require(sb.not_ready_of(p.id()) == 2 && sb.index_err_out == 1, $sformatf(
+          "index error without a channel: %0d not ready and %0d index errors, expected 2 and 1",
+          sb.not_ready_of(p.id()), sb.index_err_out));
+  expect_count(BB_EV_NOT_READY, 2);
+  expect_count(BB_EV_INDEX_ERROR, 1);
+
+  q = new_packet(2, 1, 1, '{0, 0, 0, 0});
+  push_packet(q);
+  k = chan_tlast_cycles.size();
+  queue_chan(q, full_rate());
+  wait_chan_last(k, t);
+  wait_until_cycle(qr_ready_cycle(q, t));
+  send_vector(q, 0, 0, 1'b0, 1'b0);
+  send_vector(q, 0, 5, 1'b0, 1'b1);
+  drain();
+  require(sb.not_ready_of(q.id()) == 0 && sb.ready_of(q.id()) == 1 && sb.index_err_out == 2,
+          $sformatf("index error with the channel ready: %0d not ready, %0d ready, %0d index errors",
+                    sb.not_ready_of(q.id()), sb.ready_of(q.id()), sb.index_err_out));
+  expect_count(BB_EV_NOT_READY, 2);
+  expect_count(BB_EV_INDEX_ERROR, 2);
+endtask
+
 task automatic run_spec_test(input string name);
   case (name)
     "deadline_edge": test_deadline_edge();
@@ -898,6 +925,7 @@ task automatic run_spec_test(input string name);
     "deadline_push": test_deadline_push();
     "framing_same_edge": test_framing_same_edge();
     "time_wrap": test_time_wrap();
+    "index_not_ready": test_index_not_ready();
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask

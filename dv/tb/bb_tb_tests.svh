@@ -1259,7 +1259,7 @@ task automatic run_test(input string name);
     "deadline_edge", "deadline_edge_skip", "event_order", "queue_leave", "queue_leave_skip",
     "event_edges", "prior_wrap", "prior_wait_write",
     "time_wide", "reset_held", "deadline_push",
-    "framing_same_edge", "time_wrap": run_spec_test(name);
+    "framing_same_edge", "time_wrap", "index_not_ready": run_spec_test(name);
     // random_<suffix>: one seed of the random test, the seed from +SEED
     default:
     if (name.len() > 7 && name.substr(0, 6) == "random_") test_random();
