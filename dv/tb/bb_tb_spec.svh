@@ -875,30 +875,41 @@ endtask
 
 // 34. A vector beyond N_sc is checked for its bank as well. In a packet whose
 // channel never came it carries both flags and raises both events, in a
-// ready packet only the index error.
+// ready packet only the index error. The two packets without a channel are
+// finished on the data side first, so the channel of the third skips both
+// at one edge and both leave there with their skips still to take effect.
 task automatic test_index_not_ready();
   bb_packet p;
+  bb_packet r;
   bb_packet q;
+  logic [31:0] value;
   longint t;
   int k;
   p = new_packet(2, 1, 1, '{0, 0, 0, 0});
+  r = new_packet(1, 1, 1, '{0, 0, 0, 0});
   push_packet(p);
+  push_packet(r);
   send_vector(p, 0, 0, 1'b0, 1'b0);
   send_vector(p, 0, 5, 1'b0, 1'b1);
+  send_vector(r, 0, 0, 1'b0, 1'b1);
   drain();
   $display("index error without a channel: %0d not ready, %0d index errors",
            sb.not_ready_of(p.id()), sb.index_err_out);
   require(sb.not_ready_of(p.id()) == 2 && sb.index_err_out == 1, $sformatf(
           "index error without a channel: %0d not ready and %0d index errors, expected 2 and 1",
           sb.not_ready_of(p.id()), sb.index_err_out));
-  expect_count(BB_EV_NOT_READY, 2);
+  expect_count(BB_EV_NOT_READY, 3);
   expect_count(BB_EV_INDEX_ERROR, 1);
+  apb_check(REG_QUEUE_STATUS, 32'd2, "two finished packets without a channel");
 
   q = new_packet(2, 1, 1, '{0, 0, 0, 0});
   push_packet(q);
   k = chan_tlast_cycles.size();
   queue_chan(q, full_rate());
   wait_chan_last(k, t);
+  apb_read(REG_QUEUE_STATUS, value);
+  require(value == 1, $sformatf("QUEUE_STATUS %0d after the channel skipped two, expected 1",
+                                value));
   wait_until_cycle(qr_ready_cycle(q, t));
   send_vector(q, 0, 0, 1'b0, 1'b0);
   send_vector(q, 0, 5, 1'b0, 1'b1);
@@ -906,8 +917,9 @@ task automatic test_index_not_ready();
   require(sb.not_ready_of(q.id()) == 0 && sb.ready_of(q.id()) == 1 && sb.index_err_out == 2,
           $sformatf("index error with the channel ready: %0d not ready, %0d ready, %0d index errors",
                     sb.not_ready_of(q.id()), sb.ready_of(q.id()), sb.index_err_out));
-  expect_count(BB_EV_NOT_READY, 2);
+  expect_count(BB_EV_NOT_READY, 3);
   expect_count(BB_EV_INDEX_ERROR, 2);
+  expect_count(BB_EV_PACKET_SKIPPED, 2);
 endtask
 
 task automatic run_spec_test(input string name);
