@@ -157,6 +157,14 @@ block recover when a source was not reset with it. An entry leaves when both
 sides are done, which can happen out of order, so the array is compacted every
 cycle and the data side names its entry by a tag that moves with it.
 
+An entry can be done while its PACKET_SKIPPED or DEADLINE_MISS still waits
+for its turn, for example when the opening vector of the next packet skips a
+descriptor whose channel was already skipped. The entry leaves at that edge
+all the same and hands its pending flags and packet id to a list of departed
+descriptors, as deep as the queue. The event issue takes the departed list
+first. A full list keeps the entry in the queue until a record frees, which
+no test has reached.
+
 A push takes the lowest tag that no queued entry holds, so the tags in the
 queue are always distinct. With entries holding tags 0 and 2, for example,
 the next push takes tag 1. The data side releases a finished packet by its
@@ -413,7 +421,8 @@ loses to the event. Three events arrive late on purpose. The queue registers
 the 64-bit deadline compare before it sets a miss pending, because the result
 would otherwise run on into the leave condition and the compaction of the
 queue. Missed and skipped descriptors wait in pending flags that are issued
-one per cycle, so each gets its own count and packet id. OVERRUN is
+one per cycle and code, so each gets its own count and packet id, and a miss
+and a skip can be issued in the same cycle. OVERRUN is
 registered in the output, because its drop decision depends on TREADY of the
 same cycle. The specification lists the delay of each code. The time load
 leaves as a registered pulse. The descriptor push is decoded in the access cycle, so the queue holds the new

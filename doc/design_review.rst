@@ -4,11 +4,11 @@ Design review
 The plan was reviewed before design work, by working concrete cases through
 it and keeping only the faults that could be shown. A second reading of the
 plan against the requirements added the cases S1 to S5. A review of the
-landed RTL and benches added the cases C1 to C19. The cases C3 to C5 were
+landed RTL and benches added the cases C1 to C20. The cases C3 to C5 were
 found by the tests written for C2 and the first-cycle accesses, C13 by the
 constrained-random test, C14 by the gate-level reset check, C17 by a
-proof, C18 by the event timing test and C19 by the synthesis of one K-best
-level. The table keeps each
+proof, C18 by the event timing test, C19 by the synthesis of one K-best
+level and C20 by the tests of the event and queue edges. The table keeps each
 finding, its severity, what we did about it and the test or run that covers
 it. Test names are those of ``make test`` (``top_*`` are top-level tests,
 ``unit_*`` unit benches), and every test named here passes on this version.
@@ -379,3 +379,21 @@ Runs that have not been made are said so in their row.
        ``unit_kbest_k8_w3``, ``unit_lane``, ``top_qpsk_4x2``,
        ``top_all_modulations``, ``top_reduced``, ``top_random_init``,
        ``top_random_s1``.
+   * - C20
+     - A descriptor whose channel was skipped, and which the opening vector
+       of the next packet then skipped at edge J, left the queue at J + 1,
+       because a pending PACKET_SKIPPED held it there until its turn.
+       QUEUE_STATUS showed it in J + 1, a push into the full queue in J + 1
+       was refused with QUEUE_OVERFLOW, and with J at its deadline edge it
+       raised a DEADLINE_MISS that the specification rules out. A pending
+       DEADLINE_MISS held a finished descriptor the same way.
+     - medium
+     - An entry leaves as soon as both sides are done and hands its pending
+       flags to a list of departed descriptors, as deep as the queue, whose
+       events are issued first. The specification now names the leave edge,
+       the order of departed descriptors' events and the list's limit, and
+       that a miss and a skip can take effect at one edge. The model takes
+       a push's fullness before the cycle, as the specification does.
+     - ``top_queue_leave_skip``, ``top_deadline_edge_skip``,
+       ``top_queue_leave`` (now against the model), ``top_event_order``,
+       ``make formal`` (``queue_prove``, ``bb_queue.sby``).

@@ -312,11 +312,19 @@ Each vector is checked when it is joined:
   READY, channel skipped or dropped, or a row missing after an early TLAST):
   zero LLRs, not-ready flag, NOT_READY.
 
-Both still leave at latency L, in order.
+Both still leave at latency L, in order. The two checks are independent. A
+vector whose index is not below N_sc, in a packet whose bank is not READY,
+carries both flags and raises both INDEX_ERROR and NOT_READY. In a packet
+whose bank is READY it carries the index error alone.
 
 A bank returns to FREE when its QR rows are all written and its packet's data
 is finished. The descriptor then leaves the queue. A descriptor whose channel
-was skipped or dropped leaves when its data is finished.
+was skipped or dropped leaves the queue at the edge at which its data is
+finished, which is the join of its last vector or the join of the opening
+vector that skips it. If its data was finished first, it leaves at the edge
+at which the channel side skips it or drops its channel. A DEADLINE_MISS or
+PACKET_SKIPPED of the descriptor that has still to take effect does not keep
+it in the queue (see Time base and events).
 
 A-priori input
 ~~~~~~~~~~~~~~
@@ -723,10 +731,23 @@ D, takes effect two edges later and shows to a read set up in cycle D + 3.
        slice
      - 1
 
-DEADLINE_MISS and PACKET_SKIPPED take effect one at a time, so the delay in
-the table is the shortest. While several are pending, one takes effect at
-every edge, that of the descriptor nearest the head of the queue first, and
-for a descriptor that both sides skip, the channel side's first.
+DEADLINE_MISS and PACKET_SKIPPED each take effect one at a time, so the
+delay in the table is the shortest. While several events of one code are
+pending, one of them takes effect at every edge. Those of descriptors that
+have left the queue go first, in the order they left (nearest the head first
+among those that left at one edge), then those of the descriptors in the
+queue, nearest the head first. For a descriptor that both
+sides skip, the channel side's skip goes first. The two codes do not wait for
+each other. A miss and a skip pending at the same edge, also of one
+descriptor, both take effect there, and LAST_EVENT then shows DEADLINE_MISS.
+For example, a descriptor whose deadline D is reached while it is queued and
+which the opening vector of the next packet skips at edge D + 1 raises its
+miss at D and its skip at D + 1, and both take effect at D + 2.
+
+The block keeps the pending events of up to four descriptors that have left
+the queue (two in the reduced build). While that list is full, a descriptor
+that is finished on both sides but has an event still to take effect stays
+in the queue until there is room, and QUEUE_STATUS counts it.
 
 LAST_EVENT gives the code of the latest event and a packet id:
 

@@ -174,9 +174,9 @@ It must take effect at D + 2, after A's NOT_READY of D + 1, so STATUS shows
 it to a read set up in D + 3 but not in D + 2, ``irq`` rises in D + 4 and
 LAST_EVENT names code 3 for A. ``top_deadline_edge_skip`` does the same with
 A finished by the opening vector of the next packet, which skips it. In the
-run at D + 1 the miss (raised at D) and the skip (raised at D + 1) can both
-take effect at D + 2, and the test takes either that or one of them at
-D + 3, as long as STATUS, ``irq`` and LAST_EVENT agree.
+run at D + 1 the miss (raised at D) and the skip (raised at D + 1) must both
+take effect at D + 2, so a read set up in D + 3 shows both STATUS bits,
+``irq`` rises in D + 4 and LAST_EVENT names code 3 for A.
 ``top_deadline_push`` pushes a descriptor with its push edge at D - 2 to
 D + 1. It is in the queue from the cycle after the push, so ``irq`` must
 rise in D + 4, D + 4, D + 5 and D + 6.
@@ -188,12 +188,16 @@ queue first, which the counters and LAST_EVENT show cycle by cycle.
 J of the one vector that finishes a descriptor whose channel was skipped,
 and pushes into the full queue with the push edge at J - 1, J and J + 1.
 The descriptor leaves at J, so only the last push is taken, because
-fullness is taken before the cycle. The model retires the descriptor
-before it sees the push of the same edge and takes the push at J, so the
-test checks QUEUE_STATUS and QUEUE_OVERFLOW against the rule itself and
-resets the block after each run, before the model's counts are compared.
+fullness is taken before the cycle. The test checks QUEUE_STATUS and
+QUEUE_OVERFLOW against that rule, the model's verdict on the push against
+the block's, and the counters against the model at the end of every run.
 ``top_queue_leave_skip`` does the same with the descriptor skipped at J by
 the opening vector of the next packet.
+``top_index_not_ready`` sends a vector beyond N_sc in a packet whose
+channel never came, which must carry both flags and count both INDEX_ERROR
+and NOT_READY, then one in a ready packet, which carries the index error
+alone. The first packet and a second one of that kind are finished on the
+data side first and leave together when the next channel skips them.
 ``top_event_edges`` measures by ``irq`` the effect edge of DESC_INVALID,
 QUEUE_OVERFLOW, INDEX_ERROR, APRIORI_ERROR of a vector alone and of an older
 beat, and OVERRUN of the 65th vector of a stall, whose effect comes one edge
@@ -366,7 +370,7 @@ Features against tests
      -
    * - DEADLINE_MISS of a descriptor that leaves the queue at the edge
        that ends the cycle of its deadline, one edge before and one after
-     - ``top_deadline_edge``, ``top_deadline_edge_skip`` (known failure)
+     - ``top_deadline_edge``, ``top_deadline_edge_skip``
      -
    * - DEADLINE_MISS of a descriptor pushed around its own deadline
      - ``top_deadline_push``
@@ -377,7 +381,11 @@ Features against tests
      -
    * - the edge at which a finished descriptor leaves the queue, and a push
        that meets it in a full queue
-     - ``top_queue_leave``, ``top_queue_leave_skip`` (known failure)
+     - ``top_queue_leave``, ``top_queue_leave_skip``
+     -
+   * - a vector beyond N_sc in a packet that is not ready and in one that
+       is, two descriptors leaving at one channel skip
+     - ``top_index_not_ready``
      -
    * - the effect edge of DESC_INVALID, QUEUE_OVERFLOW, INDEX_ERROR,
        APRIORI_ERROR and OVERRUN
@@ -422,6 +430,9 @@ included. ``make coverage`` runs the same tests in Verilator and reads the
 run every test passed in both. The tests of the section on edges of the
 event and queue rules joined later. They have run in the simulator
 (``make test ONLY=...``) and in Verilator without coverage
-(``make test-verilator ONLY=...``), not yet under ``make coverage``. In
-both, ``top_deadline_edge_skip`` and ``top_queue_leave_skip`` fail as
-listed in ``dv/known_failures.txt`` and the other eleven pass.
+(``make test-verilator ONLY=...``), not yet under ``make coverage``. Since
+the queue let a finished descriptor leave with its events still pending,
+these tests, ``top_index_not_ready`` and the other event, queue, register,
+framing and random tests (31 in one ``make test ONLY=...`` run, and the five
+random seeds) pass in the simulator. They have not run in Verilator on this
+version.
