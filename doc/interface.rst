@@ -323,8 +323,9 @@ was skipped or dropped leaves the queue at the edge at which its data is
 finished, which is the join of its last vector or the join of the opening
 vector that skips it. If its data was finished first, it leaves at the edge
 at which the channel side skips it or drops its channel. A DEADLINE_MISS or
-PACKET_SKIPPED of the descriptor that has still to take effect does not keep
-it in the queue (see Time base and events).
+PACKET_SKIPPED of the descriptor that has not yet taken effect does not keep
+it in the queue, unless the list of departed descriptors is full (see Time
+base and events).
 
 A-priori input
 ~~~~~~~~~~~~~~
@@ -736,18 +737,19 @@ delay in the table is the shortest. While several events of one code are
 pending, one of them takes effect at every edge. Those of descriptors that
 have left the queue go first, in the order they left (nearest the head first
 among those that left at one edge), then those of the descriptors in the
-queue, nearest the head first. For a descriptor that both
-sides skip, the channel side's skip goes first. The two codes do not wait for
-each other. A miss and a skip pending at the same edge, also of one
-descriptor, both take effect there, and LAST_EVENT then shows DEADLINE_MISS.
+queue, nearest the head first. For a descriptor that both sides skip, the
+channel side's skip goes first. The two codes do not wait for each other. A
+miss and a skip pending at the same edge, also of one descriptor, both take
+effect there, and LAST_EVENT then shows DEADLINE_MISS.
 For example, a descriptor whose deadline D is reached while it is queued and
 which the opening vector of the next packet skips at edge D + 1 raises its
 miss at D and its skip at D + 1, and both take effect at D + 2.
 
 The block keeps the pending events of up to four descriptors that have left
-the queue (two in the reduced build). While that list is full, a descriptor
-that is finished on both sides but has an event still to take effect stays
-in the queue until there is room, and QUEUE_STATUS counts it.
+the queue (two in the reduced build) in a list of departed descriptors.
+While that list is full, a descriptor that is finished on both sides but has
+an event still to take effect stays in the queue until there is room, and
+QUEUE_STATUS counts it.
 
 LAST_EVENT gives the code of the latest event and a packet id:
 
