@@ -252,7 +252,7 @@ formal-top:
 
 formal-queue:
 	mkdir -p $(BUILD)/formal
-	MAKEFLAGS= sby -f --prefix $(BUILD)/formal/bb_queue dv/formal/bb_queue.sby
+	MAKEFLAGS= sby -f -j 2 --prefix $(BUILD)/formal/bb_queue dv/formal/bb_queue.sby
 
 # ---------------------------------------------------------------------------
 # elab: synthesis reads the whole design in both builds, no latch, loop or

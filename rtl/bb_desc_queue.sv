@@ -564,6 +564,11 @@ module bb_desc_queue #(
 
   a_gone_pending :
   assert property (@(posedge clk) disable iff (!rst_n) !gone_idle(gone_valid_q, gone_q));
+
+  // With pushes at least two cycles apart, as APB makes them, the departed
+  // list always has room, so no finished entry is held back.
+  a_gone_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (done & pending & ~departs) == '0);
 `endif
 
 endmodule

@@ -1,8 +1,12 @@
-// Descriptor queue of the product under proof, with every input free
+// Descriptor queue under proof, the product's unless QUEUE_REDUCED, with every input free
 module bb_queue_formal
   import bb_pkg::*;
 #(
+`ifdef QUEUE_REDUCED
+    localparam bb_cfg_t CFG = BB_CFG_REDUCED,
+`else
     localparam bb_cfg_t CFG = BB_CFG_PRODUCT,
+`endif
     localparam int unsigned COUNT_W = $clog2(CFG.desc_depth + 1),
     localparam int unsigned TAG_W = $clog2(2 * CFG.desc_depth)
 ) (
@@ -112,6 +116,19 @@ module bb_queue_formal
       assume (!rst_n);
     end
   end
+
+`ifdef QUEUE_PUSH_SPACED
+  // an APB write takes a setup and an access cycle
+  logic push_1q;
+
+  always_ff @(posedge clk) begin
+    push_1q <= desc_push;
+  end
+
+  always_comb begin
+    assume (!(push_1q && desc_push));
+  end
+`endif
 
 endmodule
 
