@@ -162,8 +162,10 @@ for its turn, for example when the opening vector of the next packet skips a
 descriptor whose channel was already skipped. The entry leaves at that edge
 all the same and hands its pending flags and packet id to a list of departed
 descriptors, as deep as the queue. The event issue takes the departed list
-first. A full list keeps the entry in the queue until a record frees, which
-no test has reached.
+first. A full list would keep the entry in the queue until a record frees.
+Pushes come at least two cycles apart, because an APB write takes a setup and
+an access cycle, and with that the list never fills. ``a_gone_room`` states
+it, and task ``room`` of ``dv/formal/bb_queue.sby`` proves it at both sizes.
 
 A push takes the lowest tag that no queued entry holds, so the tags in the
 queue are always distinct. With entries holding tags 0 and 2, for example,

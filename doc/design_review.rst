@@ -390,10 +390,12 @@ Runs that have not been made are said so in their row.
      - medium
      - An entry leaves as soon as both sides are done and hands its pending
        flags to a list of departed descriptors, as deep as the queue, whose
-       events are issued first. The specification now names the leave edge,
-       the order of departed descriptors' events and the list's limit, and
+       events are issued first. With pushes two cycles apart the list
+       always has room, which a proof shows. The specification now names
+       the leave edge and the order of departed descriptors' events, and
        that a miss and a skip can take effect at one edge. The model takes
        a push's fullness before the cycle, as the specification does.
      - ``top_queue_leave_skip``, ``top_deadline_edge_skip``,
-       ``top_queue_leave`` (now against the model), ``top_event_order``,
-       ``make formal`` (``queue_prove``, ``bb_queue.sby``).
+       ``top_queue_leave`` (now against the model), ``top_index_not_ready``,
+       ``top_event_order``, ``make formal`` (``queue_prove``, and
+       ``bb_queue.sby`` with its tasks ``room`` and ``room_reduced``).

@@ -324,8 +324,7 @@ finished, which is the join of its last vector or the join of the opening
 vector that skips it. If its data was finished first, it leaves at the edge
 at which the channel side skips it or drops its channel. A DEADLINE_MISS or
 PACKET_SKIPPED of the descriptor that has not yet taken effect does not keep
-it in the queue, unless the list of departed descriptors is full (see Time
-base and events).
+it in the queue (see Time base and events).
 
 A-priori input
 ~~~~~~~~~~~~~~
@@ -744,12 +743,6 @@ effect there, and LAST_EVENT then shows DEADLINE_MISS.
 For example, a descriptor whose deadline D is reached while it is queued and
 which the opening vector of the next packet skips at edge D + 1 raises its
 miss at D and its skip at D + 1, and both take effect at D + 2.
-
-The block keeps the pending events of up to four descriptors that have left
-the queue (two in the reduced build) in a list of departed descriptors.
-While that list is full, a descriptor that is finished on both sides but has
-an event still to take effect stays in the queue until there is room, and
-QUEUE_STATUS counts it.
 
 LAST_EVENT gives the code of the latest event and a packet id:
 
