@@ -268,7 +268,7 @@ formal-top:
 
 formal-queue:
 	mkdir -p $(BUILD)/formal
-	MAKEFLAGS= sby -f --prefix $(BUILD)/formal/bb_queue dv/formal/bb_queue.sby
+	MAKEFLAGS= sby -f -j 2 --prefix $(BUILD)/formal/bb_queue dv/formal/bb_queue.sby
 
 formal-qr-bank:
 	mkdir -p $(BUILD)/formal

@@ -1262,7 +1262,7 @@ task automatic run_test(input string name);
     "deadline_edge", "deadline_edge_skip", "event_order", "queue_leave", "queue_leave_skip",
     "event_edges", "prior_wrap", "prior_wait_write",
     "time_wide", "reset_held", "deadline_push",
-    "framing_same_edge", "time_wrap": fork run_spec_test(name); join
+    "framing_same_edge", "time_wrap", "index_not_ready": fork run_spec_test(name); join
     // random_<suffix>: one seed of the random test, the seed from +SEED
     default:
     if (name.len() > 7 && name.substr(0, 6) == "random_") fork test_random(); join
