@@ -924,20 +924,20 @@ endtask
 
 task automatic run_spec_test(input string name);
   case (name)
-    "deadline_edge": test_deadline_edge();
-    "deadline_edge_skip": test_deadline_edge_skip();
-    "event_order": test_event_order();
-    "queue_leave": queue_leave_runs(1'b0);
-    "queue_leave_skip": queue_leave_runs(1'b1);
-    "event_edges": test_event_edges();
-    "prior_wrap": test_prior_wrap();
-    "prior_wait_write": test_prior_wait_write();
-    "time_wide": test_time_wide();
-    "reset_held": test_reset_held();
-    "deadline_push": test_deadline_push();
-    "framing_same_edge": test_framing_same_edge();
-    "time_wrap": test_time_wrap();
-    "index_not_ready": test_index_not_ready();
+    "deadline_edge": fork test_deadline_edge(); join
+    "deadline_edge_skip": fork test_deadline_edge_skip(); join
+    "event_order": fork test_event_order(); join
+    "queue_leave": fork queue_leave_runs(1'b0); join
+    "queue_leave_skip": fork queue_leave_runs(1'b1); join
+    "event_edges": fork test_event_edges(); join
+    "prior_wrap": fork test_prior_wrap(); join
+    "prior_wait_write": fork test_prior_wait_write(); join
+    "time_wide": fork test_time_wide(); join
+    "reset_held": fork test_reset_held(); join
+    "deadline_push": fork test_deadline_push(); join
+    "framing_same_edge": fork test_framing_same_edge(); join
+    "time_wrap": fork test_time_wrap(); join
+    "index_not_ready": fork test_index_not_ready(); join
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask
