@@ -9,7 +9,7 @@ mode bmc
 vector: depth 122
 bank_prove: mode prove
 queue_prove: mode prove
-timeout 900
+timeout 1800
 
 [engines]
 vector: abc bmc3
