@@ -287,11 +287,13 @@ Runs that have not been made are said so in their row.
        datapath cut. Bank claims and reads and the queue are proved
        unbounded. At the reduced build's L of 102 the vector path is proved
        to depth 122, which covers a whole reduced packet but not the about
-       136 that one with its descriptor pushed over APB needs, and the QR
-       write rules of the banks run in simulation only. Both are listed as
-       known issues.
-     - ``make formal`` (``vector``, ``bank_prove``, ``queue_prove`` and the
-       output unit's tasks); every top-level test.
+       136 that one with its descriptor pushed over APB needs, which is
+       listed as a known issue. The QR write rules of the banks are proved
+       unbounded in two steps, the QR alone and then the reduced top with
+       the QR replaced by what was proved of it.
+     - ``make formal`` (``vector``, ``bank_prove``, ``queue_prove``,
+       ``qr_prove``, ``qr_count``, ``fill_prove`` and the output unit's
+       tasks); every top-level test.
    * - C12
      - The corner cases of the requirements (rank-deficient and zero-column
        channels, full-scale inputs, exact ties, a 4x2 packet followed by a
