@@ -97,11 +97,12 @@ Ports
      - received vectors, TUSER 33 bits, TLAST
    * - ``s_axis_prior_*``
      - in
-     - 320
-     - a-priori LLRs, TUSER 24 bits, TLAST ignored
+     - 384
+     - a-priori LLRs in the slot layout of the output (see Output), TUSER
+       24 bits, TLAST ignored
    * - ``m_axis_llr_*``
      - out
-     - 320
+     - 384
      - LLRs, TUSER 104 bits, TLAST
 
 Each AXI4-Stream port has ``tvalid``, ``tready``, ``tdata``, ``tuser`` and
@@ -228,16 +229,20 @@ staging registers and pushes into a four-entry queue.
      - streams, 1 to 4
    * - modulation of stream j
      - 3 each
-     - 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM, 4 1024-QAM
+     - 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM, 4 1024-QAM, 5 4096-QAM
    * - g
      - 16
-     - noise scale 1/sigma, unsigned with 8 fraction bits (UQ8.8)
+     - mantissa of the noise scale 1/sigma, unsigned with 8 fraction bits
+       (UQ8.8)
+   * - g exponent
+     - 3
+     - the noise scale is g * 2^e, e = 0 to 7
    * - deadline
      - 64
      - time base value by which the packet's channel must be ready
 
 A push with N_sc of 0 or over 4096, N_sym of 0, N_s of 0 or over 4, or a
-modulation code over 4 for any of the N_s streams is ignored and raises
+modulation code over 5 for any of the N_s streams is ignored and raises
 DESC_INVALID. A push while the queue holds four descriptors is ignored and
 raises QUEUE_OVERFLOW. A push that is invalid and finds the queue full raises
 both events. A descriptor leaves the queue when both its channel
@@ -374,11 +379,12 @@ is detected with channel 7.
 Output
 ------
 
-A data beat carries 40 LLRs of 8 bits each. Slot s sits in TDATA bits
+A data beat carries 48 LLRs of 8 bits each. Slot s sits in TDATA bits
 ``8s+7:8s``. Stream u, in user order (the column index of the channel input),
-owns slots 10u to 10u+9, and its bit b (b = 0 to 2m-1 for a 2^(2m)-QAM
-stream) is in slot 10u + b. Unused slots, and every slot of a stream u >= N_s,
-are zero.
+owns slots 12u to 12u+11 at every modulation, and its bit b (b = 0 to 2m-1
+for a 2^(2m)-QAM stream) is in slot 12u + b. Unused slots, and every slot of
+a stream u >= N_s, are zero. An ``s_axis_prior`` beat has the same layout,
+and its slots that no bit of a present stream owns are ignored.
 
 An LLR is a two's-complement number from -127 to +127. A positive LLR favours
 bit value 0. One LLR unit is 2^-llr_shift of the metric unit below; with the
@@ -389,7 +395,8 @@ label the in-phase value and the next m bits the quadrature value. On one axis
 the points are the odd integers s from -(2^m - 1) to 2^m - 1. With index
 p = (s + 2^m - 1) / 2, the label is the Gray code p XOR (p >> 1), and its most
 significant of the m bits is the first bit. For 16-QAM, I bits b0 b1 are 00,
-01, 11, 10 for s = -3, -1, +1, +3.
+01, 11, 10 for s = -3, -1, +1, +3. 4096-QAM has m = 6: its I bits b0..b5 are
+000000 for s = -63, 000001 for s = -61 and 100000 for s = +63.
 
 TUSER gives the vector's subcarrier, symbol, packet id, flags, and the
 timestamp: the value of the time base in the vector's input cycle (see Input
@@ -485,11 +492,13 @@ Scaling
 For user column j with modulation code m_j::
 
     gc_j  = (g * NORM[m_j] + 2^15) >> 16                  unsigned 16 bits
-    a_ij  = sat16(round(h_ij * gc_j, 15))                 per real part, 8 fraction bits
+    a_ij  = sat20(round(h_ij * gc_j, 13 - e))             per real part, 10 fraction bits
 
-NORM is 46341, 20724, 10112, 5026 and 2510 for QPSK, 16, 64, 256 and
-1024-QAM (round(2^16 / sqrt(Es))). The column is thereby in noise-normalized
-units with odd-integer constellation points.
+with g the descriptor's mantissa and e its exponent. NORM is 46341, 20724,
+10112, 5026, 2510 and 1254 for QPSK, 16, 64, 256, 1024 and 4096-QAM
+(round(2^16 / sqrt(Es))). The column is thereby in noise-normalized units with
+odd-integer constellation points. The exponent only moves the rounding point,
+so no product is wider than 16 x 16 bits.
 
 Column order
 ~~~~~~~~~~~~
@@ -503,10 +512,10 @@ sorted position k. For k >= N_s, ``perm[k] = k``. Sorted position N_s - 1
 CORDIC QR
 ~~~~~~~~~
 
-The working matrix W has 4 rows and 8 complex columns of 24-bit signed
+The working matrix W has 4 rows and 8 complex columns of 28-bit signed
 integers. It carries four guard bits below the output words::
 
-    W[i][k]   = a[i][perm[k]] * 2^4      k < N_s   (12 fraction bits)
+    W[i][k]   = a[i][perm[k]] * 2^4      k < N_s   (14 fraction bits)
     W[i][k]   = 0                        N_s <= k < 4
     W[i][4+l] = 2^20 if i = l, else 0    (20 fraction bits)
 
@@ -534,7 +543,7 @@ A CORDIC vectoring on (x, y) with 16 iterations, and the rotation of a pair
     corr(z) = (z * 39797) >> 16
 
 Both right-hand sides of an iteration use the values from before it. Shifts
-are arithmetic. No value leaves the 24-bit range for any 16-bit input.
+are arithmetic. No value leaves the 28-bit range for any 20-bit input.
 
 For each column k = 0, 1, 2, 3 in turn:
 
@@ -553,9 +562,10 @@ stays unitary and no angle is undefined.
 
 The row written for the subcarrier, for k, j < N_s (all other entries zero):
 
-* ``r_diag[k] = sat16(round(Re W[k][k], 4))``, never negative;
+* ``r_diag[k] = sat20(round(Re W[k][k], 4))``, never negative, 10 fraction
+  bits;
 * ``r_off`` for (j, k), j < k, in the order (0,1) (0,2) (0,3) (1,2) (1,3)
-  (2,3): ``sat16(round(W[j][k], 4))`` per part;
+  (2,3): ``sat20(round(W[j][k], 4))`` per part;
 * ``qh[k][i] = sat16(round(W[k][4+i], 6))`` per part, 14 fraction bits;
 * ``perm``, the sorted modulation ``mods[k] = m_perm[k]``, and
   ``zero_diag[k] = (r_diag[k] = 0)``.
@@ -567,7 +577,7 @@ For a vector y of a ready packet, per sorted stream k < N_s::
 
     z_k   = sum over i of qh[k][i] * y_i          exact complex products
     t_k   = sat16(round(z_k, 15))                 per part, 14 fraction bits
-    yt_k  = sat18(round(t_k * g, 14))             per part, 8 fraction bits
+    yt_k  = sat22(round(t_k * g, 12 - e))         per part, 10 fraction bits
 
 and yt_k = 0 for k >= N_s. A not-ready or index-error vector uses a row of
 zeros.
@@ -590,7 +600,7 @@ rho = 8 - t, so the search starts with the quadrature part of sorted stream 3.
 With N_s < 4, the stages of rows 2 N_s to 7 pass every survivor through
 unchanged. A survivor holds a channel metric c, an a-priori metric a (both
 unsigned 20 bits, 4 fraction bits), a residual b[rho] for every row below
-(18 bits, 8 fraction bits) and its symbol choices. The root is one survivor
+(22 bits, 10 fraction bits) and its symbol choices. The root is one survivor
 with c = a = 0 and b = yt.
 
 At a stage for row rho of stream k with r = r_diag[k] and 2^m points per
@@ -600,10 +610,14 @@ axis:
    children are the min(2^m, W_se) points nearest to b[rho] / r, nearest
    first.
    Equal distances put the lower point first. With r = 0 (``zero_diag[k]``)
-   each parent has exactly one child, s = +1.
+   each parent has exactly one child, s = +1. Without a-priori data these
+   children hold every child that can be among the K smallest keys. With
+   a-priori data at 1024-QAM and 4096-QAM (32 and 64 points per axis, more
+   than W_se) a point outside a parent's W_se nearest can have a smaller key,
+   and it is not considered.
 2. Metrics, with e = b[rho] - r s exact::
 
-       q  = min(|e|, 65535)
+       q  = min(|e| >> 2, 65535)
        dc = (q * q) >> 12
        l2:          c' = usat20(c + dc)
        l-infinity:  c' = max(c, dc)
@@ -623,7 +637,7 @@ axis:
        a = 0 (in-phase):   b[2j] -= Re r_jk * s,   b[2j+1] -= Im r_jk * s
        a = 1 (quadrature): b[2j] += Im r_jk * s,   b[2j+1] -= Re r_jk * s
 
-   each result sat18.
+   each result sat22.
 
 LLRs
 ~~~~
@@ -783,8 +797,8 @@ write takes effect at the end of the access cycle, as before.
      - ID
      - RO
      - [31:16] block code 0x424D. [15:8] major and [7:0] minor version of
-       the release, 1 and 0 for release 1.0, so the register reads
-       0x424D_0100
+       the release, 2 and 0 for release 2.0, so the register reads
+       0x424D_0200
    * - 0x004
      - CTRL
      - RW
@@ -843,7 +857,8 @@ write takes effect at the end of the access cycle, as before.
    * - 0x050
      - DESC_G
      - RW
-     - [15:0] g, UQ8.8
+     - [15:0] g, mantissa of the noise scale, UQ8.8. [18:16] e, its
+       exponent
    * - 0x054
      - DESC_DEADLINE_LO
      - RW

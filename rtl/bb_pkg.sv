@@ -19,7 +19,7 @@ package bb_pkg;
     window:        16,
     levels:        8,
     antennas:      4,
-    max_bits_axis: 5,
+    max_bits_axis: 6,
     subcarriers:   4096,
     skid_depth:    64,
     desc_depth:    4,
@@ -35,7 +35,7 @@ package bb_pkg;
     window:        2,
     levels:        8,
     antennas:      4,
-    max_bits_axis: 5,
+    max_bits_axis: 6,
     subcarriers:   16,
     skid_depth:    4,
     desc_depth:    2,
@@ -44,10 +44,13 @@ package bb_pkg;
 
   // word widths
   localparam int unsigned BB_SAMPLE_W = 16;  // input I or Q, Q1.15
-  localparam int unsigned BB_G_W      = 16;  // noise scale g, UQ8.8
-  localparam int unsigned BB_R_W      = 16;  // R entries, 8 fraction bits
+  localparam int unsigned BB_G_W      = 16;  // noise scale mantissa, UQ8.8
+  localparam int unsigned BB_G_EXP_W  = 3;   // noise scale exponent, g = mantissa * 2^exponent
+  localparam int unsigned BB_A_W      = 20;  // scaled channel columns
+  localparam int unsigned BB_R_W      = 20;  // R entries
+  localparam int unsigned BB_R_FRAC   = 10;  // fraction bits of scaled columns, R, y~ and residuals
   localparam int unsigned BB_QH_W     = 16;  // Q^H entries, 14 fraction bits
-  localparam int unsigned BB_RES_W    = 18;  // y~ and residuals, 8 fraction bits
+  localparam int unsigned BB_RES_W    = 22;  // y~ and residuals
   localparam int unsigned BB_METRIC_W = 20;  // metric parts, 4 fraction bits
   localparam int unsigned BB_LLR_W    = 8;
   localparam int unsigned BB_SC_W     = 12;  // subcarrier index
@@ -60,18 +63,22 @@ package bb_pkg;
   localparam int unsigned BB_STREAMS  = 4;
   localparam int unsigned BB_ANTENNAS = 4;
   localparam int unsigned BB_ROWS     = 8;   // real tree rows, 2 per stream
-  localparam int unsigned BB_SLOTS    = 40;  // LLR slots per vector
-  localparam int unsigned BB_SLOTS_PER_STREAM = 10;
-  localparam int unsigned BB_LLR_BITS = BB_SLOTS * BB_LLR_W;  // 320
-  localparam int unsigned BB_LEVEL_PRIOR_W = 5 * BB_LLR_W;    // 40 raw bits per level
-  localparam int unsigned BB_PAM_IDX_W = 5;  // PAM point index 0..31
   localparam int unsigned BB_OFFDIAG  = 6;
   localparam int unsigned BB_K_MAX    = 16;  // largest K of any build
   localparam int unsigned BB_PARENT_W = $clog2(BB_K_MAX);
 
+  // widths that follow from the bits per axis
+  localparam int unsigned BB_BITS_AXIS        = BB_CFG_PRODUCT.max_bits_axis;
+  localparam int unsigned BB_PAM_IDX_W        = BB_BITS_AXIS;       // PAM point index
+  localparam int unsigned BB_PAM_POINTS       = 1 << BB_BITS_AXIS;  // points per axis
+  localparam int unsigned BB_SLOTS_PER_STREAM = 2 * BB_BITS_AXIS;
+  localparam int unsigned BB_SLOTS            = BB_STREAMS * BB_SLOTS_PER_STREAM;
+  localparam int unsigned BB_LLR_BITS         = BB_SLOTS * BB_LLR_W;
+  localparam int unsigned BB_LEVEL_PRIOR_W    = BB_BITS_AXIS * BB_LLR_W;  // raw a-priori bits per level
+
   // CORDIC QR
   localparam int unsigned BB_CORDIC_ITER = 16;
-  localparam int unsigned BB_CORDIC_W    = 24;
+  localparam int unsigned BB_CORDIC_W    = 28;
   localparam int unsigned BB_CORDIC_GUARD = 4;   // fraction bits below the output words
   localparam int unsigned BB_CORDIC_KINV = 39797;  // round(2^16 / K16)
 
@@ -81,6 +88,7 @@ package bb_pkg;
   localparam logic [15:0] BB_NORM_QAM64   = 16'd10112;
   localparam logic [15:0] BB_NORM_QAM256  = 16'd5026;
   localparam logic [15:0] BB_NORM_QAM1024 = 16'd2510;
+  localparam logic [15:0] BB_NORM_QAM4096 = 16'd1254;
 
   // latency budget, cycles
   localparam int unsigned BB_SLICE_LAT  = 1;  // port transfer to join
@@ -130,8 +138,12 @@ package bb_pkg;
     BB_QAM16   = 3'd1,
     BB_QAM64   = 3'd2,
     BB_QAM256  = 3'd3,
-    BB_QAM1024 = 3'd4
+    BB_QAM1024 = 3'd4,
+    BB_QAM4096 = 3'd5
   } bb_mod_e;
+
+  // codes above this one are refused at the descriptor push
+  localparam logic [BB_MOD_W-1:0] BB_MOD_MAX = BB_QAM4096;
 
   // complex sample, re in the low half
   typedef struct packed {
@@ -159,6 +171,7 @@ package bb_pkg;
   // packet descriptor
   typedef struct packed {
     logic [BB_TIME_W-1:0]                deadline;
+    logic [BB_G_EXP_W-1:0]               g_exp;
     logic [BB_G_W-1:0]                   g;
     logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods;      // user stream order
     logic [2:0]                          n_streams; // 1..4
@@ -229,11 +242,12 @@ package bb_pkg;
     logic [2:0]                          n_streams;
     logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods;
     logic [BB_G_W-1:0]                   g;
+    logic [BB_G_EXP_W-1:0]               g_exp;
     logic                                bank;
     logic [BB_SC_W-1:0]                  addr;
   } bb_qr_req_t;
 
-  // one channel-memory row, 792 bits
+  // one channel-memory row
   typedef struct packed {
     logic [BB_STREAMS-1:0]               zero_diag;
     logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods;       // sorted order
@@ -260,6 +274,7 @@ package bb_pkg;
     bb_settings_t           settings;
     logic [2:0]             n_streams;
     logic [BB_G_W-1:0]      g;
+    logic [BB_G_EXP_W-1:0]  g_exp;
     logic                   bank;
     logic                   read_en;    // bank READY or ACTIVE and index in range
     logic                   lane;
@@ -345,7 +360,8 @@ package bb_pkg;
       BB_QAM16:   return 3'd2;
       BB_QAM64:   return 3'd3;
       BB_QAM256:  return 3'd4;
-      default:    return 3'd5;
+      BB_QAM1024: return 3'd5;
+      default:    return 3'd6;
     endcase
   endfunction
 
@@ -355,7 +371,8 @@ package bb_pkg;
       BB_QAM16:   return BB_NORM_QAM16;
       BB_QAM64:   return BB_NORM_QAM64;
       BB_QAM256:  return BB_NORM_QAM256;
-      default:    return BB_NORM_QAM1024;
+      BB_QAM1024: return BB_NORM_QAM1024;
+      default:    return BB_NORM_QAM4096;
     endcase
   endfunction
 
