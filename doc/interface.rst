@@ -491,14 +491,16 @@ Scaling
 
 For user column j with modulation code m_j::
 
-    gc_j  = (g * NORM[m_j] + 2^15) >> 16                  unsigned 16 bits
-    a_ij  = sat20(round(h_ij * gc_j, 13 - e))             per real part, 10 fraction bits
+    gc_j  = (g * NORM[m_j] + 2^(15 - s_j)) >> (16 - s_j)  unsigned 16 bits
+    a_ij  = sat20(round(h_ij * gc_j, 13 + s_j - e))       per real part, 10 fraction bits
 
 with g the descriptor's mantissa and e its exponent. NORM is 46341, 20724,
 10112, 5026, 2510 and 1254 for QPSK, 16, 64, 256, 1024 and 4096-QAM
 (round(2^16 / sqrt(Es))). The column is thereby in noise-normalized units with
-odd-integer constellation points. The exponent only moves the rounding point,
-so no product is wider than 16 x 16 bits.
+odd-integer constellation points. s_j is 5 for 4096-QAM and 0 otherwise, so
+gc_j keeps five more bits where NORM is small (it stays below 2^16). The
+exponent and s_j only move the rounding point, so no product is wider than
+16 x 16 bits.
 
 Column order
 ~~~~~~~~~~~~
