@@ -581,6 +581,7 @@ For a vector y of a ready packet, per sorted stream k < N_s::
     t_k   = sat16(round(z_k, 15))                 per part, 14 fraction bits
     yt_k  = sat22(round(t_k * g, 12 - e))         per part, 10 fraction bits
 
+with g and e the mantissa and exponent of the noise scale, as in Scaling,
 and yt_k = 0 for k >= N_s. A not-ready or index-error vector uses a row of
 zeros.
 
@@ -614,8 +615,9 @@ axis:
    Equal distances put the lower point first. With r = 0 (``zero_diag[k]``)
    each parent has exactly one child, s = +1. Without a-priori data these
    children hold every child that can be among the K smallest keys. With
-   a-priori data at 1024-QAM and 4096-QAM (32 and 64 points per axis, more
-   than W_se) a point outside a parent's W_se nearest can have a smaller key,
+   a-priori data, on an axis with more points than W_se (1024-QAM and
+   4096-QAM in the product, every modulation above QPSK in the reduced
+   build) a point outside a parent's W_se nearest can have a smaller key,
    and it is not considered.
 2. Metrics, with e = b[rho] - r s exact::
 
@@ -629,7 +631,7 @@ axis:
    pi(s) is the sum of |La_i| over the axis' bits i whose label bit
    disagrees with La_i: bit 1 with La_i > 0, or bit 0 with La_i < 0.
    La_i is the a-priori LLR of that bit (zero for a vector without a-priori
-   data).
+   data). An a-priori LLR of -128 counts with magnitude 128.
 3. Selection. The candidates are listed by parent position, then child rank.
    The new list is the K candidates with the smallest key, sorted by key,
    equal keys in list order. Fewer than K candidates give a shorter list.
