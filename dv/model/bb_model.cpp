@@ -71,9 +71,17 @@ int64_t round_shift(int64_t value, unsigned shift) {
 int64_t abs64(int64_t value) { return value < 0 ? -value : value; }
 
 constexpr unsigned kCordicIter = 16;
-constexpr unsigned kCordicWidth = 24;
-constexpr int kGuard = 4;
 constexpr int64_t kCordicKinv = 39797;
+
+// rounding shifts that follow from the formats
+constexpr unsigned kScaleShift = kSampleFrac + kGFrac - kAFrac;     // less the g exponent
+constexpr unsigned kRotateShift = kTFrac + kGFrac - kAFrac;         // less the g exponent
+constexpr unsigned kQhShift = kIdentityFrac - kQhFrac;
+constexpr unsigned kTShift = kSampleFrac + kQhFrac - kTFrac;
+constexpr unsigned kQShift = kAFrac - kQFrac;
+constexpr unsigned kDcShift = 2 * kQFrac - kMetricFrac;
+static_assert(kScaleShift > (1u << kGExpWidth) - 1, "scaling shift must stay positive");
+static_assert(kRotateShift > (1u << kGExpWidth) - 1, "rotation shift must stay positive");
 
 uint64_t g_cordic_overflows = 0;
 
@@ -165,24 +173,13 @@ unsigned gray_bit(unsigned index, unsigned m, unsigned bit) {
 uint64_t cordic_overflows() { return g_cordic_overflows; }
 void clear_cordic_overflows() { g_cordic_overflows = 0; }
 
-unsigned bits_per_axis(unsigned mod) {
-  switch (mod) {
-    case 0: return 1;
-    case 1: return 2;
-    case 2: return 3;
-    case 3: return 4;
-    default: return 5;
-  }
-}
+// Codes 6 and 7 never pass the descriptor push. A unit bench can still
+// drive them, and they act as 4096-QAM, as in the design's decoder.
+unsigned bits_per_axis(unsigned mod) { return std::min(mod, kModMax) + 1; }
 
 unsigned qam_norm(unsigned mod) {
-  switch (mod) {
-    case 0: return 46341;
-    case 1: return 20724;
-    case 2: return 10112;
-    case 3: return 5026;
-    default: return 2510;
-  }
+  static const unsigned norm[kModMax + 1] = {46341, 20724, 10112, 5026, 2510, 1254};
+  return norm[std::min(mod, kModMax)];
 }
 
 Settings settings_from_register(uint32_t value) {
@@ -210,9 +207,10 @@ ChanRow qr(const QrReq& req) {
   int64_t a_im[kStreams][kStreams] = {};
   for (unsigned j = 0; j < n; ++j) {
     int64_t gc = (int64_t{req.g} * qam_norm(req.mods[j]) + (1 << 15)) >> 16;
+    unsigned shift = kScaleShift - req.g_exp;
     for (int i = 0; i < kStreams; ++i) {
-      a_re[j][i] = sat(round_shift(req.h_re[j][i] * gc, 15), 16);
-      a_im[j][i] = sat(round_shift(req.h_im[j][i] * gc, 15), 16);
+      a_re[j][i] = sat(round_shift(req.h_re[j][i] * gc, shift), kAWidth);
+      a_im[j][i] = sat(round_shift(req.h_im[j][i] * gc, shift), kAWidth);
     }
   }
 
@@ -228,10 +226,10 @@ ChanRow qr(const QrReq& req) {
   int64_t w_im[kStreams][8] = {};
   for (int i = 0; i < kStreams; ++i) {
     for (unsigned k = 0; k < n; ++k) {
-      w_re[i][k] = a_re[perm[k]][i] << kGuard;
-      w_im[i][k] = a_im[perm[k]][i] << kGuard;
+      w_re[i][k] = a_re[perm[k]][i] * (1 << kCordicGuard);
+      w_im[i][k] = a_im[perm[k]][i] * (1 << kCordicGuard);
     }
-    w_re[i][4 + i] = 1 << (16 + kGuard);
+    w_re[i][4 + i] = int64_t{1} << kIdentityFrac;
   }
 
   struct Pair {
@@ -268,17 +266,17 @@ ChanRow qr(const QrReq& req) {
   ChanRow row;
   for (int k = 0; k < kStreams; ++k) row.perm[k] = perm[k];
   for (unsigned k = 0; k < n; ++k) {
-    row.r_diag[k] = static_cast<int>(sat(round_shift(w_re[k][k], kGuard), 16));
+    row.r_diag[k] = static_cast<int>(sat(round_shift(w_re[k][k], kCordicGuard), kRWidth));
     row.zero_diag[k] = row.r_diag[k] == 0;
     row.mods[k] = req.mods[perm[k]];
     for (int i = 0; i < kStreams; ++i) {
-      row.qh_re[k][i] = static_cast<int>(sat(round_shift(w_re[k][4 + i], 2 + kGuard), 16));
-      row.qh_im[k][i] = static_cast<int>(sat(round_shift(w_im[k][4 + i], 2 + kGuard), 16));
+      row.qh_re[k][i] = static_cast<int>(sat(round_shift(w_re[k][4 + i], kQhShift), kQhWidth));
+      row.qh_im[k][i] = static_cast<int>(sat(round_shift(w_im[k][4 + i], kQhShift), kQhWidth));
     }
     for (unsigned j = 0; j < k; ++j) {
       int index = off_index(j, k);
-      row.off_re[index] = static_cast<int>(sat(round_shift(w_re[j][k], kGuard), 16));
-      row.off_im[index] = static_cast<int>(sat(round_shift(w_im[j][k], kGuard), 16));
+      row.off_re[index] = static_cast<int>(sat(round_shift(w_re[j][k], kCordicGuard), kRWidth));
+      row.off_im[index] = static_cast<int>(sat(round_shift(w_im[j][k], kCordicGuard), kRWidth));
     }
   }
   return row;
@@ -297,10 +295,11 @@ LaneReq rotate(const Vec& vec, const ChanRow& row_in) {
       z_re += int64_t{row.qh_re[k][i]} * vec.y_re[i] - int64_t{row.qh_im[k][i]} * vec.y_im[i];
       z_im += int64_t{row.qh_re[k][i]} * vec.y_im[i] + int64_t{row.qh_im[k][i]} * vec.y_re[i];
     }
-    int64_t t_re = sat(round_shift(z_re, 15), 16);
-    int64_t t_im = sat(round_shift(z_im, 15), 16);
-    req.ytil[2 * k] = static_cast<int>(sat(round_shift(t_re * vec.g, 14), 18));
-    req.ytil[2 * k + 1] = static_cast<int>(sat(round_shift(t_im * vec.g, 14), 18));
+    int64_t t_re = sat(round_shift(z_re, kTShift), kTWidth);
+    int64_t t_im = sat(round_shift(z_im, kTShift), kTWidth);
+    unsigned shift = kRotateShift - vec.g_exp;
+    req.ytil[2 * k] = static_cast<int>(sat(round_shift(t_re * vec.g, shift), kResWidth));
+    req.ytil[2 * k + 1] = static_cast<int>(sat(round_shift(t_im * vec.g, shift), kResWidth));
   }
 
   for (int k = 0; k < kStreams; ++k) {
@@ -311,7 +310,7 @@ LaneReq rotate(const Vec& vec, const ChanRow& row_in) {
     unsigned m = bits_per_axis(row.mods[k]);
     for (int axis = 0; axis < 2; ++axis)
       for (unsigned i = 0; i < m; ++i)
-        req.level_prior[2 * k + axis][i] = vec.prior[10 * row.perm[k] + axis * m + i];
+        req.level_prior[2 * k + axis][i] = vec.prior[kSlotsPerStream * row.perm[k] + axis * m + i];
   }
   for (int n_off = 0; n_off < kOffDiag; ++n_off) {
     req.off_re[n_off] = row.off_re[n_off];
@@ -343,7 +342,7 @@ struct Candidate {
   int64_t key;
 };
 
-int64_t key_of(const Survivor& survivor) { return usat(survivor.c + survivor.a, 20); }
+int64_t key_of(const Survivor& survivor) { return usat(survivor.c + survivor.a, kMetricWidth); }
 
 void record_stage(StageList& record, size_t count) {
   record.count = static_cast<int>(count);
@@ -405,9 +404,9 @@ LaneRsp lane(const LaneReq& req, LaneTrace* trace, const Tree& tree) {
       }
       for (int64_t s : symbols) {
         int64_t e = b - r * s;
-        int64_t q = std::min<int64_t>(abs64(e), 65535);
-        int64_t dc = (q * q) >> 12;
-        int64_t c = settings.linf ? std::max(parent.c, dc) : usat(parent.c + dc, 20);
+        int64_t q = std::min<int64_t>(abs64(e) >> kQShift, kQMax);
+        int64_t dc = (q * q) >> kDcShift;
+        int64_t c = settings.linf ? std::max(parent.c, dc) : usat(parent.c + dc, kMetricWidth);
         int64_t pi = 0;
         if (!zero) {
           unsigned index = static_cast<unsigned>((s + points - 1) / 2);
@@ -417,8 +416,8 @@ LaneRsp lane(const LaneReq& req, LaneTrace* trace, const Tree& tree) {
             if ((bit == 1 && la > 0) || (bit == 0 && la < 0)) pi += abs64(la);
           }
         }
-        int64_t a = usat(parent.a + (pi << settings.apriori_scale), 20);
-        candidates.push_back({static_cast<int>(p), s, a, c, usat(c + a, 20)});
+        int64_t a = usat(parent.a + (pi << settings.apriori_scale), kMetricWidth);
+        candidates.push_back({static_cast<int>(p), s, a, c, usat(c + a, kMetricWidth)});
       }
     }
 
@@ -439,11 +438,11 @@ LaneRsp lane(const LaneReq& req, LaneTrace* trace, const Tree& tree) {
         int index = off_index(j, k);
         int64_t re = req.off_re[index], im = req.off_im[index];
         if (axis == 0) {
-          survivor.b[2 * j] = sat(survivor.b[2 * j] - re * s, 18);
-          survivor.b[2 * j + 1] = sat(survivor.b[2 * j + 1] - im * s, 18);
+          survivor.b[2 * j] = sat(survivor.b[2 * j] - re * s, kResWidth);
+          survivor.b[2 * j + 1] = sat(survivor.b[2 * j + 1] - im * s, kResWidth);
         } else {
-          survivor.b[2 * j] = sat(survivor.b[2 * j] + im * s, 18);
-          survivor.b[2 * j + 1] = sat(survivor.b[2 * j + 1] - re * s, 18);
+          survivor.b[2 * j] = sat(survivor.b[2 * j] + im * s, kResWidth);
+          survivor.b[2 * j + 1] = sat(survivor.b[2 * j + 1] - re * s, kResWidth);
         }
       }
       next.push_back(survivor);
@@ -483,7 +482,7 @@ LaneRsp lane(const LaneReq& req, LaneTrace* trace, const Tree& tree) {
         }
       }
       int64_t llr = own ? -mag : mag;
-      unsigned slot = 10 * req.perm[k] + bit;
+      unsigned slot = kSlotsPerStream * req.perm[k] + bit;
       if (settings.extrinsic) llr = std::min<int64_t>(127, std::max<int64_t>(-127, llr - req.prior[slot]));
       if (slot < static_cast<unsigned>(kSlots)) rsp.llr[slot] = static_cast<int8_t>(llr);
     }
@@ -518,134 +517,161 @@ void pack_settings(Bits& bits, unsigned offset, const Settings& settings) {
 }
 
 void unpack_llrs(const Bits& bits, unsigned offset, int8_t* llr) {
-  for (int s = 0; s < kSlots; ++s) llr[s] = static_cast<int8_t>(bits.get_signed(offset + 8 * s, 8));
+  for (int s = 0; s < kSlots; ++s)
+    llr[s] = static_cast<int8_t>(bits.get_signed(offset + kLlrWidth * s, kLlrWidth));
 }
 
 void pack_llrs(Bits& bits, unsigned offset, const int8_t* llr) {
-  for (int s = 0; s < kSlots; ++s) put_signed(bits, offset + 8 * s, 8, llr[s]);
+  for (int s = 0; s < kSlots; ++s) put_signed(bits, offset + kLlrWidth * s, kLlrWidth, llr[s]);
 }
 
-// chan row fields, offsets inside a row
+// complex entry, re in the low half
+void unpack_cplx(const Bits& bits, unsigned offset, unsigned width, int& re, int& im) {
+  re = static_cast<int>(bits.get_signed(offset, width));
+  im = static_cast<int>(bits.get_signed(offset + width, width));
+}
+
+void pack_cplx(Bits& bits, unsigned offset, unsigned width, int re, int im) {
+  put_signed(bits, offset, width, re);
+  put_signed(bits, offset + width, width, im);
+}
+
+// Field offsets, lowest field first. Each follows from the one below, in the
+// reverse order of the declarations in bb_pkg.
+
+// bb_qr_req_t
+constexpr unsigned kQrAddr = 0;
+constexpr unsigned kQrBank = kQrAddr + kScWidth;
+constexpr unsigned kQrGExp = kQrBank + 1;
+constexpr unsigned kQrG = kQrGExp + kGExpWidth;
+constexpr unsigned kQrMods = kQrG + kGWidth;
+constexpr unsigned kQrStreams = kQrMods + kStreams * kModWidth;
+constexpr unsigned kQrH = kQrStreams + kStreamsWidth;
+static_assert(kQrH + kStreams * kStreams * kCplxWidth == kQrReqBits, "bb_qr_req_t");
+
+// bb_chan_row_t
 constexpr unsigned kRowDiag = 0;
-constexpr unsigned kRowOff = 64;
-constexpr unsigned kRowQh = 256;
-constexpr unsigned kRowPerm = 768;
-constexpr unsigned kRowMods = 776;
-constexpr unsigned kRowZero = 788;
+constexpr unsigned kRowOff = kRowDiag + kStreams * kRWidth;
+constexpr unsigned kRowQh = kRowOff + kOffDiag * 2 * kRWidth;
+constexpr unsigned kRowPerm = kRowQh + kStreams * kStreams * 2 * kQhWidth;
+constexpr unsigned kRowMods = kRowPerm + kStreams * kPermWidth;
+constexpr unsigned kRowZero = kRowMods + kStreams * kModWidth;
+static_assert(kRowZero + kStreams == kRowBits, "bb_chan_row_t");
 
-// lane request fields
-constexpr unsigned kReqMeta = 0;
-constexpr unsigned kReqSettings = 41;
-constexpr unsigned kReqPrior = 57;
-constexpr unsigned kReqLevelPrior = 377;
-constexpr unsigned kReqStreams = 697;
-constexpr unsigned kReqPerm = 700;
-constexpr unsigned kReqZero = 708;
-constexpr unsigned kReqMods = 712;
-constexpr unsigned kReqOff = 724;
-constexpr unsigned kReqDiag = 916;
-constexpr unsigned kReqYtil = 980;
-
-// vector fields
+// bb_vec_t
 constexpr unsigned kVecLane = 0;
-constexpr unsigned kVecReadEn = 1;
-constexpr unsigned kVecBank = 2;
-constexpr unsigned kVecG = 3;
-constexpr unsigned kVecStreams = 19;
-constexpr unsigned kVecSettings = 22;
-constexpr unsigned kVecMeta = 38;
-constexpr unsigned kVecPrior = 79;
-constexpr unsigned kVecY = 399;
+constexpr unsigned kVecReadEn = kVecLane + 1;
+constexpr unsigned kVecBank = kVecReadEn + 1;
+constexpr unsigned kVecGExp = kVecBank + 1;
+constexpr unsigned kVecG = kVecGExp + kGExpWidth;
+constexpr unsigned kVecStreams = kVecG + kGWidth;
+constexpr unsigned kVecSettings = kVecStreams + kStreamsWidth;
+constexpr unsigned kVecMeta = kVecSettings + kSettingsBits;
+constexpr unsigned kVecPrior = kVecMeta + kMetaBits;
+constexpr unsigned kVecY = kVecPrior + kLlrBits;
+static_assert(kVecY + kStreams * kCplxWidth == kVecBits, "bb_vec_t");
+
+// bb_lane_req_t
+constexpr unsigned kReqMeta = 0;
+constexpr unsigned kReqSettings = kReqMeta + kMetaBits;
+constexpr unsigned kReqPrior = kReqSettings + kSettingsBits;
+constexpr unsigned kReqLevelPrior = kReqPrior + kLlrBits;
+constexpr unsigned kReqStreams = kReqLevelPrior + kRows * kLevelPriorBits;
+constexpr unsigned kReqPerm = kReqStreams + kStreamsWidth;
+constexpr unsigned kReqZero = kReqPerm + kStreams * kPermWidth;
+constexpr unsigned kReqMods = kReqZero + kStreams;
+constexpr unsigned kReqOff = kReqMods + kStreams * kModWidth;
+constexpr unsigned kReqDiag = kReqOff + kOffDiag * 2 * kRWidth;
+constexpr unsigned kReqYtil = kReqDiag + kStreams * kRWidth;
+static_assert(kReqYtil + kRows * kResWidth == kLaneReqBits, "bb_lane_req_t");
+
+// bb_desc_t
+constexpr unsigned kDescPkt = 0;
+constexpr unsigned kDescNsc = kDescPkt + kPktWidth;
+constexpr unsigned kDescNsym = kDescNsc + kNscWidth;
+constexpr unsigned kDescStreams = kDescNsym + kNsymWidth;
+constexpr unsigned kDescMods = kDescStreams + kStreamsWidth;
+constexpr unsigned kDescG = kDescMods + kStreams * kModWidth;
+constexpr unsigned kDescGExp = kDescG + kGWidth;
+constexpr unsigned kDescDeadline = kDescGExp + kGExpWidth;
+static_assert(kDescDeadline + kTimeWidth == kDescBits, "bb_desc_t");
 
 }  // namespace
 
 Meta unpack_meta(const Bits& bits, unsigned offset) {
   Meta meta;
-  meta.subcarrier = static_cast<unsigned>(bits.get(offset, 12));
-  meta.symbol = static_cast<unsigned>(bits.get(offset + 12, 12));
-  meta.pkt_id = static_cast<unsigned>(bits.get(offset + 24, 8));
-  meta.last = bits.get(offset + 32, 1);
-  meta.flags = static_cast<unsigned>(bits.get(offset + 33, 8));
+  meta.subcarrier = static_cast<unsigned>(bits.get(offset, kScWidth));
+  meta.symbol = static_cast<unsigned>(bits.get(offset + kScWidth, kSymWidth));
+  meta.pkt_id = static_cast<unsigned>(bits.get(offset + kScWidth + kSymWidth, kPktWidth));
+  meta.last = bits.get(offset + kScWidth + kSymWidth + kPktWidth, 1);
+  meta.flags = static_cast<unsigned>(bits.get(offset + kScWidth + kSymWidth + kPktWidth + 1, kFlagsWidth));
   return meta;
 }
 
 void pack_meta(Bits& bits, unsigned offset, const Meta& meta) {
-  bits.set(offset, 12, meta.subcarrier);
-  bits.set(offset + 12, 12, meta.symbol);
-  bits.set(offset + 24, 8, meta.pkt_id);
-  bits.set(offset + 32, 1, meta.last);
-  bits.set(offset + 33, 8, meta.flags);
+  bits.set(offset, kScWidth, meta.subcarrier);
+  bits.set(offset + kScWidth, kSymWidth, meta.symbol);
+  bits.set(offset + kScWidth + kSymWidth, kPktWidth, meta.pkt_id);
+  bits.set(offset + kScWidth + kSymWidth + kPktWidth, 1, meta.last);
+  bits.set(offset + kScWidth + kSymWidth + kPktWidth + 1, kFlagsWidth, meta.flags);
 }
 
 QrReq unpack_qr_req(const Bits& bits) {
   QrReq req;
-  req.addr = static_cast<unsigned>(bits.get(0, 12));
-  req.bank = static_cast<unsigned>(bits.get(12, 1));
-  req.g = static_cast<unsigned>(bits.get(13, 16));
-  for (int j = 0; j < kStreams; ++j) req.mods[j] = static_cast<unsigned>(bits.get(29 + 3 * j, 3));
-  req.n_streams = static_cast<unsigned>(bits.get(41, 3));
+  req.addr = static_cast<unsigned>(bits.get(kQrAddr, kScWidth));
+  req.bank = static_cast<unsigned>(bits.get(kQrBank, 1));
+  req.g_exp = static_cast<unsigned>(bits.get(kQrGExp, kGExpWidth));
+  req.g = static_cast<unsigned>(bits.get(kQrG, kGWidth));
   for (int j = 0; j < kStreams; ++j)
-    for (int i = 0; i < kStreams; ++i) {
-      unsigned offset = 44 + (4 * j + i) * 32;
-      req.h_re[j][i] = static_cast<int>(bits.get_signed(offset, 16));
-      req.h_im[j][i] = static_cast<int>(bits.get_signed(offset + 16, 16));
-    }
+    req.mods[j] = static_cast<unsigned>(bits.get(kQrMods + kModWidth * j, kModWidth));
+  req.n_streams = static_cast<unsigned>(bits.get(kQrStreams, kStreamsWidth));
+  for (int j = 0; j < kStreams; ++j)
+    for (int i = 0; i < kStreams; ++i)
+      unpack_cplx(bits, kQrH + (kStreams * j + i) * kCplxWidth, kSampleWidth, req.h_re[j][i], req.h_im[j][i]);
   return req;
 }
 
 Bits pack_qr_req(const QrReq& req) {
   Bits bits(kQrReqBits);
-  bits.set(0, 12, req.addr);
-  bits.set(12, 1, req.bank);
-  bits.set(13, 16, req.g);
-  for (int j = 0; j < kStreams; ++j) bits.set(29 + 3 * j, 3, req.mods[j]);
-  bits.set(41, 3, req.n_streams);
+  bits.set(kQrAddr, kScWidth, req.addr);
+  bits.set(kQrBank, 1, req.bank);
+  bits.set(kQrGExp, kGExpWidth, req.g_exp);
+  bits.set(kQrG, kGWidth, req.g);
+  for (int j = 0; j < kStreams; ++j) bits.set(kQrMods + kModWidth * j, kModWidth, req.mods[j]);
+  bits.set(kQrStreams, kStreamsWidth, req.n_streams);
   for (int j = 0; j < kStreams; ++j)
-    for (int i = 0; i < kStreams; ++i) {
-      unsigned offset = 44 + (4 * j + i) * 32;
-      put_signed(bits, offset, 16, req.h_re[j][i]);
-      put_signed(bits, offset + 16, 16, req.h_im[j][i]);
-    }
+    for (int i = 0; i < kStreams; ++i)
+      pack_cplx(bits, kQrH + (kStreams * j + i) * kCplxWidth, kSampleWidth, req.h_re[j][i], req.h_im[j][i]);
   return bits;
 }
 
 ChanRow unpack_row(const Bits& bits) {
   ChanRow row;
   for (int k = 0; k < kStreams; ++k) {
-    row.r_diag[k] = static_cast<int>(bits.get_signed(kRowDiag + 16 * k, 16));
-    row.perm[k] = static_cast<unsigned>(bits.get(kRowPerm + 2 * k, 2));
-    row.mods[k] = static_cast<unsigned>(bits.get(kRowMods + 3 * k, 3));
+    row.r_diag[k] = static_cast<int>(bits.get_signed(kRowDiag + kRWidth * k, kRWidth));
+    row.perm[k] = static_cast<unsigned>(bits.get(kRowPerm + kPermWidth * k, kPermWidth));
+    row.mods[k] = static_cast<unsigned>(bits.get(kRowMods + kModWidth * k, kModWidth));
     row.zero_diag[k] = bits.get(kRowZero + k, 1);
-    for (int i = 0; i < kStreams; ++i) {
-      unsigned offset = kRowQh + (4 * k + i) * 32;
-      row.qh_re[k][i] = static_cast<int>(bits.get_signed(offset, 16));
-      row.qh_im[k][i] = static_cast<int>(bits.get_signed(offset + 16, 16));
-    }
+    for (int i = 0; i < kStreams; ++i)
+      unpack_cplx(bits, kRowQh + (kStreams * k + i) * 2 * kQhWidth, kQhWidth, row.qh_re[k][i], row.qh_im[k][i]);
   }
-  for (int n = 0; n < kOffDiag; ++n) {
-    row.off_re[n] = static_cast<int>(bits.get_signed(kRowOff + 32 * n, 16));
-    row.off_im[n] = static_cast<int>(bits.get_signed(kRowOff + 32 * n + 16, 16));
-  }
+  for (int n = 0; n < kOffDiag; ++n)
+    unpack_cplx(bits, kRowOff + 2 * kRWidth * n, kRWidth, row.off_re[n], row.off_im[n]);
   return row;
 }
 
 Bits pack_row(const ChanRow& row) {
   Bits bits(kRowBits);
   for (int k = 0; k < kStreams; ++k) {
-    put_signed(bits, kRowDiag + 16 * k, 16, row.r_diag[k]);
-    bits.set(kRowPerm + 2 * k, 2, row.perm[k]);
-    bits.set(kRowMods + 3 * k, 3, row.mods[k]);
+    put_signed(bits, kRowDiag + kRWidth * k, kRWidth, row.r_diag[k]);
+    bits.set(kRowPerm + kPermWidth * k, kPermWidth, row.perm[k]);
+    bits.set(kRowMods + kModWidth * k, kModWidth, row.mods[k]);
     bits.set(kRowZero + k, 1, row.zero_diag[k]);
-    for (int i = 0; i < kStreams; ++i) {
-      unsigned offset = kRowQh + (4 * k + i) * 32;
-      put_signed(bits, offset, 16, row.qh_re[k][i]);
-      put_signed(bits, offset + 16, 16, row.qh_im[k][i]);
-    }
+    for (int i = 0; i < kStreams; ++i)
+      pack_cplx(bits, kRowQh + (kStreams * k + i) * 2 * kQhWidth, kQhWidth, row.qh_re[k][i], row.qh_im[k][i]);
   }
-  for (int n = 0; n < kOffDiag; ++n) {
-    put_signed(bits, kRowOff + 32 * n, 16, row.off_re[n]);
-    put_signed(bits, kRowOff + 32 * n + 16, 16, row.off_im[n]);
-  }
+  for (int n = 0; n < kOffDiag; ++n)
+    pack_cplx(bits, kRowOff + 2 * kRWidth * n, kRWidth, row.off_re[n], row.off_im[n]);
   return bits;
 }
 
@@ -654,15 +680,13 @@ Vec unpack_vec(const Bits& bits) {
   vec.lane = bits.get(kVecLane, 1);
   vec.read_en = bits.get(kVecReadEn, 1);
   vec.bank = static_cast<unsigned>(bits.get(kVecBank, 1));
-  vec.g = static_cast<unsigned>(bits.get(kVecG, 16));
-  vec.n_streams = static_cast<unsigned>(bits.get(kVecStreams, 3));
+  vec.g_exp = static_cast<unsigned>(bits.get(kVecGExp, kGExpWidth));
+  vec.g = static_cast<unsigned>(bits.get(kVecG, kGWidth));
+  vec.n_streams = static_cast<unsigned>(bits.get(kVecStreams, kStreamsWidth));
   vec.settings = unpack_settings(bits, kVecSettings);
   vec.meta = unpack_meta(bits, kVecMeta);
   unpack_llrs(bits, kVecPrior, vec.prior);
-  for (int i = 0; i < kStreams; ++i) {
-    vec.y_re[i] = static_cast<int>(bits.get_signed(kVecY + 32 * i, 16));
-    vec.y_im[i] = static_cast<int>(bits.get_signed(kVecY + 32 * i + 16, 16));
-  }
+  for (int i = 0; i < kStreams; ++i) unpack_cplx(bits, kVecY + kCplxWidth * i, kSampleWidth, vec.y_re[i], vec.y_im[i]);
   return vec;
 }
 
@@ -671,15 +695,13 @@ Bits pack_vec(const Vec& vec) {
   bits.set(kVecLane, 1, vec.lane);
   bits.set(kVecReadEn, 1, vec.read_en);
   bits.set(kVecBank, 1, vec.bank);
-  bits.set(kVecG, 16, vec.g);
-  bits.set(kVecStreams, 3, vec.n_streams);
+  bits.set(kVecGExp, kGExpWidth, vec.g_exp);
+  bits.set(kVecG, kGWidth, vec.g);
+  bits.set(kVecStreams, kStreamsWidth, vec.n_streams);
   pack_settings(bits, kVecSettings, vec.settings);
   pack_meta(bits, kVecMeta, vec.meta);
   pack_llrs(bits, kVecPrior, vec.prior);
-  for (int i = 0; i < kStreams; ++i) {
-    put_signed(bits, kVecY + 32 * i, 16, vec.y_re[i]);
-    put_signed(bits, kVecY + 32 * i + 16, 16, vec.y_im[i]);
-  }
+  for (int i = 0; i < kStreams; ++i) pack_cplx(bits, kVecY + kCplxWidth * i, kSampleWidth, vec.y_re[i], vec.y_im[i]);
   return bits;
 }
 
@@ -689,21 +711,20 @@ LaneReq unpack_lane_req(const Bits& bits) {
   req.settings = unpack_settings(bits, kReqSettings);
   unpack_llrs(bits, kReqPrior, req.prior);
   for (int rho = 0; rho < kRows; ++rho) {
-    for (int i = 0; i < 5; ++i)
-      req.level_prior[rho][i] = static_cast<int8_t>(bits.get_signed(kReqLevelPrior + 40 * rho + 8 * i, 8));
-    req.ytil[rho] = static_cast<int>(bits.get_signed(kReqYtil + 18 * rho, 18));
+    for (unsigned i = 0; i < kBitsAxis; ++i)
+      req.level_prior[rho][i] = static_cast<int8_t>(
+          bits.get_signed(kReqLevelPrior + kLevelPriorBits * rho + kLlrWidth * i, kLlrWidth));
+    req.ytil[rho] = static_cast<int>(bits.get_signed(kReqYtil + kResWidth * rho, kResWidth));
   }
-  req.n_streams = static_cast<unsigned>(bits.get(kReqStreams, 3));
+  req.n_streams = static_cast<unsigned>(bits.get(kReqStreams, kStreamsWidth));
   for (int k = 0; k < kStreams; ++k) {
-    req.perm[k] = static_cast<unsigned>(bits.get(kReqPerm + 2 * k, 2));
+    req.perm[k] = static_cast<unsigned>(bits.get(kReqPerm + kPermWidth * k, kPermWidth));
     req.zero_diag[k] = bits.get(kReqZero + k, 1);
-    req.mods[k] = static_cast<unsigned>(bits.get(kReqMods + 3 * k, 3));
-    req.r_diag[k] = static_cast<int>(bits.get_signed(kReqDiag + 16 * k, 16));
+    req.mods[k] = static_cast<unsigned>(bits.get(kReqMods + kModWidth * k, kModWidth));
+    req.r_diag[k] = static_cast<int>(bits.get_signed(kReqDiag + kRWidth * k, kRWidth));
   }
-  for (int n = 0; n < kOffDiag; ++n) {
-    req.off_re[n] = static_cast<int>(bits.get_signed(kReqOff + 32 * n, 16));
-    req.off_im[n] = static_cast<int>(bits.get_signed(kReqOff + 32 * n + 16, 16));
-  }
+  for (int n = 0; n < kOffDiag; ++n)
+    unpack_cplx(bits, kReqOff + 2 * kRWidth * n, kRWidth, req.off_re[n], req.off_im[n]);
   return req;
 }
 
@@ -713,20 +734,19 @@ Bits pack_lane_req(const LaneReq& req) {
   pack_settings(bits, kReqSettings, req.settings);
   pack_llrs(bits, kReqPrior, req.prior);
   for (int rho = 0; rho < kRows; ++rho) {
-    for (int i = 0; i < 5; ++i) put_signed(bits, kReqLevelPrior + 40 * rho + 8 * i, 8, req.level_prior[rho][i]);
-    put_signed(bits, kReqYtil + 18 * rho, 18, req.ytil[rho]);
+    for (unsigned i = 0; i < kBitsAxis; ++i)
+      put_signed(bits, kReqLevelPrior + kLevelPriorBits * rho + kLlrWidth * i, kLlrWidth, req.level_prior[rho][i]);
+    put_signed(bits, kReqYtil + kResWidth * rho, kResWidth, req.ytil[rho]);
   }
-  bits.set(kReqStreams, 3, req.n_streams);
+  bits.set(kReqStreams, kStreamsWidth, req.n_streams);
   for (int k = 0; k < kStreams; ++k) {
-    bits.set(kReqPerm + 2 * k, 2, req.perm[k]);
+    bits.set(kReqPerm + kPermWidth * k, kPermWidth, req.perm[k]);
     bits.set(kReqZero + k, 1, req.zero_diag[k]);
-    bits.set(kReqMods + 3 * k, 3, req.mods[k]);
-    put_signed(bits, kReqDiag + 16 * k, 16, req.r_diag[k]);
+    bits.set(kReqMods + kModWidth * k, kModWidth, req.mods[k]);
+    put_signed(bits, kReqDiag + kRWidth * k, kRWidth, req.r_diag[k]);
   }
-  for (int n = 0; n < kOffDiag; ++n) {
-    put_signed(bits, kReqOff + 32 * n, 16, req.off_re[n]);
-    put_signed(bits, kReqOff + 32 * n + 16, 16, req.off_im[n]);
-  }
+  for (int n = 0; n < kOffDiag; ++n)
+    pack_cplx(bits, kReqOff + 2 * kRWidth * n, kRWidth, req.off_re[n], req.off_im[n]);
   return bits;
 }
 
@@ -746,25 +766,28 @@ Bits pack_lane_rsp(const LaneRsp& rsp) {
 
 Desc unpack_desc(const Bits& bits) {
   Desc desc;
-  desc.pkt_id = static_cast<unsigned>(bits.get(0, 8));
-  desc.n_sc = static_cast<unsigned>(bits.get(8, 13));
-  desc.n_sym = static_cast<unsigned>(bits.get(21, 16));
-  desc.n_streams = static_cast<unsigned>(bits.get(37, 3));
-  for (int j = 0; j < kStreams; ++j) desc.mods[j] = static_cast<unsigned>(bits.get(40 + 3 * j, 3));
-  desc.g = static_cast<unsigned>(bits.get(52, 16));
-  desc.deadline = bits.get(68, 64);
+  desc.pkt_id = static_cast<unsigned>(bits.get(kDescPkt, kPktWidth));
+  desc.n_sc = static_cast<unsigned>(bits.get(kDescNsc, kNscWidth));
+  desc.n_sym = static_cast<unsigned>(bits.get(kDescNsym, kNsymWidth));
+  desc.n_streams = static_cast<unsigned>(bits.get(kDescStreams, kStreamsWidth));
+  for (int j = 0; j < kStreams; ++j)
+    desc.mods[j] = static_cast<unsigned>(bits.get(kDescMods + kModWidth * j, kModWidth));
+  desc.g = static_cast<unsigned>(bits.get(kDescG, kGWidth));
+  desc.g_exp = static_cast<unsigned>(bits.get(kDescGExp, kGExpWidth));
+  desc.deadline = bits.get(kDescDeadline, kTimeWidth);
   return desc;
 }
 
 Bits pack_desc(const Desc& desc) {
   Bits bits(kDescBits);
-  bits.set(0, 8, desc.pkt_id);
-  bits.set(8, 13, desc.n_sc);
-  bits.set(21, 16, desc.n_sym);
-  bits.set(37, 3, desc.n_streams);
-  for (int j = 0; j < kStreams; ++j) bits.set(40 + 3 * j, 3, desc.mods[j]);
-  bits.set(52, 16, desc.g);
-  bits.set(68, 64, desc.deadline);
+  bits.set(kDescPkt, kPktWidth, desc.pkt_id);
+  bits.set(kDescNsc, kNscWidth, desc.n_sc);
+  bits.set(kDescNsym, kNsymWidth, desc.n_sym);
+  bits.set(kDescStreams, kStreamsWidth, desc.n_streams);
+  for (int j = 0; j < kStreams; ++j) bits.set(kDescMods + kModWidth * j, kModWidth, desc.mods[j]);
+  bits.set(kDescG, kGWidth, desc.g);
+  bits.set(kDescGExp, kGExpWidth, desc.g_exp);
+  bits.set(kDescDeadline, kTimeWidth, desc.deadline);
   return bits;
 }
 
@@ -865,7 +888,7 @@ bool Top::desc_valid(const Desc& desc) const {
   if (desc.n_sc == 0 || desc.n_sc > config_.max_subcarriers || desc.n_sym == 0) return false;
   if (desc.n_streams == 0 || desc.n_streams > 4) return false;
   for (unsigned j = 0; j < desc.n_streams; ++j)
-    if (desc.mods[j] > 4) return false;
+    if (desc.mods[j] > kModMax) return false;
   return true;
 }
 
@@ -1031,6 +1054,7 @@ void Top::chan_place(const int re[kStreams], const int im[kStreams], bool last, 
     req.n_streams = streams;
     for (int j = 0; j < kStreams; ++j) req.mods[j] = packet.desc.mods[j];
     req.g = packet.desc.g;
+    req.g_exp = packet.desc.g_exp;
     req.addr = subcarrier;
     packet.rows[subcarrier] = qr(req);
     packet.written[subcarrier] = true;
@@ -1271,6 +1295,7 @@ bool Top::pop(OutBeat& beat) {
   vec.settings = packet.settings;
   vec.n_streams = packet.desc.n_streams;
   vec.g = packet.desc.g;
+  vec.g_exp = packet.desc.g_exp;
   vec.read_en = true;
   LaneRsp rsp = lane(rotate(vec, packet.rows[output->meta.subcarrier]), nullptr, config_.tree);
   std::copy(rsp.llr, rsp.llr + kSlots, beat.llr);

@@ -9,26 +9,80 @@
 
 namespace bb {
 
-// widths of the packed structs of bb_pkg
-constexpr unsigned kQrReqBits = 556;
-constexpr unsigned kRowBits = 792;
-constexpr unsigned kVecBits = 527;
-constexpr unsigned kLaneReqBits = 1124;
-constexpr unsigned kLaneRspBits = 361;
-constexpr unsigned kDescBits = 132;
-constexpr unsigned kMetaBits = 41;
-constexpr unsigned kSettingsBits = 16;
-
 constexpr int kStreams = 4;
 constexpr int kRows = 8;
-constexpr int kSlots = 40;
+constexpr int kOffDiag = 6;
 constexpr int kK = 16;
 constexpr int kWindow = 16;
 constexpr unsigned kMaxSubcarriers = 4096;
 constexpr unsigned kQueueDepth = 4;
 constexpr int kBanks = 2;
 constexpr unsigned kPriorWaitReset = 256;
-constexpr int kOffDiag = 6;
+
+// modulation codes, 0 QPSK to 5 4096-QAM
+constexpr unsigned kModMax = 5;
+constexpr unsigned kBitsAxis = 6;  // bits per PAM axis at the largest modulation
+constexpr int kSlotsPerStream = 2 * kBitsAxis;
+constexpr int kSlots = kStreams * kSlotsPerStream;
+
+// word formats, widths and fraction bits
+constexpr unsigned kSampleWidth = 16;
+constexpr unsigned kSampleFrac = 15;
+constexpr unsigned kGWidth = 16;  // noise scale mantissa, UQ8.8
+constexpr unsigned kGFrac = 8;
+constexpr unsigned kGExpWidth = 3;
+constexpr unsigned kAWidth = 20;  // scaled columns
+constexpr unsigned kAFrac = 10;
+constexpr unsigned kCordicWidth = 28;
+constexpr unsigned kCordicGuard = 4;
+constexpr unsigned kIdentityFrac = 20;  // Q^H half of the working matrix
+constexpr unsigned kRWidth = 20;
+constexpr unsigned kQhWidth = 16;
+constexpr unsigned kQhFrac = 14;
+constexpr unsigned kTWidth = 16;  // rotated vector before the noise scale
+constexpr unsigned kTFrac = 14;
+constexpr unsigned kResWidth = 22;  // y~ and residuals, kAFrac fraction bits
+constexpr unsigned kQFrac = 8;       // distance q
+constexpr unsigned kQMax = 65535;
+constexpr unsigned kMetricWidth = 20;
+constexpr unsigned kMetricFrac = 4;
+constexpr unsigned kLlrWidth = 8;
+
+// packed struct fields of bb_pkg
+constexpr unsigned kModWidth = 3;
+constexpr unsigned kPermWidth = 2;
+constexpr unsigned kStreamsWidth = 3;
+constexpr unsigned kScWidth = 12;
+constexpr unsigned kSymWidth = 12;
+constexpr unsigned kPktWidth = 8;
+constexpr unsigned kNscWidth = 13;
+constexpr unsigned kNsymWidth = 16;
+constexpr unsigned kTimeWidth = 64;
+constexpr unsigned kFlagsWidth = 8;
+constexpr unsigned kParentWidth = 4;
+constexpr unsigned kPamIndexWidth = kBitsAxis;
+constexpr unsigned kCplxWidth = 2 * kSampleWidth;
+constexpr unsigned kLlrBits = kSlots * kLlrWidth;
+constexpr unsigned kLevelPriorBits = kBitsAxis * kLlrWidth;
+constexpr unsigned kMetaBits = kScWidth + kSymWidth + kPktWidth + 1 + kFlagsWidth;
+constexpr unsigned kSettingsBits = 16;
+constexpr unsigned kRecBits = kPamIndexWidth + kParentWidth;
+constexpr unsigned kStageMetricBits = 2 * kMetricWidth + 1;
+
+constexpr unsigned kQrReqBits = kScWidth + 1 + kGExpWidth + kGWidth + kStreams * kModWidth +
+                                kStreamsWidth + kStreams * kStreams * kCplxWidth;
+constexpr unsigned kRowBits = kStreams * kRWidth + kOffDiag * 2 * kRWidth +
+                              kStreams * kStreams * 2 * kQhWidth + kStreams * kPermWidth +
+                              kStreams * kModWidth + kStreams;
+constexpr unsigned kVecBits = 3 + kGExpWidth + kGWidth + kStreamsWidth + kSettingsBits + kMetaBits +
+                              kLlrBits + kStreams * kCplxWidth;
+constexpr unsigned kLaneReqBits = kMetaBits + kSettingsBits + kLlrBits + kRows * kLevelPriorBits +
+                                  kStreamsWidth + kStreams * kPermWidth + kStreams +
+                                  kStreams * kModWidth + kOffDiag * 2 * kRWidth + kStreams * kRWidth +
+                                  kRows * kResWidth;
+constexpr unsigned kLaneRspBits = kMetaBits + kLlrBits;
+constexpr unsigned kDescBits = kPktWidth + kNscWidth + kNsymWidth + kStreamsWidth +
+                               kStreams * kModWidth + kGWidth + kGExpWidth + kTimeWidth;
 
 enum Flag : unsigned {
   kFlagMarker = 1u << 0,
@@ -94,6 +148,7 @@ struct QrReq {
   unsigned n_streams = 1;
   unsigned mods[kStreams] = {};  // user order
   unsigned g = 0;
+  unsigned g_exp = 0;
   unsigned bank = 0;
   unsigned addr = 0;
 };
@@ -117,6 +172,7 @@ struct Vec {
   Settings settings;
   unsigned n_streams = 1;
   unsigned g = 0;
+  unsigned g_exp = 0;
   unsigned bank = 0;
   bool read_en = false;
   bool lane = false;
@@ -131,7 +187,7 @@ struct LaneReq {
   bool zero_diag[kStreams] = {};
   unsigned perm[kStreams] = {};
   unsigned n_streams = 1;
-  int8_t level_prior[kRows][5] = {};
+  int8_t level_prior[kRows][kBitsAxis] = {};
   int8_t prior[kSlots] = {};
   Settings settings;
   Meta meta;
@@ -163,6 +219,7 @@ struct Desc {
   unsigned n_streams = 1;
   unsigned mods[kStreams] = {};
   unsigned g = 0;
+  unsigned g_exp = 0;
   uint64_t deadline = 0;
 };
 
@@ -186,7 +243,7 @@ ChanRow qr(const QrReq& req);
 LaneReq rotate(const Vec& vec, const ChanRow& row);
 LaneRsp lane(const LaneReq& req, LaneTrace* trace = nullptr, const Tree& tree = Tree{});
 
-// CORDIC words that left the 24-bit range since the last clear
+// CORDIC words that left their range since the last clear
 uint64_t cordic_overflows();
 void clear_cordic_overflows();
 

@@ -3,67 +3,78 @@
 
 #include "bb_model.h"
 
-extern "C" {
+namespace {
 
-// h[column][antenna][re, im]; out: r_diag[4], r_off[6][re, im],
-// qh[k][antenna][re, im], perm[4], mods[4], zero_diag[4]
-void bb_c_qr(const int32_t* h, int n_streams, const int32_t* mods, int g, int32_t* out) {
+bb::QrReq qr_request(const int32_t* h, int n_streams, const int32_t* mods, int g, int g_exp) {
   bb::QrReq req;
   req.n_streams = static_cast<unsigned>(n_streams);
   req.g = static_cast<unsigned>(g);
+  req.g_exp = static_cast<unsigned>(g_exp);
   for (int j = 0; j < bb::kStreams; ++j) {
     req.mods[j] = static_cast<unsigned>(mods[j]);
     for (int i = 0; i < bb::kStreams; ++i) {
-      req.h_re[j][i] = h[(4 * j + i) * 2];
-      req.h_im[j][i] = h[(4 * j + i) * 2 + 1];
+      req.h_re[j][i] = h[(bb::kStreams * j + i) * 2];
+      req.h_im[j][i] = h[(bb::kStreams * j + i) * 2 + 1];
     }
   }
-  bb::ChanRow row = bb::qr(req);
+  return req;
+}
+
+}  // namespace
+
+extern "C" {
+
+// LLR slots of a beat, the stride of the prior and llr arrays below
+int bb_c_slots() { return bb::kSlots; }
+
+// h[column][antenna][re, im]; out: r_diag[4], r_off[6][re, im],
+// qh[k][antenna][re, im], perm[4], mods[4], zero_diag[4]
+void bb_c_qr_exp(const int32_t* h, int n_streams, const int32_t* mods, int g, int g_exp, int32_t* out) {
+  bb::ChanRow row = bb::qr(qr_request(h, n_streams, mods, g, g_exp));
   int n = 0;
-  for (int k = 0; k < 4; ++k) out[n++] = row.r_diag[k];
-  for (int o = 0; o < 6; ++o) {
+  for (int k = 0; k < bb::kStreams; ++k) out[n++] = row.r_diag[k];
+  for (int o = 0; o < bb::kOffDiag; ++o) {
     out[n++] = row.off_re[o];
     out[n++] = row.off_im[o];
   }
-  for (int k = 0; k < 4; ++k)
-    for (int i = 0; i < 4; ++i) {
+  for (int k = 0; k < bb::kStreams; ++k)
+    for (int i = 0; i < bb::kStreams; ++i) {
       out[n++] = row.qh_re[k][i];
       out[n++] = row.qh_im[k][i];
     }
-  for (int k = 0; k < 4; ++k) out[n++] = static_cast<int32_t>(row.perm[k]);
-  for (int k = 0; k < 4; ++k) out[n++] = static_cast<int32_t>(row.mods[k]);
-  for (int k = 0; k < 4; ++k) out[n++] = row.zero_diag[k];
+  for (int k = 0; k < bb::kStreams; ++k) out[n++] = static_cast<int32_t>(row.perm[k]);
+  for (int k = 0; k < bb::kStreams; ++k) out[n++] = static_cast<int32_t>(row.mods[k]);
+  for (int k = 0; k < bb::kStreams; ++k) out[n++] = row.zero_diag[k];
+}
+
+// the same with a g exponent of zero
+void bb_c_qr(const int32_t* h, int n_streams, const int32_t* mods, int g, int32_t* out) {
+  bb_c_qr_exp(h, n_streams, mods, g, 0, out);
 }
 
 // count vectors, each with its own channel: h as in bb_c_qr, y[antenna][re, im],
-// prior[40] or null, settings as the SETTINGS register; llr[40] out
-void bb_c_detect(int count, const int32_t* h, const int32_t* y, int n_streams, const int32_t* mods,
-                 int g, uint32_t settings, const int8_t* prior, int8_t* llr) {
+// prior[count][bb_c_slots()] or null, settings as the SETTINGS register;
+// llr[count][bb_c_slots()] out
+void bb_c_detect_exp(int count, const int32_t* h, const int32_t* y, int n_streams, const int32_t* mods,
+                     int g, int g_exp, uint32_t settings, const int8_t* prior, int8_t* llr) {
+  const int h_words = bb::kStreams * bb::kStreams * 2;
+  const int y_words = bb::kStreams * 2;
   for (int v = 0; v < count; ++v) {
-    bb::QrReq req;
-    req.n_streams = static_cast<unsigned>(n_streams);
-    req.g = static_cast<unsigned>(g);
-    const int32_t* hv = h + 32 * v;
-    for (int j = 0; j < bb::kStreams; ++j) {
-      req.mods[j] = static_cast<unsigned>(mods[j]);
-      for (int i = 0; i < bb::kStreams; ++i) {
-        req.h_re[j][i] = hv[(4 * j + i) * 2];
-        req.h_im[j][i] = hv[(4 * j + i) * 2 + 1];
-      }
-    }
+    bb::QrReq req = qr_request(h + h_words * v, n_streams, mods, g, g_exp);
     bb::Vec vec;
     for (int i = 0; i < bb::kStreams; ++i) {
-      vec.y_re[i] = y[8 * v + 2 * i];
-      vec.y_im[i] = y[8 * v + 2 * i + 1];
+      vec.y_re[i] = y[y_words * v + 2 * i];
+      vec.y_im[i] = y[y_words * v + 2 * i + 1];
     }
     if (prior)
-      for (int s = 0; s < bb::kSlots; ++s) vec.prior[s] = prior[40 * v + s];
+      for (int s = 0; s < bb::kSlots; ++s) vec.prior[s] = prior[bb::kSlots * v + s];
     vec.settings = bb::settings_from_register(settings);
     vec.n_streams = static_cast<unsigned>(n_streams);
     vec.g = static_cast<unsigned>(g);
+    vec.g_exp = static_cast<unsigned>(g_exp);
     vec.read_en = true;
     bb::LaneRsp rsp = bb::lane(bb::rotate(vec, bb::qr(req)));
-    for (int s = 0; s < bb::kSlots; ++s) llr[40 * v + s] = rsp.llr[s];
+    for (int s = 0; s < bb::kSlots; ++s) llr[bb::kSlots * v + s] = rsp.llr[s];
   }
 }
 

@@ -20,11 +20,17 @@ void out_bits(const bb::Bits& bits, svBitVecVal* value) {
   bits.copy_to(reinterpret_cast<uint32_t*>(value));
 }
 
+constexpr unsigned kBeatBits = bb::kStreams * bb::kCplxWidth;
+constexpr unsigned kChanUserBits = 22;
+constexpr unsigned kRxUserBits = 33;
+constexpr unsigned kPriorUserBits = 24;
+constexpr unsigned kLlrUserBits = 104;
+
 void read_samples(const svBitVecVal* data, int re[bb::kStreams], int im[bb::kStreams]) {
-  bb::Bits bits = in_bits(128, data);
+  bb::Bits bits = in_bits(kBeatBits, data);
   for (int i = 0; i < bb::kStreams; ++i) {
-    re[i] = static_cast<int>(bits.get_signed(32 * i, 16));
-    im[i] = static_cast<int>(bits.get_signed(32 * i + 16, 16));
+    re[i] = static_cast<int>(bits.get_signed(bb::kCplxWidth * i, bb::kSampleWidth));
+    im[i] = static_cast<int>(bits.get_signed(bb::kCplxWidth * i + bb::kSampleWidth, bb::kSampleWidth));
   }
 }
 
@@ -51,18 +57,20 @@ void bb_model_lane(const svBitVecVal* req, svBitVecVal* rsp) {
 }
 
 int bb_model_lane_stage(int stage, svBitVecVal* recs, svBitVecVal* metrics) {
-  bb::Bits rec_bits(16 * 9);
-  bb::Bits metric_bits(16 * 41);
+  bb::Bits rec_bits(bb::kK * bb::kRecBits);
+  bb::Bits metric_bits(bb::kK * bb::kStageMetricBits);
   int count = -1;
   if (g_have_trace && stage >= 1 && stage <= bb::kRows) {
     const bb::StageList& list = g_trace.stage[stage - 1];
     count = list.count;
-    for (int n = 0; n < std::min(list.count, 16); ++n) {
-      rec_bits.set(9 * n, 4, list.parent[n]);
-      rec_bits.set(9 * n + 4, 5, list.symbol[n]);
-      metric_bits.set(41 * n, 20, list.c[n]);
-      metric_bits.set(41 * n + 20, 20, list.a[n]);
-      metric_bits.set(41 * n + 40, 1, list.valid[n]);
+    for (int n = 0; n < std::min(list.count, bb::kK); ++n) {
+      unsigned rec = bb::kRecBits * n;
+      unsigned metric = bb::kStageMetricBits * n;
+      rec_bits.set(rec, bb::kParentWidth, list.parent[n]);
+      rec_bits.set(rec + bb::kParentWidth, bb::kPamIndexWidth, list.symbol[n]);
+      metric_bits.set(metric, bb::kMetricWidth, list.c[n]);
+      metric_bits.set(metric + bb::kMetricWidth, bb::kMetricWidth, list.a[n]);
+      metric_bits.set(metric + 2 * bb::kMetricWidth, 1, list.valid[n]);
     }
   }
   out_bits(rec_bits, recs);
@@ -98,8 +106,8 @@ int bb_model_push(const svBitVecVal* desc) {
 int bb_model_edge(unsigned long long cycle, svBitVecVal* user, svBit* last,
                   unsigned long long* input_cycle, unsigned long long* accepted) {
   bb::Joined joined = g_front.edge(cycle);
-  bb::Bits user_bits(33);
-  user_bits.set(0, 33, joined.user);
+  bb::Bits user_bits(kRxUserBits);
+  user_bits.set(0, kRxUserBits, joined.user);
   out_bits(user_bits, user);
   *last = joined.last;
   *input_cycle = joined.input_cycle;
@@ -113,32 +121,34 @@ void bb_model_chan_beat(const svBitVecVal* data, const svBitVecVal* user, svBit 
                         unsigned long long cycle) {
   int re[bb::kStreams], im[bb::kStreams];
   read_samples(data, re, im);
-  unsigned tuser = static_cast<unsigned>(in_bits(22, user).get(0, 22));
+  unsigned tuser = static_cast<unsigned>(in_bits(kChanUserBits, user).get(0, kChanUserBits));
   g_front.chan_accept(re, im, tuser, last != 0, cycle);
 }
 
 void bb_model_prior_beat(const svBitVecVal* data, const svBitVecVal* user,
                          unsigned long long cycle) {
-  bb::Bits bits = in_bits(320, data);
+  bb::Bits bits = in_bits(bb::kLlrBits, data);
   int8_t llr[bb::kSlots];
-  for (int s = 0; s < bb::kSlots; ++s) llr[s] = static_cast<int8_t>(bits.get_signed(8 * s, 8));
-  g_front.prior_accept(llr, static_cast<unsigned>(in_bits(24, user).get(0, 24)), cycle);
+  for (int s = 0; s < bb::kSlots; ++s)
+    llr[s] = static_cast<int8_t>(bits.get_signed(bb::kLlrWidth * s, bb::kLlrWidth));
+  g_front.prior_accept(llr, static_cast<unsigned>(in_bits(kPriorUserBits, user).get(0, kPriorUserBits)), cycle);
 }
 
 void bb_model_rx_beat(const svBitVecVal* data, const svBitVecVal* user, svBit last,
                       unsigned long long cycle) {
   int re[bb::kStreams], im[bb::kStreams];
   read_samples(data, re, im);
-  g_front.rx_accept(re, im, in_bits(33, user).get(0, 33), last != 0, cycle);
+  g_front.rx_accept(re, im, in_bits(kRxUserBits, user).get(0, kRxUserBits), last != 0, cycle);
 }
 
 int bb_model_pop(svBitVecVal* data, svBitVecVal* user, svBit* last, unsigned int* ready_known) {
   bb::OutBeat beat;
-  bb::Bits data_bits(320);
-  bb::Bits user_bits(104);
+  bb::Bits data_bits(bb::kLlrBits);
+  bb::Bits user_bits(kLlrUserBits);
   bool have = g_top.pop(beat);
   if (have) {
-    for (int s = 0; s < bb::kSlots; ++s) data_bits.set(8 * s, 8, static_cast<uint8_t>(beat.llr[s]));
+    for (int s = 0; s < bb::kSlots; ++s)
+      data_bits.set(bb::kLlrWidth * s, bb::kLlrWidth, static_cast<uint8_t>(beat.llr[s]));
     user_bits.set(0, 12, beat.subcarrier);
     user_bits.set(12, 12, beat.symbol);
     user_bits.set(24, 8, beat.pkt_id);

@@ -24,8 +24,8 @@ import "DPI-C" function void bb_model_lane(
 // list length, or -1 for a stage out of range.
 import "DPI-C" function int bb_model_lane_stage(
   input int stage,
-  output bit [16*9-1:0] recs,
-  output bit [16*41-1:0] metrics
+  output bit [bb_pkg::BB_K_MAX*$bits(bb_pkg::bb_surv_rec_t)-1:0] recs,
+  output bit [bb_pkg::BB_K_MAX*(2*bb_pkg::BB_METRIC_W+1)-1:0] metrics
 );
 
 // Sizes of the build under test: survivors, window, the N_sc limit and the
@@ -56,7 +56,7 @@ import "DPI-C" function int bb_model_push(
 // framing. input_cycle is the edge before, accepted the port transfer.
 import "DPI-C" function int bb_model_edge(
   input longint unsigned cycle,
-  output bit [32:0] user,
+  output bit [$bits(bb_pkg::bb_rx_user_t)-1:0] user,
   output bit last,
   output longint unsigned input_cycle,
   output longint unsigned accepted
@@ -66,28 +66,28 @@ import "DPI-C" function int bb_model_edge(
 import "DPI-C" function int bb_model_held(input int port);
 
 import "DPI-C" function void bb_model_chan_beat(
-  input bit [127:0] data,
-  input bit [21:0] user,
+  input bit [bb_pkg::BB_ANTENNAS*$bits(bb_pkg::bb_cplx_t)-1:0] data,
+  input bit [$bits(bb_pkg::bb_chan_user_t)-1:0] user,
   input bit last,
   input longint unsigned cycle
 );
 
 import "DPI-C" function void bb_model_prior_beat(
-  input bit [319:0] data,
-  input bit [23:0] user,
+  input bit [bb_pkg::BB_LLR_BITS-1:0] data,
+  input bit [$bits(bb_pkg::bb_prior_user_t)-1:0] user,
   input longint unsigned cycle
 );
 
 import "DPI-C" function void bb_model_rx_beat(
-  input bit [127:0] data,
-  input bit [32:0] user,
+  input bit [bb_pkg::BB_ANTENNAS*$bits(bb_pkg::bb_cplx_t)-1:0] data,
+  input bit [$bits(bb_pkg::bb_rx_user_t)-1:0] user,
   input bit last,
   input longint unsigned cycle
 );
 
 import "DPI-C" function int bb_model_pop(
-  output bit [319:0] data,
-  output bit [103:0] user,
+  output bit [bb_pkg::BB_LLR_BITS-1:0] data,
+  output bit [$bits(bb_pkg::bb_llr_user_t)-1:0] user,
   output bit last,
   output int unsigned ready_known
 );

@@ -54,13 +54,14 @@ int bb_layout_row(const svBitVecVal* bits, int* values) {
   return n;
 }
 
-// addr, bank, g, mods[4], n_streams, h re/im [column][antenna]
+// addr, bank, g, g_exp, mods[4], n_streams, h re/im [column][antenna]
 int bb_layout_qr_req(const svBitVecVal* bits, int* values) {
   bb::QrReq req = bb::unpack_qr_req(in_bits(bb::kQrReqBits, bits));
   int n = 0;
   values[n++] = static_cast<int>(req.addr);
   values[n++] = static_cast<int>(req.bank);
   values[n++] = static_cast<int>(req.g);
+  values[n++] = static_cast<int>(req.g_exp);
   for (int j = 0; j < 4; ++j) values[n++] = static_cast<int>(req.mods[j]);
   values[n++] = static_cast<int>(req.n_streams);
   for (int j = 0; j < 4; ++j)
@@ -71,7 +72,7 @@ int bb_layout_qr_req(const svBitVecVal* bits, int* values) {
   return n;
 }
 
-// lane, read_en, bank, g, n_streams, settings, meta, prior[40], y re/im[4]
+// lane, read_en, bank, g, g_exp, n_streams, settings, meta, prior, y re/im[4]
 int bb_layout_vec(const svBitVecVal* bits, int* values) {
   bb::Vec vec = bb::unpack_vec(in_bits(bb::kVecBits, bits));
   int n = 0;
@@ -79,10 +80,11 @@ int bb_layout_vec(const svBitVecVal* bits, int* values) {
   values[n++] = vec.read_en;
   values[n++] = static_cast<int>(vec.bank);
   values[n++] = static_cast<int>(vec.g);
+  values[n++] = static_cast<int>(vec.g_exp);
   values[n++] = static_cast<int>(vec.n_streams);
   n = put_settings(values, n, vec.settings);
   n = put_meta(values, n, vec.meta);
-  for (int s = 0; s < 40; ++s) values[n++] = vec.prior[s];
+  for (int s = 0; s < bb::kSlots; ++s) values[n++] = vec.prior[s];
   for (int i = 0; i < 4; ++i) {
     values[n++] = vec.y_re[i];
     values[n++] = vec.y_im[i];
@@ -90,16 +92,16 @@ int bb_layout_vec(const svBitVecVal* bits, int* values) {
   return n;
 }
 
-// meta, settings, prior[40], level_prior[8][5], n_streams, perm[4],
+// meta, settings, prior, level_prior[8][bits per axis], n_streams, perm[4],
 // zero_diag[4], mods[4], off re/im[6], r_diag[4], ytil[8]
 int bb_layout_lane_req(const svBitVecVal* bits, int* values) {
   bb::LaneReq req = bb::unpack_lane_req(in_bits(bb::kLaneReqBits, bits));
   int n = 0;
   n = put_meta(values, n, req.meta);
   n = put_settings(values, n, req.settings);
-  for (int s = 0; s < 40; ++s) values[n++] = req.prior[s];
+  for (int s = 0; s < bb::kSlots; ++s) values[n++] = req.prior[s];
   for (int rho = 0; rho < 8; ++rho)
-    for (int i = 0; i < 5; ++i) values[n++] = req.level_prior[rho][i];
+    for (unsigned i = 0; i < bb::kBitsAxis; ++i) values[n++] = req.level_prior[rho][i];
   values[n++] = static_cast<int>(req.n_streams);
   for (int k = 0; k < 4; ++k) values[n++] = static_cast<int>(req.perm[k]);
   for (int k = 0; k < 4; ++k) values[n++] = req.zero_diag[k];
@@ -117,7 +119,7 @@ int bb_layout_lane_req(const svBitVecVal* bits, int* values) {
   return n;
 }
 
-// pkt_id, n_sc, n_sym, n_streams, mods[4], g, deadline low and high words
+// pkt_id, n_sc, n_sym, n_streams, mods[4], g, g_exp, deadline low and high words
 int bb_layout_desc(const svBitVecVal* bits, int* values) {
   bb::Desc desc = bb::unpack_desc(in_bits(bb::kDescBits, bits));
   int n = 0;
@@ -127,16 +129,33 @@ int bb_layout_desc(const svBitVecVal* bits, int* values) {
   values[n++] = static_cast<int>(desc.n_streams);
   for (int j = 0; j < 4; ++j) values[n++] = static_cast<int>(desc.mods[j]);
   values[n++] = static_cast<int>(desc.g);
+  values[n++] = static_cast<int>(desc.g_exp);
   values[n++] = static_cast<int>(desc.deadline & 0xFFFFFFFFu);
   values[n++] = static_cast<int>(desc.deadline >> 32);
   return n;
 }
 
-// meta, llr[40]
+// meta, llr
 int bb_layout_lane_rsp(const svBitVecVal* bits, int* values) {
   bb::LaneRsp rsp = bb::unpack_lane_rsp(in_bits(bb::kLaneRspBits, bits));
   int n = put_meta(values, 0, rsp.meta);
-  for (int s = 0; s < 40; ++s) values[n++] = rsp.llr[s];
+  for (int s = 0; s < bb::kSlots; ++s) values[n++] = rsp.llr[s];
+  return n;
+}
+
+// struct widths as the model takes them, then the slots and the level prior width
+int bb_layout_widths(int* values) {
+  int n = 0;
+  values[n++] = static_cast<int>(bb::kQrReqBits);
+  values[n++] = static_cast<int>(bb::kRowBits);
+  values[n++] = static_cast<int>(bb::kVecBits);
+  values[n++] = static_cast<int>(bb::kLaneReqBits);
+  values[n++] = static_cast<int>(bb::kLaneRspBits);
+  values[n++] = static_cast<int>(bb::kDescBits);
+  values[n++] = static_cast<int>(bb::kMetaBits);
+  values[n++] = static_cast<int>(bb::kRecBits);
+  values[n++] = bb::kSlots;
+  values[n++] = static_cast<int>(bb::kLevelPriorBits);
   return n;
 }
 
