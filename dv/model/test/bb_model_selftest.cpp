@@ -28,18 +28,32 @@ void check_eq(long long got, long long want, const char* what) {
   }
 }
 
+// The CORDIC vectoring of (x, 0), x > 0, written out from the algorithm
+int64_t vector_real(int64_t x) {
+  int64_t y = 0;
+  for (int i = 0; i < 16; ++i) {
+    int64_t nx = y >= 0 ? x + (y >> i) : x - (y >> i);
+    int64_t ny = y >= 0 ? y - (x >> i) : y + (x >> i);
+    x = nx;
+    y = ny;
+  }
+  return (x * 39797) >> 16;
+}
+
 // One stream, QPSK, h00 = 0.5, g = 1.0.
-// gc = (256 * 46341 + 2^15) >> 16 = 181, a00 = (16384 * 181 + 2^14) >> 15 = 91.
-// With the four guard bits the column enters as 91 * 16 = 1456. The phase
-// vectoring of (1456, 0) gives 1461 after corr, the Givens steps (0,1) and
-// (0,2) give 1464 and 1466, and round(1466, 4) = 92 against the exact 91.
+// gc = (256 * 46341 + 2^15) >> 16 = 181, a00 = (16384 * 181 + 2^12) >> 13 = 362.
+// With the four guard bits the column enters as 362 * 16 = 5792. It meets
+// three vectorings of a real value (the phase, then the Givens steps (0,1)
+// and (0,2)), which vector_real repeats, and r_diag is round(x, 4).
 void qpsk_single_stream() {
   bb::QrReq req;
   req.n_streams = 1;
   req.g = 256;
   req.h_re[0][0] = 16384;
   bb::ChanRow row = bb::qr(req);
-  check_eq(row.r_diag[0], 92, "qpsk r_diag[0]");
+  int64_t x = vector_real(vector_real(vector_real(362 * 16)));
+  check_eq(row.r_diag[0], (x + 8) >> 4, "qpsk r_diag[0]");
+  check(std::abs(row.r_diag[0] - 362) <= 4, "qpsk r_diag[0] near 362");
   for (int k = 1; k < 4; ++k) check_eq(row.r_diag[k], 0, "qpsk r_diag unused");
   for (int k = 0; k < 4; ++k) check_eq(row.perm[k], k, "qpsk perm");
   check(!row.zero_diag[0], "qpsk zero_diag[0] clear");
@@ -49,14 +63,14 @@ void qpsk_single_stream() {
   for (int i = 0; i < 4; ++i) norm += double(row.qh_re[0][i]) * row.qh_re[0][i] + double(row.qh_im[0][i]) * row.qh_im[0][i];
   check(std::fabs(std::sqrt(norm) / 16384.0 - 1.0) < 1e-3, "qpsk Q^H row norm");
 
-  // rotation of y = (0.25, 0) with that row: about 0.25 * g
+  // rotation of y = (0.25, 0) with that row: about 0.25 * g, 256 at 10 fraction bits
   bb::Vec vec;
   vec.read_en = true;
   vec.n_streams = 1;
   vec.g = 256;
   vec.y_re[0] = 8192;
   bb::LaneReq lane_req = bb::rotate(vec, row);
-  check(std::abs(lane_req.ytil[0] - 64) <= 1, "qpsk ytil[0] near 64");
+  check(std::abs(lane_req.ytil[0] - 256) <= 2, "qpsk ytil[0] near 256");
   check_eq(lane_req.ytil[2], 0, "qpsk ytil of absent stream");
 }
 
@@ -68,11 +82,11 @@ void scaling_and_order() {
   req.mods[0] = 0;
   req.mods[1] = 1;
   req.mods[2] = 1;
-  // gc0 = (65535 * 46341 + 2^15) >> 16 = 46340, a = sat16(round(32767 * 46340, 15)) = 32767
+  // gc0 = (65535 * 46341 + 2^15) >> 16 = 46340, a = round(32767 * 46340, 13) = 185354
   req.h_re[0][0] = 32767;
-  // gc1 = (65535 * 20724 + 2^15) >> 16 = 20724, a = round(-100 * 20724, 15) = floor(-62.75) = -63
+  // gc1 = (65535 * 20724 + 2^15) >> 16 = 20724, a = round(-100 * 20724, 13) = floor(-252.48) = -253
   req.h_re[1][0] = -100;
-  // column 2 has the same norm as column 1 (one part of 63)
+  // column 2 has the same norm as column 1 (one part of 253)
   req.h_im[2][3] = 100;
   bb::ChanRow row = bb::qr(req);
   // ascending norm, lower column first on the tie
@@ -115,7 +129,8 @@ void zero_column() {
   vec.y_im[1] = -800;
   bb::LaneTrace trace;
   bb::LaneRsp rsp = bb::lane(bb::rotate(vec, row), &trace);
-  for (int b = 0; b < 10; ++b) check_eq(rsp.llr[10 + b], 0, "zero column user stream 1 LLR");
+  for (int b = 0; b < bb::kSlotsPerStream; ++b)
+    check_eq(rsp.llr[bb::kSlotsPerStream + b], 0, "zero column user stream 1 LLR");
   bool any = false;
   for (int b = 0; b < 4; ++b) any |= rsp.llr[b] != 0;
   check(any, "zero column user stream 0 detected");
@@ -129,7 +144,8 @@ void zero_column() {
   check_eq(trace.stage[0].count, 1, "pass-through stage count");
 }
 
-// 16-QAM, one stream, r = 1.0, b = 2.0 on both axes: the points +1 and +3
+// 16-QAM, one stream, r = 1.0, b = 2.0 on both axes (1024 and 2048 at 10
+// fraction bits, so q = 256 for e = 1.0 and dc = 16): the points +1 and +3
 // tie and +1 comes first. Stage 7 (Q row) lists +1 +3 -1 -3 with dc 16 16
 // 144 400. In l2 stage 8 starts 32 32 32 32 160 160 160 ... and in
 // l-infinity 16 16 16 16 144 144 144 ... For b0 the first entry with I of -1
@@ -139,9 +155,9 @@ void tie_16qam(bool linf) {
   bb::LaneReq req;
   req.n_streams = 1;
   req.mods[0] = 1;
-  req.r_diag[0] = 256;
-  req.ytil[0] = 512;
-  req.ytil[1] = 512;
+  req.r_diag[0] = 1024;
+  req.ytil[0] = 2048;
+  req.ytil[1] = 2048;
   req.settings.linf = linf;
   bb::LaneTrace trace;
   bb::LaneRsp rsp = bb::lane(req, &trace);
@@ -158,7 +174,7 @@ void tie_16qam(bool linf) {
   check_eq(trace.stage[7].c[4], linf ? 144 : 160, name);
   const int want[4] = {-32, -1, -32, -1};
   for (int b = 0; b < 4; ++b) check_eq(rsp.llr[b], want[b], name);
-  for (int b = 4; b < 40; ++b) check_eq(rsp.llr[b], 0, name);
+  for (int b = 4; b < bb::kSlots; ++b) check_eq(rsp.llr[b], 0, name);
 }
 
 // The same tree with K = 2 and a window of 2. Stage 7 keeps +1 and +3 at
@@ -169,9 +185,9 @@ void tie_reduced() {
   bb::LaneReq req;
   req.n_streams = 1;
   req.mods[0] = 1;
-  req.r_diag[0] = 256;
-  req.ytil[0] = 512;
-  req.ytil[1] = 512;
+  req.r_diag[0] = 1024;
+  req.ytil[0] = 2048;
+  req.ytil[1] = 2048;
   bb::Tree tree;
   tree.k = 2;
   tree.window = 2;
@@ -210,9 +226,9 @@ void contrary_1024(bool extrinsic) {
   bb::LaneReq req;
   req.n_streams = 1;
   req.mods[0] = 4;
-  req.r_diag[0] = 256;
-  req.ytil[0] = 512;
-  req.ytil[1] = 256;
+  req.r_diag[0] = 1024;
+  req.ytil[0] = 2048;
+  req.ytil[1] = 1024;
   req.level_prior[0][0] = 127;
   req.prior[0] = 127;
   req.settings.extrinsic = extrinsic;
@@ -225,7 +241,7 @@ void contrary_1024(bool extrinsic) {
 
   // b(I) = 31.0: the window of 16 children (31 down to 1) holds no point
   // with b0 = 0, so bit 0 takes the clip magnitude.
-  req.ytil[0] = 31 * 256;
+  req.ytil[0] = 31 * 1024;
   req.settings.clip = 50;
   rsp = bb::lane(req, &trace);
   check_eq(rsp.llr[0], extrinsic ? -127 : -50, name);
@@ -248,19 +264,24 @@ void rotation() {
   vec.y_re[0] = 8192;
   vec.y_im[0] = -4096;
   vec.y_re[1] = 3;
-  for (int s = 0; s < 40; ++s) vec.prior[s] = static_cast<int8_t>(s + 1);
+  for (int s = 0; s < bb::kSlots; ++s) vec.prior[s] = static_cast<int8_t>(s + 1);
   vec.meta.subcarrier = 77;
   bb::LaneReq req = bb::rotate(vec, row);
   // z = 16384 * 8192 + (-16384j)(3) -> re 2^27, im -2^26 - 49152
   // t = round(z, 15) = (4096, floor(-2049.5 + 0.5)) = (4096, -2049)
-  // yt = round(t * 512, 14) = (128, floor(-64.03 + 0.5)) = (128, -64)
-  check_eq(req.ytil[0], 128, "rotate ytil re");
-  check_eq(req.ytil[1], -64, "rotate ytil im");
-  // 64-QAM at user column 2: I bits slots 20..22, Q bits 23..25
-  check_eq(req.level_prior[0][0], 21, "rotate level prior I");
-  check_eq(req.level_prior[0][2], 23, "rotate level prior I last");
+  // yt = round(t * 512, 12) = (512, floor(-256.125 + 0.5)) = (512, -256)
+  check_eq(req.ytil[0], 512, "rotate ytil re");
+  check_eq(req.ytil[1], -256, "rotate ytil im");
+  // with e = 3, yt = round(t * 512, 9) = (4096, -2049)
+  vec.g_exp = 3;
+  check_eq(bb::rotate(vec, row).ytil[0], 4096, "rotate ytil re, e = 3");
+  check_eq(bb::rotate(vec, row).ytil[1], -2049, "rotate ytil im, e = 3");
+  vec.g_exp = 0;
+  // 64-QAM at user column 2: I bits slots 24..26, Q bits 27..29
+  check_eq(req.level_prior[0][0], 25, "rotate level prior I");
+  check_eq(req.level_prior[0][2], 27, "rotate level prior I last");
   check_eq(req.level_prior[0][3], 0, "rotate level prior above m");
-  check_eq(req.level_prior[1][0], 24, "rotate level prior Q");
+  check_eq(req.level_prior[1][0], 28, "rotate level prior Q");
   check_eq(req.meta.subcarrier, 77, "rotate meta");
   check_eq(req.r_diag[0], 700, "rotate r_diag");
   vec.read_en = false;
@@ -336,8 +357,8 @@ void top_level() {
 
   // data 2, accepted long after its channel
   cycle += 1000;
-  top.prior_offer(std::vector<int8_t>(40, 20).data(), 0 | (0u << 12));
-  top.prior_offer(std::vector<int8_t>(40, -20).data(), 3 | (0u << 12));
+  top.prior_offer(std::vector<int8_t>(bb::kSlots, 20).data(), 0 | (0u << 12));
+  top.prior_offer(std::vector<int8_t>(bb::kSlots, -20).data(), 3 | (0u << 12));
   top.rx_beat(re, im, rx_user(0, 0, 2, true), false, cycle++);
   top.rx_beat(re, im, rx_user(1, 0, 2, true), false, cycle++);
   top.rx_beat(re, im, rx_user(5, 0, 2, false), false, cycle++);
@@ -354,15 +375,17 @@ void top_level() {
   bb::OutBeat joined = beat;
   check(beat.flags == bb::kFlagAprioriUsed && beat.ready_known && beat.timestamp == cycle - 5, "top joined flags");
   bool any = false;
-  for (int s = 0; s < 40; ++s) any |= beat.llr[s] != 0;
+  for (int s = 0; s < bb::kSlots; ++s) any |= beat.llr[s] != 0;
   check(any, "top joined beat has LLRs");
-  for (int s = 0; s < 40; ++s)
-    if (s % 10 >= (s < 10 ? 4 : 6) || s >= 20) check_eq(beat.llr[s], 0, "top unused slot");
+  for (int s = 0; s < bb::kSlots; ++s) {
+    int stream = s / bb::kSlotsPerStream, bit = s % bb::kSlotsPerStream;
+    if (stream >= 2 || bit >= (stream == 0 ? 4 : 6)) check_eq(beat.llr[s], 0, "top unused slot");
+  }
   check(top.pop(beat), "top pop a-priori error");
   check(beat.flags == bb::kFlagAprioriErr, "top a-priori error flag");
   check(top.pop(beat), "top pop index error");
   check(beat.flags == bb::kFlagIndexErr, "top index error flag");
-  for (int s = 0; s < 40; ++s) check_eq(beat.llr[s], 0, "top index error LLR");
+  for (int s = 0; s < bb::kSlots; ++s) check_eq(beat.llr[s], 0, "top index error LLR");
   check(top.pop(beat), "top pop joined late");
   check(beat.flags == bb::kFlagAprioriUsed, "top held beat joins a later vector");
   check(top.pop(beat) && top.events(bb::kEvAprioriError) == 1, "top last beat");
@@ -383,12 +406,12 @@ void top_level() {
   }
   bb::Vec vec;
   make_samples(99, vec.y_re, vec.y_im);
-  for (int s = 0; s < 40; ++s) vec.prior[s] = 20;
+  for (int s = 0; s < bb::kSlots; ++s) vec.prior[s] = 20;
   vec.n_streams = 2;
   vec.g = 3000;
   vec.read_en = true;
   bb::LaneRsp unit = bb::lane(bb::rotate(vec, bb::qr(req)));
-  for (int s = 0; s < 40; ++s) check_eq(joined.llr[s], unit.llr[s], "top agrees with the units");
+  for (int s = 0; s < bb::kSlots; ++s) check_eq(joined.llr[s], unit.llr[s], "top agrees with the units");
 
   // channel 4 drops: data 3 and 4 finish first, 3 is skipped by the data side
   make_samples(99, re, im);
@@ -454,8 +477,8 @@ void top_tree() {
   top.rx_beat(re, im, rx_user(0, 0, 3, false), true, cycle + 300);
   bb::OutBeat beat;
   check(top.pop(beat) && beat.flags == 0 && beat.ready_known, "top tree ready beat");
-  for (int s = 0; s < 40; ++s) {
-    bool present = s < 4 || (s >= 10 && s < 12);
+  for (int s = 0; s < bb::kSlots; ++s) {
+    bool present = s < 4 || (s >= bb::kSlotsPerStream && s < bb::kSlotsPerStream + 2);
     check_eq(present ? std::abs(beat.llr[s]) : beat.llr[s], present ? 127 : 0, "top tree clip");
   }
 }
@@ -483,7 +506,7 @@ struct Stepper {
     front.rx_accept(re, im, rx_user(sc, sym, 1, flag), last, cycle);
   }
   void prior(unsigned sc, unsigned sym) {
-    front.prior_accept(std::vector<int8_t>(40, 9).data(), sc | (sym << 12), cycle);
+    front.prior_accept(std::vector<int8_t>(bb::kSlots, 9).data(), sc | (sym << 12), cycle);
   }
 };
 
