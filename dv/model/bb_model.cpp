@@ -182,6 +182,11 @@ unsigned qam_norm(unsigned mod) {
   return norm[std::min(mod, kModMax)];
 }
 
+unsigned gc_extra(unsigned mod) {
+  static const unsigned extra[kModMax + 1] = {0, 0, 0, 0, 0, 0};
+  return extra[std::min(mod, kModMax)];
+}
+
 Settings settings_from_register(uint32_t value) {
   Settings settings;
   settings.linf = value & 1u;
@@ -206,8 +211,9 @@ ChanRow qr(const QrReq& req) {
   int64_t a_re[kStreams][kStreams] = {};  // [column][antenna]
   int64_t a_im[kStreams][kStreams] = {};
   for (unsigned j = 0; j < n; ++j) {
-    int64_t gc = (int64_t{req.g} * qam_norm(req.mods[j]) + (1 << 15)) >> 16;
-    unsigned shift = kScaleShift - req.g_exp;
+    unsigned extra = gc_extra(req.mods[j]);
+    int64_t gc = (int64_t{req.g} * qam_norm(req.mods[j]) + (1 << (15 - extra))) >> (16 - extra);
+    unsigned shift = kScaleShift + extra - req.g_exp;
     for (int i = 0; i < kStreams; ++i) {
       a_re[j][i] = sat(round_shift(req.h_re[j][i] * gc, shift), kAWidth);
       a_im[j][i] = sat(round_shift(req.h_im[j][i] * gc, shift), kAWidth);

@@ -239,6 +239,7 @@ struct Config {
 // arithmetic units
 unsigned bits_per_axis(unsigned mod);
 unsigned qam_norm(unsigned mod);
+unsigned gc_extra(unsigned mod);  // fraction bits of gc beyond those of g
 ChanRow qr(const QrReq& req);
 LaneReq rotate(const Vec& vec, const ChanRow& row);
 LaneRsp lane(const LaneReq& req, LaneTrace* trace = nullptr, const Tree& tree = Tree{});
