@@ -7,17 +7,54 @@ SEEDS = {
     "high_snr": 23,
     "ml_small": 37,
     "accuracy": 4099,
+    "fixed_point": 4127,
 }
 
 # round(2^16 / sqrt(Es)) per modulation code
-NORM = [46341, 20724, 10112, 5026, 2510]
+NORM = [46341, 20724, 10112, 5026, 2510, 1254]
+
+# fraction bits that gc keeps beyond the others, per modulation code. At
+# 4096-QAM gc would otherwise be only 627 to 1254 and its rounding a gain
+# error of up to 8e-4, over 1% of the noise variance near 45 dB.
+GC_EXTRA = [0, 0, 0, 0, 0, 5]
 
 # channel entry standard deviation, full scale 1.0
 CHANNEL_AMPLITUDE = 0.08
 
 
+# noise scale g = g_mant * 2^g_exp / 256
+G_MANT_MAX = 0xFFFF
+G_EXP_MAX = 7
+
+
 def bits_per_axis(mod):
-    return min(mod, 4) + 1
+    return min(mod, 5) + 1
+
+
+def noise_scale(sigma):
+    """(g_mant, g_exp) for 1/sigma, refused outside the register's range.
+
+    We take the smallest exponent whose rounded mantissa fits in 16 bits, which
+    keeps the most mantissa bits and gives exponent 0 wherever UQ8.8 alone
+    reaches.
+    """
+    for exponent in range(G_EXP_MAX + 1):
+        mantissa = int(round(256.0 / sigma / 2 ** exponent))
+        if mantissa <= G_MANT_MAX:
+            if mantissa == 0:
+                break
+            return mantissa, exponent
+    raise ValueError(f"1/sigma = {1.0 / sigma:.6g} is outside the noise scale's range")
+
+
+def noise_scale_value(g_mant, g_exp=0):
+    return g_mant * 2.0 ** g_exp / 256.0
+
+
+def column_gain(g_mant, mod):
+    """gc of a column and its extra fraction bits."""
+    extra = GC_EXTRA[min(mod, 5)]
+    return (g_mant * NORM[min(mod, 5)] + (1 << (15 - extra))) >> (16 - extra), extra
 
 
 def axis_labels(m):
@@ -61,7 +98,8 @@ def rayleigh(name, count, mods, snr_db, n_antennas=4, rng=None):
 
     snr_db is the received signal power over the complex noise power per
     antenna. Returns a dict with h [count, column, antenna, 2] and y
-    [count, antenna, 2] as int16 parts, g (UQ8.8), the points and the bits.
+    [count, antenna, 2] as int16 parts, the noise scale as g (mantissa, UQ8.8)
+    and g_exp, the points and the bits.
     A running generator can stand in for the named seed.
     """
     rng = rng_for(name) if rng is None else rng
@@ -74,7 +112,7 @@ def rayleigh(name, count, mods, snr_db, n_antennas=4, rng=None):
     noise = sigma * (rng.standard_normal((count, n_antennas))
                      + 1j * rng.standard_normal((count, n_antennas))) / np.sqrt(2)
     y = np.einsum("vas,vs->va", h, x) + noise
-    g = int(min(65535, round(256.0 / sigma)))
+    g, g_exp = noise_scale(sigma)
     h_cols = np.zeros((count, 4, 4), dtype=complex)
     h_cols[:, :n_streams, :n_antennas] = np.transpose(h, (0, 2, 1))
     y_full = np.zeros((count, 4), dtype=complex)
@@ -83,6 +121,7 @@ def rayleigh(name, count, mods, snr_db, n_antennas=4, rng=None):
         "h": quantize(h_cols),
         "y": quantize(y_full),
         "g": g,
+        "g_exp": g_exp,
         "mods": list(mods),
         "points": points,
         "bits": bits,

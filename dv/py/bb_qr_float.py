@@ -1,23 +1,28 @@
 """Floating-point sorted QR with the detector's scaling and column order."""
 import numpy as np
 
-from bb_gen import NORM, complex_of
+from bb_gen import column_gain
+
+# fraction bits of the scaled columns and of R
+COLUMN_FRACTION = 10
+COLUMN_LIMIT = 1 << 19
 
 
-def scaled_columns(h_parts, n_streams, mods, g):
+def scaled_columns(h_parts, n_streams, mods, g, g_exp=0):
     """Columns a[j][i] as the detector scales them (integer gc, rounding, saturation), in units."""
     h = np.asarray(h_parts, dtype=np.int64)[:n_streams]
     a = np.zeros((n_streams, 4), dtype=complex)
     for j in range(n_streams):
-        gc = (g * NORM[mods[j]] + (1 << 15)) >> 16
-        parts = np.clip((h[j] * gc + (1 << 14)) >> 15, -32768, 32767)
-        a[j] = (parts[:, 0] + 1j * parts[:, 1]) / 256.0
+        gc, extra = column_gain(g, mods[j])
+        shift = 23 + extra - COLUMN_FRACTION - g_exp
+        parts = np.clip((h[j] * gc + (1 << (shift - 1))) >> shift, -COLUMN_LIMIT, COLUMN_LIMIT - 1)
+        a[j] = (parts[:, 0] + 1j * parts[:, 1]) / float(1 << COLUMN_FRACTION)
     return a
 
 
-def sorted_qr(h_parts, n_streams, mods, g):
-    """Returns perm, R (n x n, real non-negative diagonal) and Q^H (n x 4)."""
-    a = scaled_columns(h_parts, n_streams, mods, g)
+def sorted_qr_of(a):
+    """perm, R and Q^H of columns a[j][i] (n x 4), sorted by ascending norm."""
+    n_streams = a.shape[0]
     norms = np.sum(np.abs(a) ** 2, axis=1)
     perm = sorted(range(n_streams), key=lambda j: (norms[j], j))
     matrix = a[perm].T  # antennas x sorted streams
@@ -29,3 +34,8 @@ def sorted_qr(h_parts, n_streams, mods, g):
     q = q * phase[None, :]
     r = np.conj(phase)[:, None] * r
     return perm, r[:n_streams, :n_streams], np.conj(q.T)[:n_streams]
+
+
+def sorted_qr(h_parts, n_streams, mods, g, g_exp=0):
+    """Returns perm, R (n x n, real non-negative diagonal) and Q^H (n x 4)."""
+    return sorted_qr_of(scaled_columns(h_parts, n_streams, mods, g, g_exp))
