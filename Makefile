@@ -425,6 +425,11 @@ accuracy:
 accuracy-run:
 	$(call top_cmd,accuracy) +STIM=$(STIM) +HARD=$(HARD)
 
+# fixed-point study: word sizes and rounding losses at 4096-QAM (outside CI)
+.PHONY: fixed-point
+fixed-point:
+	$(PYTHON) dv/py/bb_fixed_point.py
+
 clean:
 	rm -rf $(BUILD)
 
