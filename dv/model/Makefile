@@ -6,13 +6,17 @@ CXX ?= g++
 CXXFLAGS := -O2 -std=c++17 -Wall -Wextra
 MODEL := dv/model/bb_model.cpp dv/model/bb_model.h
 
-.PHONY: model-test selftest float layout accuracy
+.PHONY: model-test selftest qam4096 float layout accuracy
 
-model-test: selftest float layout
+model-test: selftest qam4096 float layout
 
 $(BUILD)/bb_model_selftest: dv/model/test/bb_model_selftest.cpp $(MODEL)
 	mkdir -p $(BUILD)
 	$(CXX) $(CXXFLAGS) -o $@ dv/model/test/bb_model_selftest.cpp dv/model/bb_model.cpp
+
+$(BUILD)/bb_model_qam4096: dv/model/test/bb_model_qam4096.cpp $(MODEL)
+	mkdir -p $(BUILD)
+	$(CXX) $(CXXFLAGS) -o $@ dv/model/test/bb_model_qam4096.cpp dv/model/bb_model.cpp
 
 $(BUILD)/libbb_model.so: dv/model/bb_model_capi.cpp $(MODEL)
 	mkdir -p $(BUILD)
@@ -21,8 +25,11 @@ $(BUILD)/libbb_model.so: dv/model/bb_model_capi.cpp $(MODEL)
 selftest: $(BUILD)/bb_model_selftest
 	$(BUILD)/bb_model_selftest
 
+qam4096: $(BUILD)/bb_model_qam4096
+	$(BUILD)/bb_model_qam4096
+
 float: $(BUILD)/libbb_model.so
-	python3 dv/model/test/test_bb_model_float.py
+	python3 dv/model/test/test_bb_model_float.py $(BUILD)/libbb_model.so
 
 layout:
 	$(call sim_cmd,dv/model/test/bb_model_layout.f,dv/model/bb_model.cpp dv/model/test/bb_layout_dpi.cpp,bb_model_layout_tb,1,)

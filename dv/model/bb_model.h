@@ -18,6 +18,7 @@ constexpr unsigned kMaxSubcarriers = 4096;
 constexpr unsigned kQueueDepth = 4;
 constexpr int kBanks = 2;
 constexpr unsigned kPriorWaitReset = 256;
+constexpr uint32_t kIdValue = 0x424D0200;  // register ID, release 2.0
 
 // modulation codes, 0 QPSK to 5 4096-QAM
 constexpr unsigned kModMax = 5;

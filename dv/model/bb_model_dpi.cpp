@@ -170,4 +170,6 @@ int bb_model_ready_unknown() { return g_top.ready_unknown(); }
 
 int bb_model_anomalies() { return g_top.anomalies(); }
 
+unsigned int bb_model_id() { return bb::kIdValue; }
+
 }  // extern "C"

@@ -104,4 +104,7 @@ import "DPI-C" function int bb_model_ready_unknown();
 // transfers the model saw that the block should not have accepted
 import "DPI-C" function int bb_model_anomalies();
 
+// expected value of the ID register
+import "DPI-C" function int unsigned bb_model_id();
+
 `endif
