@@ -24,7 +24,7 @@ constexpr unsigned kBeatBits = bb::kStreams * bb::kCplxWidth;
 constexpr unsigned kChanUserBits = 22;
 constexpr unsigned kRxUserBits = 33;
 constexpr unsigned kPriorUserBits = 24;
-constexpr unsigned kLlrUserBits = 104;
+constexpr unsigned kLlrUserBits = bb::kScWidth + bb::kSymWidth + bb::kPktWidth + bb::kFlagsWidth + bb::kTimeWidth;
 
 void read_samples(const svBitVecVal* data, int re[bb::kStreams], int im[bb::kStreams]) {
   bb::Bits bits = in_bits(kBeatBits, data);
@@ -149,11 +149,16 @@ int bb_model_pop(svBitVecVal* data, svBitVecVal* user, svBit* last, unsigned int
   if (have) {
     for (int s = 0; s < bb::kSlots; ++s)
       data_bits.set(bb::kLlrWidth * s, bb::kLlrWidth, static_cast<uint8_t>(beat.llr[s]));
-    user_bits.set(0, 12, beat.subcarrier);
-    user_bits.set(12, 12, beat.symbol);
-    user_bits.set(24, 8, beat.pkt_id);
-    user_bits.set(32, 8, beat.flags);
-    user_bits.set(40, 64, beat.timestamp);
+    unsigned offset = 0;
+    user_bits.set(offset, bb::kScWidth, beat.subcarrier);
+    offset += bb::kScWidth;
+    user_bits.set(offset, bb::kSymWidth, beat.symbol);
+    offset += bb::kSymWidth;
+    user_bits.set(offset, bb::kPktWidth, beat.pkt_id);
+    offset += bb::kPktWidth;
+    user_bits.set(offset, bb::kFlagsWidth, beat.flags);
+    offset += bb::kFlagsWidth;
+    user_bits.set(offset, bb::kTimeWidth, beat.timestamp);
   }
   out_bits(data_bits, data);
   out_bits(user_bits, user);
