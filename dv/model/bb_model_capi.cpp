@@ -1,5 +1,7 @@
 // Plain C entry points of the reference model for scripts (ctypes)
 #include <cstdint>
+#include <cstdio>
+#include <cstdlib>
 
 #include "bb_model.h"
 
@@ -76,6 +78,16 @@ void bb_c_detect_exp(int count, const int32_t* h, const int32_t* y, int n_stream
     bb::LaneRsp rsp = bb::lane(bb::rotate(vec, bb::qr(req)));
     for (int s = 0; s < bb::kSlots; ++s) llr[bb::kSlots * v + s] = rsp.llr[s];
   }
+}
+
+// The arrays of this older entry point are too short for a beat of
+// bb_c_slots() LLRs, so a caller that has not moved to bb_c_detect_exp
+// stops here instead of having its arrays overrun. The library still loads
+// for callers that only use bb_c_qr.
+void bb_c_detect(int, const int32_t*, const int32_t*, int, const int32_t*, int, uint32_t, const int8_t*,
+                 int8_t*) {
+  std::fprintf(stderr, "bb_c_detect: the slot layout has %d slots now, call bb_c_detect_exp\n", bb::kSlots);
+  std::abort();
 }
 
 uint64_t bb_c_cordic_overflows() { return bb::cordic_overflows(); }
