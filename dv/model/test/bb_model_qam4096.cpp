@@ -244,6 +244,31 @@ void rotation_exponent() {
   check_eq(req.ytil[1], -(int64_t{1} << 21), "rotation y~ saturates low");
 }
 
+// A-priori slots of a 4096-QAM stream reach its two rows: sorted stream 1 is
+// user column 3, so its I bits come from slots 36..41 and its Q bits from 42..47.
+void level_priors() {
+  bb::ChanRow row;
+  row.perm[0] = 2;
+  row.perm[1] = 3;
+  row.mods[0] = 1;
+  row.mods[1] = 5;
+  bb::Vec vec;
+  vec.read_en = true;
+  vec.n_streams = 4;
+  for (int s = 0; s < bb::kSlots; ++s) vec.prior[s] = static_cast<int8_t>(100 - s);
+  bb::LaneReq req = bb::rotate(vec, row);
+  for (int i = 0; i < 6; ++i) {
+    check_eq(req.level_prior[2][i], 100 - (36 + i), "level prior 4096 I");
+    check_eq(req.level_prior[3][i], 100 - (42 + i), "level prior 4096 Q");
+  }
+  // 16-QAM at user column 2: slots 24, 25 and 26, 27
+  check_eq(req.level_prior[0][0], 100 - 24, "level prior 16-QAM I");
+  check_eq(req.level_prior[0][1], 100 - 25, "level prior 16-QAM I second");
+  check_eq(req.level_prior[1][0], 100 - 26, "level prior 16-QAM Q");
+  for (int i = 2; i < 6; ++i) check_eq(req.level_prior[0][i], 0, "level prior 16-QAM above m");
+  for (int s = 0; s < bb::kSlots; ++s) check_eq(req.prior[s], 100 - s, "level prior slots pass through");
+}
+
 // The CORDIC stays inside its words for any 20-bit column, full scale included.
 void cordic_full_scale() {
   std::mt19937 rng(4096);
@@ -644,6 +669,7 @@ int main() {
   gray_labels();
   scaling_exponent();
   rotation_exponent();
+  level_priors();
   cordic_full_scale();
   apriori_window();
   search_against_rules();
