@@ -11,19 +11,29 @@ import numpy as np
 
 ANTENNAS = 4
 STREAMS = 4
-WORD_W = 24
+WORD_W = 28
 GUARD = 4
 CORDIC_ITER = 16
 KINV = 39797
-NORM = [46341, 20724, 10112, 5026, 2510]
+NORM = [46341, 20724, 10112, 5026, 2510, 1254]
+# extra fraction bits of gc per modulation code
+GC_EXTRA = [0, 0, 0, 0, 0, 5]
+# scaled columns and R: 20 bits with 10 fraction bits
+R_W = 20
+R_FRAC = 10
+G_MANT_MAX = 0xFFFF
+G_EXP_MAX = 7
 
 # Float checks, mirrored by the SV bench. Errors grow as the pivots shrink,
 # so row k is compared within ABS + COND * scale / rho_k, where rho_k is the
 # smallest nonzero float pivot r_ll, l <= k, and scale is the largest column
 # norm (R) or 2^14 (Q^H). Rows with rho_k below PIVOT_MIN are left to the
-# exact, unitarity and reconstruction checks.
+# exact, unitarity and reconstruction checks. The 16 CORDIC steps resolve
+# angles to about 2^-15, so R also gets REL * scale: at the top of the 20-bit
+# range that is several LSB.
 R_ABS = 4.0
 R_COND = 4.0
+R_REL = 1.0e-4
 QH_ABS = 4.0
 QH_COND = 8.0
 PIVOT_MIN = 16.0
@@ -101,14 +111,16 @@ SCHEDULE = [
 ]
 
 
-def scale(h, n_streams, mods, g):
+def scale(h, n_streams, mods, g, g_exp):
     """h[j][i] = (re, im) ints. Returns a[i][j] = (re, im), gc[j]."""
-    gc = [(g * NORM[min(m, 4)] + (1 << 15)) >> 16 for m in mods]
+    extra = [GC_EXTRA[min(m, 5)] for m in mods]
+    gc = [(g * NORM[min(m, 5)] + (1 << (15 - x))) >> (16 - x) for m, x in zip(mods, extra)]
     a = [[(0, 0)] * STREAMS for _ in range(ANTENNAS)]
     for j in range(STREAMS):
+        shift = 23 + extra[j] - R_FRAC - g_exp
         for i in range(ANTENNAS):
             re, im = h[j][i]
-            a[i][j] = (sat(rnd(re * gc[j], 15), 16), sat(rnd(im * gc[j], 15), 16))
+            a[i][j] = (sat(rnd(re * gc[j], shift), R_W), sat(rnd(im * gc[j], shift), R_W))
     return a, gc
 
 
@@ -121,9 +133,9 @@ def column_order(a, n_streams):
     return perm, norms
 
 
-def qr_exact(h, n_streams, mods, g):
+def qr_exact(h, n_streams, mods, g, g_exp=0):
     """Bit-exact model of the specification. Returns a dict of row fields."""
-    a, gc = scale(h, n_streams, mods, g)
+    a, gc = scale(h, n_streams, mods, g, g_exp)
     perm, norms = column_order(a, n_streams)
     n = min(n_streams, STREAMS)
 
@@ -160,7 +172,7 @@ def qr_exact(h, n_streams, mods, g):
     zero_diag = [0] * STREAMS
     pairs = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
     for k in range(n):
-        r_diag[k] = sat(rnd(w[k][k][0], GUARD), 16)
+        r_diag[k] = sat(rnd(w[k][k][0], GUARD), R_W)
         assert r_diag[k] >= 0
         for i in range(ANTENNAS):
             qh[k][i] = [sat(rnd(w[k][4 + i][part], 2 + GUARD), 16) for part in range(2)]
@@ -168,7 +180,7 @@ def qr_exact(h, n_streams, mods, g):
         zero_diag[k] = int(r_diag[k] == 0)
     for idx, (j, k) in enumerate(pairs):
         if j < n and k < n:
-            r_off[idx] = [sat(rnd(w[j][k][part], GUARD), 16) for part in range(2)]
+            r_off[idx] = [sat(rnd(w[j][k][part], GUARD), R_W) for part in range(2)]
     return {
         "n": n, "a": a, "gc": gc, "norms": norms, "perm": perm, "w": w,
         "r_diag": r_diag, "r_off": r_off, "qh": qh,
@@ -191,8 +203,8 @@ def _angle(x, y):
 def qr_float(a_sorted, n_streams):
     """Givens QR of the sorted matrix with exact rotations, same schedule.
 
-    a_sorted is a 4x4 complex array in units of 2^-8 (columns k >= n zero).
-    Returns R (4x4 complex, 2^-8 units) and Q^H (4x4 complex).
+    a_sorted is a 4x4 complex array in units of 2^-10 (columns k >= n zero).
+    Returns R (4x4 complex, 2^-10 units) and Q^H (4x4 complex).
     """
     w = np.zeros((ANTENNAS, 8), dtype=complex)
     w[:, :4] = a_sorted
@@ -249,12 +261,22 @@ def to_int16(x):
     return int(np.clip(np.round(x), -32768, 32767))
 
 
-def scaled_g(rng, amp, mods, n_streams, lo=8.0, hi=13.5):
-    """g that puts the strongest present column at 2^lo .. 2^hi LSB rms."""
-    target = 2.0 ** rng.uniform(lo, hi)
-    norm = max(NORM[min(m, 4)] for m in mods[:max(n_streams, 1)])
-    g = round(target * 2.0 ** 31 / (amp * norm))
-    return int(min(max(g, 1), 0xFFFF))
+def split_g(rng, value):
+    """A random (g, g_exp) with g * 2^g_exp near value, among the exponents that keep g in 16 bits."""
+    pairs = [(int(round(value / 2 ** e)), e) for e in range(G_EXP_MAX + 1)]
+    pairs = [(g, e) for g, e in pairs if 1 <= g <= G_MANT_MAX and g * 2 ** e >= value / 2]
+    return pairs[int(rng.integers(0, len(pairs)))]
+
+
+def scaled_g(rng, amp, mods, n_streams, lo=10.0, hi=17.5):
+    """(g, g_exp) that put the strongest present column at 2^lo .. 2^hi LSB rms.
+
+    The level is drawn below what the largest g reaches, so g is never clamped.
+    """
+    norm = max(NORM[min(m, 5)] for m in mods[:max(n_streams, 1)])
+    reach = math.log2(G_MANT_MAX * 2 ** G_EXP_MAX * amp * norm / 2.0 ** 29)
+    target = 2.0 ** rng.uniform(lo, min(hi, reach))
+    return split_g(rng, target * 2.0 ** 29 / (amp * norm))
 
 
 def rayleigh_h(rng, amp):
@@ -281,12 +303,12 @@ def gen_rayleigh(name, n_streams, count, mixed=True):
         amp = 2.0 ** rng.uniform(10, 13.5)
         h = rayleigh_h(rng, amp)
         if mixed:
-            mods = [int(rng.integers(0, 5)) for _ in range(STREAMS)]
+            mods = [int(rng.integers(0, 6)) for _ in range(STREAMS)]
         else:
-            mods = [int(rng.integers(0, 5))] * STREAMS
-        g = scaled_g(rng, amp, mods, n_streams)
+            mods = [int(rng.integers(0, 6))] * STREAMS
+        g, g_exp = scaled_g(rng, amp, mods, n_streams)
         garbage_absent(rng, h, mods, n_streams)
-        out.append((h, n_streams, mods, g))
+        out.append((h, n_streams, mods, g, g_exp))
     return out
 
 
@@ -297,20 +319,25 @@ def gen_zero_column(name, count):
         n = 1 + idx % 4
         amp = 2.0 ** rng.uniform(10, 13)
         h = rayleigh_h(rng, amp)
-        mods = [int(rng.integers(0, 5)) for _ in range(STREAMS)]
+        mods = [int(rng.integers(0, 6)) for _ in range(STREAMS)]
         zero = int(rng.integers(0, n))
         h[zero] = [(0, 0)] * ANTENNAS
         if n > 2 and idx % 3 == 0:
             h[(zero + 1) % n] = [(0, 0)] * ANTENNAS
         garbage_absent(rng, h, mods, n)
-        out.append((h, n, mods, scaled_g(rng, amp, mods, n)))
-    # g = 0 clears every column
+        out.append((h, n, mods) + scaled_g(rng, amp, mods, n))
+    # g = 0 clears every column, whatever the exponent
     h = rayleigh_h(rng, 4096.0)
-    out.append((h, 4, [1, 2, 3, 4], 0))
+    out.append((h, 4, [1, 2, 3, 4], 0, 0))
+    h = rayleigh_h(rng, 4096.0)
+    out.append((h, 4, [5, 2, 0, 4], 0, 7))
     # a column that rounds to zero after scaling
     h = rayleigh_h(rng, 4096.0)
     h[2] = [(1, -1), (0, 1), (-1, 0), (1, 1)]
-    out.append((h, 4, [0, 0, 4, 0], 256))
+    out.append((h, 4, [0, 0, 4, 0], 256, 0))
+    h = rayleigh_h(rng, 4096.0)
+    h[1] = [(1, -1), (0, 1), (-1, 0), (1, 1)]
+    out.append((h, 4, [0, 5, 1, 0], 256, 0))
     return out
 
 
@@ -321,7 +348,7 @@ def gen_rank_deficient(name, count):
         n = 2 + idx % 3
         amp = 2.0 ** rng.uniform(10, 13)
         h = rayleigh_h(rng, amp)
-        m = int(rng.integers(0, 5))
+        m = int(rng.integers(0, 6))
         mods = [m] * STREAMS
         src = int(rng.integers(0, n))
         dst = (src + 1 + int(rng.integers(0, n - 1))) % n
@@ -338,7 +365,7 @@ def gen_rank_deficient(name, count):
             h[dst] = [(re // 2, im // 2) for re, im in col]
             h[src] = [(2 * (re // 2), 2 * (im // 2)) for re, im in col]
         garbage_absent(rng, h, mods, n)
-        out.append((h, n, mods, scaled_g(rng, amp, mods, n)))
+        out.append((h, n, mods) + scaled_g(rng, amp, mods, n))
     return out
 
 
@@ -347,17 +374,22 @@ def gen_full_scale(name, count):
     out = []
     # every entry at the negative limit, largest g
     h = [[(-32768, -32768)] * ANTENNAS for _ in range(STREAMS)]
-    out.append((h, 4, [0] * STREAMS, 0xFFFF))
+    out.append((h, 4, [0] * STREAMS, G_MANT_MAX, G_EXP_MAX))
     h = [[(32767, 32767)] * ANTENNAS for _ in range(STREAMS)]
-    out.append((h, 4, [0, 1, 2, 3], 0xFFFF))
+    out.append((h, 4, [0, 1, 2, 3], G_MANT_MAX, G_EXP_MAX))
+    h = [[(-32768, -32768)] * ANTENNAS for _ in range(STREAMS)]
+    out.append((h, 4, [5, 4, 5, 0], G_MANT_MAX, G_EXP_MAX))
     for idx in range(count):
         n = 1 + idx % 4
         h = [[(int(rng.choice([-32768, 32767])), int(rng.choice([-32768, 32767])))
               for _ in range(ANTENNAS)] for _ in range(STREAMS)]
-        mods = [int(rng.integers(0, 5)) for _ in range(STREAMS)]
-        g = 0xFFFF if idx % 2 else int(rng.integers(0x8000, 0x10000))
+        mods = [int(rng.integers(0, 6)) for _ in range(STREAMS)]
+        if idx % 2:
+            g, g_exp = G_MANT_MAX, G_EXP_MAX
+        else:
+            g, g_exp = int(rng.integers(0x8000, 0x10000)), int(rng.integers(0, G_EXP_MAX + 1))
         garbage_absent(rng, h, mods, n)
-        out.append((h, n, mods, g))
+        out.append((h, n, mods, g, g_exp))
     return out
 
 
@@ -368,7 +400,7 @@ def gen_ties(name, count):
         n = 2 + idx % 3
         amp = 2.0 ** rng.uniform(10, 13)
         h = rayleigh_h(rng, amp)
-        mods = [int(rng.integers(0, 5))] * STREAMS
+        mods = [int(rng.integers(0, 6))] * STREAMS
         src = int(rng.integers(0, n))
         for dst in range(n):
             if dst != src and rng.random() < 0.6:
@@ -378,7 +410,42 @@ def gen_ties(name, count):
                 else:
                     h[dst] = [col[(i + 1) % ANTENNAS] for i in range(ANTENNAS)]
         garbage_absent(rng, h, mods, n)
-        out.append((h, n, mods, scaled_g(rng, amp, mods, n)))
+        out.append((h, n, mods) + scaled_g(rng, amp, mods, n))
+    return out
+
+
+def gen_qpsk_4096(name, count):
+    """QPSK beside 4096-QAM columns, with g as at 40 to 52 dB for the channel's level."""
+    rng = np.random.default_rng(seed_of(name))
+    out = []
+    for idx in range(count):
+        n = 2 + idx % 3
+        amp = 2.0 ** rng.uniform(10, 13.5)
+        h = rayleigh_h(rng, amp)
+        mods = [int(m) for m in rng.permutation([0, 5] + [int(rng.choice([0, 5]))] * (n - 2))]
+        mods += [0] * (STREAMS - n)
+        sigma = 2 * amp * math.sqrt(2) / 32768 / 10 ** (rng.uniform(40, 52) / 20)
+        g, g_exp = split_g(rng, 256.0 / sigma)
+        garbage_absent(rng, h, mods, n)
+        out.append((h, n, mods, g, g_exp))
+    return out
+
+
+def gen_exponents(name, count):
+    """Every exponent in turn, with a mantissa anywhere in its range."""
+    rng = np.random.default_rng(seed_of(name))
+    out = []
+    for idx in range(count):
+        n = 1 + idx % 4
+        mods = [int(rng.integers(0, 6)) for _ in range(STREAMS)]
+        g_exp = idx % (G_EXP_MAX + 1)
+        g = int(2.0 ** rng.uniform(0, 16)) if idx % 3 else int(rng.integers(0x8000, 0x10000))
+        norm = max(NORM[m] for m in mods[:n])
+        target = 2.0 ** rng.uniform(10, 17.5)
+        amp = min(max(target * 2.0 ** 29 / (g * 2 ** g_exp * norm), 16.0), 12000.0)
+        h = rayleigh_h(rng, amp)
+        garbage_absent(rng, h, mods, n)
+        out.append((h, n, mods, g, g_exp))
     return out
 
 
@@ -394,6 +461,8 @@ CASES = [
     ("qr_rank_deficient", 1, lambda n: gen_rank_deficient(n, 40)),
     ("qr_full_scale", 0, lambda n: gen_full_scale(n, 30)),
     ("qr_ties", 0, lambda n: gen_ties(n, 40)),
+    ("qr_qpsk_4096", 1, lambda n: gen_qpsk_4096(n, 60)),
+    ("qr_exponents", 0, lambda n: gen_exponents(n, 48)),
 ]
 
 
@@ -401,8 +470,8 @@ def cplx(pair):
     return complex(pair[0], pair[1])
 
 
-def record(case_id, mode, index, h, n_streams, mods, g):
-    ref = qr_exact(h, n_streams, mods, g)
+def record(case_id, mode, index, h, n_streams, mods, g, g_exp):
+    ref = qr_exact(h, n_streams, mods, g, g_exp)
     n = ref["n"]
     a_sorted = np.zeros((ANTENNAS, STREAMS), dtype=complex)
     for i in range(ANTENNAS):
@@ -413,7 +482,7 @@ def record(case_id, mode, index, h, n_streams, mods, g):
     bank = index & 1
     addr = (index * 37 + case_id * 101) & 0xFFF
 
-    fields = [case_id, mode, n_streams, g, bank, addr]
+    fields = [case_id, mode, n_streams, g, g_exp, bank, addr]
     fields += mods
     for j in range(STREAMS):
         for i in range(ANTENNAS):
@@ -439,8 +508,9 @@ def record(case_id, mode, index, h, n_streams, mods, g):
     return line, ref, a_sorted, r_f, qh_f
 
 
-def clip16(z):
-    return complex(min(max(z.real, -32768.0), 32767.0), min(max(z.imag, -32768.0), 32767.0))
+def clip_r(z):
+    low, high = -(1 << (R_W - 1)), (1 << (R_W - 1)) - 1
+    return complex(min(max(z.real, low), high), min(max(z.imag, low), high))
 
 
 def float_checks(ref, a_sorted, r_f, qh_f):
@@ -462,10 +532,10 @@ def float_checks(ref, a_sorted, r_f, qh_f):
         if rho < PIVOT_MIN:
             worst["skipped"] += 1
             continue
-        tol_r = R_ABS + R_COND * amax / rho
+        tol_r = R_ABS + R_COND * amax / rho + R_REL * amax
         tol_q = QH_ABS + QH_COND * 2.0 ** 14 / rho
         for j in range(k, n):
-            err = abs(r_rtl[k, j] - clip16(r_f[k, j]))
+            err = abs(r_rtl[k, j] - clip_r(r_f[k, j]))
             worst["r"] = max(worst["r"], err / tol_r)
         for i in range(ANTENNAS):
             err = abs(qh[k, i] - qh_f[k, i] * 2.0 ** 14)
@@ -478,7 +548,7 @@ def float_checks(ref, a_sorted, r_f, qh_f):
     tol = RECON_ABS + RECON_REL * amax
     for k in range(n):
         for j in range(n):
-            err = abs(clip16(prod[k, j]) - r_rtl[k, j])
+            err = abs(clip_r(prod[k, j]) - r_rtl[k, j])
             worst["recon"] = max(worst["recon"], err / tol)
     return worst
 
@@ -499,8 +569,9 @@ def main():
     for case_id, (name, mode, gen) in enumerate(CASES):
         names.append(name)
         worst = {"r": 0.0, "qh": 0.0, "unitary": 0.0, "recon": 0.0, "skipped": 0}
-        for h, n_streams, mods, g in gen(name):
-            line, ref, a_sorted, r_f, qh_f = record(case_id, mode, index, h, n_streams, mods, g)
+        for h, n_streams, mods, g, g_exp in gen(name):
+            line, ref, a_sorted, r_f, qh_f = record(case_id, mode, index, h, n_streams, mods, g,
+                                                    g_exp)
             lines.append(line)
             index += 1
             if args.stats:
