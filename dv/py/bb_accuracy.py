@@ -17,20 +17,23 @@ def main():
     args = parser.parse_args()
 
     mods = [1, 1, 1, 1]
-    slots = [10 * u + b for u in range(4) for b in range(4)]
+    slots = [bb_kbest_float.SLOTS_PER_STREAM * u + b for u in range(4) for b in range(4)]
     print(f"{'SNR dB':>7} {'model BER':>10} {'float BER':>10} {'ML BER':>10} {'model vs float':>15}")
     for snr in args.snr:
         data = bb_gen.rayleigh("accuracy", args.vectors, mods, snr)
         sent = np.concatenate(data["bits"], axis=1)
-        llr = bb_model_lib.detect(data["h"], data["y"], 4, mods, data["g"]).astype(int)
+        llr = bb_model_lib.detect(data["h"], data["y"], 4, mods, data["g"],
+                                  g_exp=data["g_exp"]).astype(int)
         model_bits = (llr[:, slots] < 0).astype(int)
         float_bits = np.zeros_like(model_bits)
         ml_errors = 0
         for v in range(args.vectors):
-            float_llr = bb_kbest_float.detect(data["h"][v], data["y"][v], 4, mods, data["g"])
+            float_llr = bb_kbest_float.detect(data["h"][v], data["y"][v], 4, mods, data["g"],
+                                              g_exp=data["g_exp"])
             float_bits[v] = float_llr[slots] < 0
             if v < args.ml_vectors:
-                ml = bb_kbest_float.ml_llrs(data["h"][v], data["y"][v], 4, mods, data["g"])
+                ml = bb_kbest_float.ml_llrs(data["h"][v], data["y"][v], 4, mods, data["g"],
+                                            data["g_exp"])
                 ml_errors += int(np.sum((ml[slots] < 0).astype(int) != sent[v]))
         total = sent.size
         print(f"{snr:7.1f} {np.sum(model_bits != sent) / total:10.5f} "

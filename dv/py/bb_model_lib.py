@@ -28,11 +28,12 @@ def load():
     lib = ctypes.CDLL(LIBRARY)
     ints = np.ctypeslib.ndpointer(dtype=np.int32, flags="C_CONTIGUOUS")
     bytes_ = np.ctypeslib.ndpointer(dtype=np.int8, flags="C_CONTIGUOUS")
-    lib.bb_c_qr.argtypes = [ints, ctypes.c_int, ints, ctypes.c_int, ints]
-    lib.bb_c_qr.restype = None
-    lib.bb_c_detect.argtypes = [ctypes.c_int, ints, ints, ctypes.c_int, ints, ctypes.c_int,
-                                ctypes.c_uint32, ctypes.c_void_p, bytes_]
-    lib.bb_c_detect.restype = None
+    lib.bb_c_qr_exp.argtypes = [ints, ctypes.c_int, ints, ctypes.c_int, ctypes.c_int, ints]
+    lib.bb_c_qr_exp.restype = None
+    lib.bb_c_detect_exp.argtypes = [ctypes.c_int, ints, ints, ctypes.c_int, ints, ctypes.c_int,
+                                    ctypes.c_int, ctypes.c_uint32, ctypes.c_void_p, bytes_]
+    lib.bb_c_detect_exp.restype = None
+    lib.bb_c_slots.restype = ctypes.c_int
     lib.bb_c_cordic_overflows.restype = ctypes.c_uint64
     _lib = lib
     return lib
@@ -43,12 +44,16 @@ def mods_array(mods):
     return np.array(padded, dtype=np.int32)
 
 
-def qr(h_parts, n_streams, mods, g):
+def slots():
+    return int(load().bb_c_slots())
+
+
+def qr(h_parts, n_streams, mods, g, g_exp=0):
     """One subcarrier; returns the row fields as in the channel memory."""
     lib = load()
     out = np.zeros(60, dtype=np.int32)
-    lib.bb_c_qr(np.ascontiguousarray(h_parts, dtype=np.int32).ravel(), n_streams,
-                mods_array(mods), g, out)
+    lib.bb_c_qr_exp(np.ascontiguousarray(h_parts, dtype=np.int32).ravel(), n_streams,
+                    mods_array(mods), g, g_exp, out)
     r_diag = out[0:4]
     r_off = out[4:16].reshape(6, 2)
     qh = out[16:48].reshape(4, 4, 2)
@@ -62,18 +67,18 @@ def qr(h_parts, n_streams, mods, g):
     }
 
 
-def detect(h_parts, y_parts, n_streams, mods, g, settings=SETTINGS_RESET, prior=None):
-    """Vectors with their own channels; returns int8 LLRs [count, 40]."""
+def detect(h_parts, y_parts, n_streams, mods, g, settings=SETTINGS_RESET, prior=None, g_exp=0):
+    """Vectors with their own channels; returns int8 LLRs [count, slots]."""
     lib = load()
     count = h_parts.shape[0]
-    llr = np.zeros((count, 40), dtype=np.int8)
+    llr = np.zeros((count, slots()), dtype=np.int8)
     prior_ptr = None
     if prior is not None:
         prior = np.ascontiguousarray(prior, dtype=np.int8)
         prior_ptr = prior.ctypes.data_as(ctypes.c_void_p)
-    lib.bb_c_detect(count, np.ascontiguousarray(h_parts, dtype=np.int32).ravel(),
-                    np.ascontiguousarray(y_parts, dtype=np.int32).ravel(), n_streams,
-                    mods_array(mods), g, settings, prior_ptr, llr)
+    lib.bb_c_detect_exp(count, np.ascontiguousarray(h_parts, dtype=np.int32).ravel(),
+                        np.ascontiguousarray(y_parts, dtype=np.int32).ravel(), n_streams,
+                        mods_array(mods), g, g_exp, settings, prior_ptr, llr)
     return llr
 
 
