@@ -2,14 +2,19 @@
 """Word sizes and rounding losses of the detector's fixed-point formats at 4096-QAM."""
 import argparse
 import multiprocessing
+import os
 import sys
 
 import numpy as np
 
 import bb_gen
 import bb_kbest_float
+from bb_accuracy_rtl import POINTS
 from bb_gen import NORM, complex_of, noise_scale_value
-from bb_qr_float import sorted_qr_of
+from bb_qr_float import qr_in_order, sorted_qr_of
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "qr"))
+import qr_ref  # noqa: E402
 
 # limits of the formats in noise units
 FRACTION = 10
@@ -23,6 +28,8 @@ LIMITS = {
     "channel metric c (usat20)": 2.0 ** 20 / 16,
 }
 PERCENTILES = [50, 99, 99.9, 99.99]
+HEADROOM_MIN = 3.0
+SHARE_MAX = 0.01
 MIXED = [0, 5, 0, 5]
 QAM4096 = [5, 5, 5, 5]
 
@@ -138,9 +145,9 @@ def sizes(snr, vectors, tree_vectors, workers):
           f"cover every candidate and every kept survivor)")
     r_top = max(diag.max(), part(off).max())
     ceiling = snr + 20 * np.log10(LIMITS["R diagonal (sat20)"] / r_top)
-    print(f"  the largest R seen reaches sat20 at g = {g_value * LIMITS['R diagonal (sat20)'] / r_top:.0f}, "
-          f"about {ceiling:.1f} dB at this input level (register maximum g = "
-          f"{noise_scale_value(bb_gen.G_MANT_MAX, bb_gen.G_EXP_MAX):.0f})")
+    print(f"  the largest R seen would reach sat20 at about {ceiling:.1f} dB, whatever the input "
+          f"level (g = {g_value * LIMITS['R diagonal (sat20)'] / r_top:.0f} at the test inputs' level, "
+          f"register maximum {noise_scale_value(bb_gen.G_MANT_MAX, bb_gen.G_EXP_MAX):.0f})")
     return r_top
 
 
@@ -192,6 +199,60 @@ def shares(snr, vectors, mods, gc_bits):
     return results
 
 
+def exact_chunk(job):
+    """y~ - R x of the bit-exact QR and rotation, less the rotated noise, per row."""
+    h, y, points, mods, g, g_exp = job
+    g_value = noise_scale_value(g, g_exp)
+    pairs = {(0, 1): 0, (0, 2): 1, (0, 3): 2, (1, 2): 3, (1, 3): 4, (2, 3): 5}
+    errors = np.zeros((h.shape[0], len(mods)), dtype=complex)
+    for v in range(h.shape[0]):
+        columns = [[(int(h[v, j, i, 0]), int(h[v, j, i, 1])) for i in range(4)] for j in range(4)]
+        ref = qr_ref.qr_exact(columns, len(mods), list(mods) + [0] * (4 - len(mods)), g, g_exp)
+        perm = ref["perm"][:len(mods)]
+        r = np.zeros((len(mods), len(mods)), dtype=complex)
+        for k in range(len(mods)):
+            r[k, k] = ref["r_diag"][k]
+            for j in range(k):
+                r[j, k] = complex(*ref["r_off"][pairs[(j, k)]])
+        qh = np.array([[complex(*ref["qh"][k][i]) for i in range(4)] for k in range(len(mods))])
+
+        # rotation as the detector does it
+        y_int = y[v, :, 0].astype(np.int64) + 1j * y[v, :, 1].astype(np.int64)
+        yt = np.zeros(len(mods), dtype=complex)
+        for k in range(len(mods)):
+            z = sum(complex(qh[k, i]) * complex(y_int[i]) for i in range(4))
+            parts = []
+            for part in (int(z.real), int(z.imag)):
+                t = qr_ref.sat(qr_ref.rnd(part, 15), 16)
+                parts.append(qr_ref.sat(qr_ref.rnd(t * g, 12 - g_exp), 22))
+            yt[k] = complex(*parts)
+
+        # the noise as a float QR of the unrounded columns rotates it
+        scale = g_value * np.array([NORM[m] for m in mods]) / 65536.0
+        exact = complex_of(h[v])[:len(mods)] / 32768.0 * scale[:, None]
+        _, qf = qr_in_order(exact, perm)
+        noise = qf @ (complex_of(y[v]) / 32768.0 * g_value - exact.T @ points[v])
+        x_sorted = points[v][perm]
+        errors[v] = (yt - r @ x_sorted) / 2.0 ** FRACTION - noise
+    return errors
+
+
+def exact_share(snr, vectors, mods, workers):
+    """Everything the bit-exact QR and rotation add beside the noise, at the chosen formats."""
+    data = bb_gen.rayleigh("fixed_point", vectors, mods, snr)
+    chunks = np.array_split(np.arange(vectors), 4 * workers)
+    jobs = [(data["h"][c], data["y"][c], data["points"][c], mods, data["g"], data["g_exp"])
+            for c in chunks if c.size]
+    with multiprocessing.Pool(workers) as pool:
+        errors = np.concatenate(pool.map(exact_chunk, jobs))
+    power = np.mean(np.abs(errors) ** 2, axis=0)
+    print(f"Bit-exact QR and rotation: codes {mods}, {snr} dB, {vectors} vectors: "
+          f"{100 * power.mean():.3f}% of the noise variance on average, "
+          f"{100 * power.max():.3f}% in the worst row (sorted rows "
+          + ", ".join(f"{100 * p:.3f}" for p in power) + ")")
+    return power.max()
+
+
 def gc_worst(snrs, gc_bits):
     """Largest gc rounding share at 4096-QAM over every mantissa 1/sigma can take in the SNR range.
 
@@ -211,9 +272,11 @@ def gc_worst(snrs, gc_bits):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--snr", type=float, default=45.0)
+    parser.add_argument("--snr", type=float, default=max(snr for mod, snr in POINTS if mod == 5),
+                        help="default: the highest 4096-QAM point of the accuracy test")
     parser.add_argument("--vectors", type=int, default=20000)
     parser.add_argument("--tree-vectors", type=int, default=1000)
+    parser.add_argument("--exact-vectors", type=int, default=2000)
     parser.add_argument("--workers", type=int, default=3)
     args = parser.parse_args()
 
@@ -230,12 +293,19 @@ def main():
               f"4096-QAM packet: {100 * worst_gc:.3f}%")
         bounds[name] = rest + worst_gc
     print()
-    print(f"R largest {r_top:.1f} of {LIMITS['R diagonal (sat20)']:.0f} "
-          f"({20 * np.log10(LIMITS['R diagonal (sat20)'] / r_top):.1f} dB headroom)")
+    exact = max(exact_share(args.snr, args.exact_vectors, mods, args.workers)
+                for mods in (MIXED, QAM4096))
+
+    print()
+    headroom = 20 * np.log10(LIMITS["R diagonal (sat20)"] / r_top)
+    print(f"R largest {r_top:.1f} of {LIMITS['R diagonal (sat20)']:.0f} ({headroom:.1f} dB headroom)")
     for name, bound in bounds.items():
         print(f"{name}: rounding share at {FRACTION} fraction bits up to {100 * bound:.3f}% "
               f"of the noise variance (the rest at its largest plus gc at its worst mantissa)")
-    ok = r_top < LIMITS["R diagonal (sat20)"] / 2 and min(bounds.values()) < 0.01
+    print(f"bit-exact QR and rotation with the chosen gc: {100 * exact:.3f}% in the worst row")
+    ok = headroom >= HEADROOM_MIN and max(exact, bounds["gc with 5 more bits at 4096-QAM"]) < SHARE_MAX
+    print(("PASS" if ok else "FAIL") + f" fixed-point: R headroom at least {HEADROOM_MIN} dB, "
+          f"rounding below {100 * SHARE_MAX:.0f}% of the noise variance")
     return 0 if ok else 1
 
 

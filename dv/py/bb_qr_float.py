@@ -22,9 +22,15 @@ def scaled_columns(h_parts, n_streams, mods, g, g_exp=0):
 
 def sorted_qr_of(a):
     """perm, R and Q^H of columns a[j][i] (n x 4), sorted by ascending norm."""
-    n_streams = a.shape[0]
     norms = np.sum(np.abs(a) ** 2, axis=1)
-    perm = sorted(range(n_streams), key=lambda j: (norms[j], j))
+    perm = sorted(range(a.shape[0]), key=lambda j: (norms[j], j))
+    r, qh = qr_in_order(a, perm)
+    return perm, r, qh
+
+
+def qr_in_order(a, perm):
+    """R (real non-negative diagonal) and Q^H of the columns a[perm]."""
+    n_streams = a.shape[0]
     matrix = a[perm].T  # antennas x sorted streams
     q, r = np.linalg.qr(matrix, mode="complete")
     phase = np.ones(4, dtype=complex)
@@ -33,7 +39,7 @@ def sorted_qr_of(a):
             phase[k] = r[k, k] / abs(r[k, k])
     q = q * phase[None, :]
     r = np.conj(phase)[:, None] * r
-    return perm, r[:n_streams, :n_streams], np.conj(q.T)[:n_streams]
+    return r[:n_streams, :n_streams], np.conj(q.T)[:n_streams]
 
 
 def sorted_qr(h_parts, n_streams, mods, g, g_exp=0):
