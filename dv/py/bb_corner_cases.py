@@ -6,8 +6,9 @@ import sys
 
 import numpy as np
 
+import bb_gen
 import bb_model_lib
-from bb_gen import NORM, bits_per_axis
+from bb_gen import NORM, bits_per_axis, column_gain, noise_scale_value
 from bb_qr_float import sorted_qr
 
 SEEDS = {
@@ -19,9 +20,10 @@ SEEDS = {
 
 FULL_POSITIVE = 32767
 FULL_NEGATIVE = -32768
-G_MAX = 0xFFFF
-# with g = 64.0 the noise scaling is exact, so y~ equals t
-G_UNIT = 0x4000
+G_MAX = (bb_gen.G_MANT_MAX, bb_gen.G_EXP_MAX)
+# with g = 16.0 the noise scaling is exact, so y~ equals t
+G_UNIT = (0x1000, 0)
+SLOTS = 48
 
 
 def settings_word(linf=False, extrinsic=False, shift=2, clip=127, scale=2):
@@ -29,7 +31,8 @@ def settings_word(linf=False, extrinsic=False, shift=2, clip=127, scale=2):
 
 
 def noise_scale(snr_db, amplitude=0.12):
-    return int(min(G_MAX, round(256.0 / (amplitude * 10 ** (-snr_db / 20)))))
+    """(g, g_exp) of 1/sigma, refused outside the register's range."""
+    return bb_gen.noise_scale(amplitude * 10 ** (-snr_db / 20))
 
 
 class Packet:
@@ -37,7 +40,7 @@ class Packet:
         self.name = name
         self.n_s = n_s
         self.mods = list(mods) + [0] * (4 - len(mods))
-        self.g = g
+        self.g = g  # (mantissa, exponent)
         self.settings = settings
         self.n_sym = n_sym
         self.channels = []  # complex int [n_s][4] per subcarrier
@@ -56,7 +59,7 @@ class Packet:
 
     def row(self, sc):
         return bb_model_lib.qr(channel_parts(self.channels[sc]), self.n_s, self.mods[:self.n_s],
-                               self.g)
+                               *self.g)
 
     def received(self, rng, sc, points=None):
         """y = H x + noise at the packet's scale, x random unless given."""
@@ -69,13 +72,13 @@ class Packet:
                                       2 * rng.integers(0, 1 << m) - top))
         x = np.array([p * NORM[mod] / 65536.0 for p, mod in zip(points, self.mods)])
         y = (self.channels[sc] / 32768.0).T @ x
-        sigma = 256.0 / self.g
+        sigma = 1.0 / noise_scale_value(*self.g)
         y = y + sigma * (rng.standard_normal(4) + 1j * rng.standard_normal(4)) / np.sqrt(2)
         return quantize(y * 32768.0)
 
     def write(self, out):
         out.write(f"packet {self.name} {len(self.channels)} {self.n_sym} {self.n_s} "
-                  + " ".join(str(m) for m in self.mods) + f" {self.g} {self.settings:05x}\n")
+                  + " ".join(str(m) for m in self.mods) + f" {self.g[0]} {self.g[1]} {self.settings:05x}\n")
         for sc, columns in enumerate(self.channels):
             out.write(f"# sc {sc}: {self.notes[sc]}\n")
             for col in range(self.n_s):
@@ -108,23 +111,53 @@ def rayleigh_columns(rng, n_s, amplitude=0.12, powers=None):
 
 def scaled(columns, mods, g):
     """Columns a as the detector scales them, complex ints."""
+    g_mant, g_exp = g
     out = []
     for col, mod in zip(columns, mods):
-        gc = (g * NORM[mod] + (1 << 15)) >> 16
-        parts = [np.clip((np.int64(v) * gc + (1 << 14)) >> 15, -32768, 32767)
+        gc, extra = column_gain(g_mant, mod)
+        shift = 13 + extra - g_exp
+        parts = [np.clip((np.int64(v) * gc + (1 << (shift - 1))) >> shift, -(1 << 19), (1 << 19) - 1)
                  for v in (col.real.astype(np.int64), col.imag.astype(np.int64))]
         out.append(parts[0] + 1j * parts[1])
     return out
 
 
-def copy_scaled(column, mod_from, mod_to, g):
-    """A column for modulation mod_to that scales to exactly the scaled column of mod_from."""
-    target = scaled([column], [mod_from], g)[0]
-    gc = (g * NORM[mod_to] + (1 << 15)) >> 16
-    copy = quantize(target * 32768.0 / gc)
-    if not np.array_equal(scaled([copy], [mod_to], g)[0], target):
+def solve_part(value, gc, shift):
+    """An int16 h with round(h * gc, shift) = value, or None."""
+    if gc == 0:
         return None
-    return copy
+    guess = int(round(value * 2.0 ** shift / gc))
+    for h in (guess - 1, guess, guess + 1):
+        if -32768 <= h <= 32767 and (h * gc + (1 << (shift - 1))) >> shift == value:
+            return h
+    return None
+
+
+def matched_pair(column, mod_from, mod_to, g):
+    """Columns for mod_from and mod_to, near column, that scale to exactly the same values.
+
+    At 10 fraction bits one LSB of h can move a by several LSB, so a random
+    target is seldom reachable at another modulation. We take per part the
+    nearest value that both modulations reach.
+    """
+    target = scaled([column], [mod_from], g)[0]
+    shifts = []
+    for mod in (mod_from, mod_to):
+        gc, extra = column_gain(g[0], mod)
+        shifts.append((gc, 13 + extra - g[1]))
+    pair = [np.zeros(4, dtype=complex), np.zeros(4, dtype=complex)]
+    for i in range(4):
+        for unit in (1, 1j):
+            want = int((target[i] / unit).real)
+            for value in sorted(range(want - 64, want + 65), key=lambda v: (abs(v - want), v)):
+                parts = [solve_part(value, gc, shift) for gc, shift in shifts]
+                if None not in parts:
+                    pair[0][i] += unit * parts[0]
+                    pair[1][i] += unit * parts[1]
+                    break
+            else:
+                return None
+    return pair
 
 
 def zero_positions(row, n_s):
@@ -173,16 +206,16 @@ def rank_deficient_packet(rng, name, n_s, mods, snr_db, settings):
         for repeat in range(2):
             for attempt in range(2000):
                 columns = rayleigh_columns(rng, n_s, powers=rng.uniform(0.3, 3.0, n_s))
-                base = sorted_qr(channel_parts(columns), n_s, mods, g)[0]
+                base = sorted_qr(channel_parts(columns), n_s, mods, *g)[0]
                 lower = base[position - 1]
                 higher = [u for u in base[position:] if u > lower]
                 if not higher:
                     continue
                 user = higher[rng.integers(0, len(higher))]
-                copy = copy_scaled(columns[lower], mods[lower], mods[user], g)
-                if copy is None:
+                pair = matched_pair(columns[lower], mods[lower], mods[user], g)
+                if pair is None:
                     continue
-                columns[user] = copy
+                columns[lower], columns[user] = pair
                 index = packet.add_channel(
                     columns, f"user {user} equals user {lower} after scaling, "
                     f"zero diagonal at sorted position {position}")
@@ -225,7 +258,7 @@ def channel_parts(columns):
 
 def random_priors(rng, packet):
     for key in packet.vectors:
-        packet.priors[key] = [int(v) for v in rng.integers(-128, 128, 40)]
+        packet.priors[key] = [int(v) for v in rng.integers(-128, 128, SLOTS)]
 
 
 def rank_deficient(rng):
@@ -240,6 +273,12 @@ def rank_deficient(rng):
     ]
     for packet in packets[-2:]:
         random_priors(rng, packet)
+    packets += [
+        rank_deficient_packet(rng, "rank_4096_4x4", 4, [5, 5, 5, 5], 46.0, settings_word()),
+        rank_deficient_packet(rng, "rank_prior_4096_4x3", 3, [5, 5, 5], 44.0,
+                              settings_word(linf=True, scale=2)),
+    ]
+    random_priors(rng, packets[-1])
     return packets
 
 
@@ -278,7 +317,7 @@ def saturation_packet(rng, name, n_s, mods, settings):
     before = bb_model_lib.cordic_overflows()
     for sc in range(len(packet.channels)):
         packet.row(sc)
-    assert bb_model_lib.cordic_overflows() == before, f"{name}: CORDIC left the 24-bit range"
+    assert bb_model_lib.cordic_overflows() == before, f"{name}: CORDIC left the 28-bit range"
 
     for sym in range(packet.n_sym):
         for sc, (_, _, vector) in enumerate(kinds):
@@ -301,19 +340,19 @@ def saturation_packet(rng, name, n_s, mods, settings):
 
 
 def full_scale_priors(rng, packet):
-    """A-priori LLRs at +127 and -128 in all 40 slots, unused ones included."""
+    """A-priori LLRs at +127 and -128 in every slot, unused ones included."""
     patterns = ["random", "all -128", "all +127", "alternating"]
     for sym in range(packet.n_sym):
         for sc in range(len(packet.channels)):
             pattern = patterns[(sc + sym) % len(patterns)]
             if pattern == "random":
-                values = np.where(rng.integers(0, 2, 40) == 1, 127, -128)
+                values = np.where(rng.integers(0, 2, SLOTS) == 1, 127, -128)
             elif pattern == "all -128":
-                values = np.full(40, -128)
+                values = np.full(SLOTS, -128)
             elif pattern == "all +127":
-                values = np.full(40, 127)
+                values = np.full(SLOTS, 127)
             else:
-                values = np.where(np.arange(40) % 2 == 0, 127, -128)
+                values = np.where(np.arange(SLOTS) % 2 == 0, 127, -128)
             packet.priors[(sym, sc)] = [int(v) for v in values]
 
 
@@ -330,6 +369,13 @@ def saturation(rng):
     ]
     for packet in packets[-2:]:
         full_scale_priors(rng, packet)
+    packets += [
+        saturation_packet(rng, "sat_4096_4x4", 4, [5, 5, 5, 5], settings_word()),
+        saturation_packet(rng, "sat_mixed_4096_4x4", 4, [5, 0, 5, 0], settings_word(linf=True)),
+        saturation_packet(rng, "sat_prior_4096_4x2", 2, [5, 5],
+                          settings_word(extrinsic=True, scale=7)),
+    ]
+    full_scale_priors(rng, packets[-1])
     return packets
 
 
@@ -338,6 +384,7 @@ def saturation(rng):
 
 def rotate(row, y, g):
     """y~ per row rho = 2k + axis, as the rotation computes it."""
+    g_mant, g_exp = g
     ytil = np.zeros(8, dtype=np.int64)
     for k in range(4):
         z_re = z_im = 0
@@ -348,7 +395,8 @@ def rotate(row, y, g):
             z_im += q_re * y_im + q_im * y_re
         for axis, z in enumerate((z_re, z_im)):
             t = min(32767, max(-32768, (z + (1 << 14)) >> 15))
-            ytil[2 * k + axis] = min(131071, max(-131072, (t * g + (1 << 13)) >> 14))
+            shift = 12 - g_exp
+            ytil[2 * k + axis] = min((1 << 21) - 1, max(-(1 << 21), (t * g_mant + (1 << (shift - 1))) >> shift))
     return ytil
 
 
@@ -362,7 +410,7 @@ def aligned_channel(rng, n_s, mods, g):
             scale = 4000 if mods[j] < 3 else 12000
             columns[j, antennas[j]] = rng.integers(scale // 4, scale)
         parts = channel_parts(columns)
-        row = bb_model_lib.qr(parts, n_s, mods, g)
+        row = bb_model_lib.qr(parts, n_s, mods, *g)
         if np.all(row["r_off"] == 0) and min(row["r_diag"][:n_s]) > 0:
             return columns, row
     sys.exit("no channel with a diagonal R")
@@ -442,6 +490,11 @@ def ties(rng):
             ties_packet(rng, f"ties_4x3_{norm}", 3, [0, 2, 1], settings_word(linf=linf, shift=1)),
             ties_packet(rng, f"ties_4x4_{norm}", 4, [0, 1, 2, 1], settings_word(linf=linf)),
         ]
+    for norm, linf in (("l2", False), ("linf", True)):
+        packets += [
+            ties_packet(rng, f"ties_4x1_4096_{norm}", 1, [5], settings_word(linf=linf, shift=0)),
+            ties_packet(rng, f"ties_4x2_4096_{norm}", 2, [5, 0], settings_word(linf=linf)),
+        ]
     return packets
 
 
@@ -467,7 +520,17 @@ def shape_switch(rng):
         for sym in range(packet.n_sym):
             for sc in range(len(packet.channels)):
                 packet.vectors[(sym, sc)] = packet.received(rng, sc)
-    return [first, second]
+
+    # QPSK users beside 4096-QAM ones, at an SNR that needs the g exponent
+    third = Packet("switch_4x4_qpsk_4096", 4, [5, 0, 0, 5], noise_scale(46.0), settings_word(), 2)
+    for sc in range(32):
+        powers = rng.uniform(0.3, 3.0, 4)
+        third.add_channel(rayleigh_columns(rng, 4, powers=powers), "user powers "
+                          + " ".join(f"{p:.3f}" for p in powers))
+    for sym in range(third.n_sym):
+        for sc in range(len(third.channels)):
+            third.vectors[(sym, sc)] = third.received(rng, sc)
+    return [first, second, third]
 
 
 CASES = {
@@ -490,8 +553,9 @@ def main():
         with open(path, "w") as out:
             out.write(f"# {name} packets from dv/py/bb_corner_cases.py, seed {name} "
                       f"({SEEDS[name]})\n")
-            out.write("# packet name n_sc n_sym n_s mod0..mod3 g settings, then h sc column\n"
-                      "# and y symbol sc with re im per antenna, a symbol sc with 40 a-priori LLRs\n")
+            out.write("# packet name n_sc n_sym n_s mod0..mod3 g g_exp settings, then h sc column\n"
+                      f"# and y symbol sc with re im per antenna, a symbol sc with {SLOTS} a-priori "
+                      "LLRs\n")
             for packet in packets:
                 packet.write(out)
         print(f"{path}: " + ", ".join(f"{p.name} ({len(p.channels)} sc)" for p in packets))
