@@ -6,9 +6,9 @@ CXX ?= g++
 CXXFLAGS := -O2 -std=c++17 -Wall -Wextra
 MODEL := dv/model/bb_model.cpp dv/model/bb_model.h
 
-.PHONY: model-test selftest qam4096 float layout accuracy
+.PHONY: model-test selftest qam4096 float qr-ref layout accuracy
 
-model-test: selftest qam4096 float layout
+model-test: selftest qam4096 float qr-ref layout
 
 $(BUILD)/bb_model_selftest: dv/model/test/bb_model_selftest.cpp $(MODEL)
 	mkdir -p $(BUILD)
@@ -30,6 +30,9 @@ qam4096: $(BUILD)/bb_model_qam4096
 
 float: $(BUILD)/libbb_model.so
 	python3 dv/model/test/test_bb_model_float.py $(BUILD)/libbb_model.so
+
+qr-ref: $(BUILD)/libbb_model.so
+	python3 dv/model/test/test_bb_model_qr_ref.py $(BUILD)/libbb_model.so
 
 layout:
 	$(call sim_cmd,dv/model/test/bb_model_layout.f,dv/model/bb_model.cpp dv/model/test/bb_layout_dpi.cpp,bb_model_layout_tb,1,)

@@ -182,8 +182,10 @@ unsigned qam_norm(unsigned mod) {
   return norm[std::min(mod, kModMax)];
 }
 
+// At 4096-QAM gc would be only 627 to 1254, and its rounding a gain error
+// of up to 8e-4, so it keeps five more fraction bits there.
 unsigned gc_extra(unsigned mod) {
-  static const unsigned extra[kModMax + 1] = {0, 0, 0, 0, 0, 0};
+  static const unsigned extra[kModMax + 1] = {0, 0, 0, 0, 0, 5};
   return extra[std::min(mod, kModMax)];
 }
 
