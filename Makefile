@@ -425,6 +425,12 @@ accuracy:
 accuracy-run:
 	$(call top_cmd,accuracy) +STIM=$(STIM) +HARD=$(HARD)
 
+# the float K-best alone at SNRS for modulation code MOD, to place the accuracy points
+MOD ?= 1
+.PHONY: accuracy-sweep
+accuracy-sweep:
+	$(PYTHON) dv/py/bb_accuracy_rtl.py --build $(BUILD)/accuracy --mod $(MOD) --sweep $(SNRS)
+
 # fixed-point study: word sizes and rounding losses at 4096-QAM (outside CI)
 .PHONY: fixed-point
 fixed-point:
