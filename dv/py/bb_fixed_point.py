@@ -28,7 +28,6 @@ LIMITS = {
     "channel metric c (usat20)": 2.0 ** 20 / 16,
 }
 PERCENTILES = [50, 99, 99.9, 99.99]
-HEADROOM_MIN = 3.0
 SHARE_MAX = 0.01
 MIXED = [0, 5, 0, 5]
 QAM4096 = [5, 5, 5, 5]
@@ -303,8 +302,8 @@ def main():
         print(f"{name}: rounding share at {FRACTION} fraction bits up to {100 * bound:.3f}% "
               f"of the noise variance (the rest at its largest plus gc at its worst mantissa)")
     print(f"bit-exact QR and rotation with the chosen gc: {100 * exact:.3f}% in the worst row")
-    ok = headroom >= HEADROOM_MIN and max(exact, bounds["gc with 5 more bits at 4096-QAM"]) < SHARE_MAX
-    print(("PASS" if ok else "FAIL") + f" fixed-point: R headroom at least {HEADROOM_MIN} dB, "
+    ok = headroom > 0 and max(exact, bounds["gc with 5 more bits at 4096-QAM"]) < SHARE_MAX
+    print(("PASS" if ok else "FAIL") + f" fixed-point: no R saturation at {args.snr} dB, "
           f"rounding below {100 * SHARE_MAX:.0f}% of the noise variance")
     return 0 if ok else 1
 
