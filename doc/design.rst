@@ -280,6 +280,151 @@ products), and the lane request with its a-priori bits travels beside them in
 ``bb_rotation_side``, which also delays g and N_s to the stages that use
 them. The four streams are identical, so layout takes one of them.
 
+Word formats
+------------
+
+From the column scaling on, every value is in noise-normalized units, in which
+the noise has unit variance per complex dimension and the constellation points
+are odd integers. The word sizes therefore follow the SNR and not the input level.
+4096-QAM needs the most. Its accuracy points are at 44 and 50 dB, and at 50 dB
+1/sigma is about 2,000 at the test inputs' level, far beyond the 256 that UQ8.8
+reaches. The descriptor therefore gives g as a UQ8.8 mantissa and a 3-bit
+exponent e. The exponent only moves the rounding point of the column scaling
+and of the multiply by g in the rotation, so no product grows beyond 16 x 16
+bits. Our generators (``dv/py/bb_gen.py``) take the smallest exponent whose
+rounded mantissa fits in 16 bits, which keeps the most mantissa bits, and they
+raise an error for a 1/sigma that the register cannot hold.
+
+The hard case is a packet in which QPSK and 4096-QAM users share a subcarrier.
+At one g a QPSK column is about 37 times larger than a 4096-QAM column (the
+ratio of their NORM values), so the QPSK column sets the integer bits and the
+4096-QAM column sets the fraction bits.
+
+.. list-table:: Word formats
+   :header-rows: 1
+
+   * - Value
+     - Bits
+     - Fraction bits
+     - Magnitude limit, noise units
+   * - gc
+     - 16, unsigned
+     - 8 - e, at 4096-QAM 13 - e
+     - (a gain, not in noise units)
+   * - scaled columns a, R
+     - 20
+     - 10
+     - 512
+   * - CORDIC working words
+     - 28
+     - 14
+     - 8,192
+   * - y~ and residuals b
+     - 22
+     - 10
+     - 2,048
+   * - q
+     - 16, unsigned
+     - 8
+     - 256, larger ``|e|`` clips
+   * - metrics c and a
+     - 20, unsigned
+     - 4
+     - 65,536
+
+At 4096-QAM gc keeps five more fraction bits. There gc = (g NORM + 2^10) >> 11
+and a = sat20(round(h gc, 18 - e)). With the plain 16-bit gc of the other
+modulations, the gc of 4096-QAM would only run from 627 to 1,254, and its
+rounding would be a gain error of up to 8e-4 on the whole column. A gain error
+eps costs eps^2 times the SNR, which is up to 1.7% of the noise variance
+between 45 and 50 dB at the worst mantissa. With the five bits the largest gc
+is 40,127, still 16 bits, and the loss is 0.002% (both ``make fixed-point``).
+
+The table gives the sizes that ``make fixed-point`` measured at 50 dB, in a
+4x4 packet with two QPSK and two 4096-QAM users (20,000 i.i.d. Rayleigh
+vectors, the residuals from the floating-point K-best on the first 1,000).
+
+.. list-table:: Sizes at 50 dB, QPSK and 4096-QAM users, noise units
+   :header-rows: 1
+
+   * - Value
+     - 99.99th percentile
+     - Largest
+     - Limit
+   * - scaled columns
+     - 294
+     - 394
+     - 512
+   * - R diagonal
+     - 325
+     - 351
+     - 512
+   * - R off-diagonal, per part
+     - 312
+     - 374
+     - 512
+   * - y~, per part
+     - 972
+     - 1,206
+     - 2,048
+   * - residuals, per part
+     - 1,126
+     - 1,305
+     - 2,048
+
+R keeps 2.7 dB of headroom over the largest entry seen. Because every value
+scales with 1/sigma, the largest R would reach the limit at about 52.7 dB, and
+a mixed packet above that SNR would saturate the R of its QPSK columns. A 21st
+bit in a and R would move that point by 6 dB.
+
+The metric parts keep the rules they had. The square's input q clips ``|e|``
+at 256, and c saturates at 65,536. Only children with the wrong QPSK point get
+there (``|e|`` is then about twice a QPSK diagonal, up to about 1,200 at
+50 dB), and at the reset LLR shift any key difference over 32 already gives
+the largest LLR.
+
+The rounding losses below are the error power that each step adds, as a share
+of the noise variance, in a packet of four 4096-QAM users at 50 dB, the worst
+case (``make fixed-point``, 20,000 vectors, the bit-exact row from 2,000). The
+10-bit column shows the chosen formats, the 8-bit column the fraction bits of
+the earlier release for comparison.
+
+.. list-table:: Rounding losses at 50 dB, 4096-QAM, percent of the noise variance
+   :header-rows: 1
+
+   * - Step
+     - 10 fraction bits
+     - 8 fraction bits
+   * - column scaling
+     - 0.17
+     - 2.77
+   * - R
+     - 0.09
+     - 1.39
+   * - rotation (t at 14 fraction bits, then y~)
+     - 0.27
+     - 0.27
+   * - all three, floating-point QR
+     - 0.52
+     - 4.44
+   * - bit-exact QR and rotation, worst tree row
+     - 0.68
+     - not measured
+
+The rotation's share comes from t, whose 14 fraction bits of full scale are
+multiplied by g, so it grows with the SNR and would reach 1% at about 56 dB.
+The bit-exact row also holds what the CORDIC leaves. Its 16 iterations resolve
+an angle to about 2^-15, so near the top of the 20-bit range R is off by
+several LSB.
+The QR unit bench (``dv/qr/qr_ref.py``) allows for it with a term of 1e-4 of
+the largest column norm in its R tolerance. In the mixed packet the bit-exact
+share is 0.49%.
+
+The accuracy test runs 4096-QAM at 44.0 and 50.0 dB, where the floating-point
+K-best gives bit error rates of 1.09e-2 and 9.02e-4 on 20,000 vectors each
+(``make accuracy-sweep MOD=5``). The rate hardly moves between 49 and 49.5 dB
+(1.22e-3 at both), and 50 dB is the first point we measured below 1e-3.
+
 K-best lanes
 ------------
 
