@@ -46,7 +46,7 @@ class Packet:
         self.channels = []  # complex int [n_s][4] per subcarrier
         self.notes = []
         self.vectors = {}  # (symbol, subcarrier) -> complex int [4]
-        self.priors = {}  # (symbol, subcarrier) -> 40 a-priori LLRs
+        self.priors = {}  # (symbol, subcarrier) -> a-priori LLR per slot
 
     def add_channel(self, columns, note):
         columns = np.asarray(columns, dtype=complex)
