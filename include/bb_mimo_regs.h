@@ -27,13 +27,13 @@
 #define BB_REG_COUNT(n)           (0x0A0u + 4u * (unsigned)(n))
 
 /* ID: block code, then the release as major.minor */
-#define BB_ID_VALUE               0x424D0100u
+#define BB_ID_VALUE               0x424D0200u
 #define BB_ID_BLOCK_CODE_SHIFT    16
 #define BB_ID_BLOCK_CODE          0x424Du
 #define BB_ID_VERSION_MAJOR_SHIFT 8
 #define BB_ID_VERSION_MINOR_SHIFT 0
 #define BB_ID_VERSION_MASK        0xFFu
-#define BB_ID_VERSION_MAJOR       1u
+#define BB_ID_VERSION_MAJOR       2u
 #define BB_ID_VERSION_MINOR       0u
 
 /* CTRL */
@@ -78,13 +78,27 @@
 #define BB_DESC_STREAMS_NS_MASK   0x00000007u
 #define BB_DESC_STREAMS_MOD_SHIFT(j) (4 + 4 * (j))
 #define BB_DESC_STREAMS_MOD_MASK(j)  (0x7u << BB_DESC_STREAMS_MOD_SHIFT(j))
-#define BB_DESC_G_MASK            0x0000FFFFu
+#define BB_DESC_G_MANT_SHIFT      0
+#define BB_DESC_G_MANT_MASK       0x0000FFFFu
+#define BB_DESC_G_EXP_SHIFT       16
+#define BB_DESC_G_EXP_MASK        0x00070000u
+#define BB_DESC_G_MASK            (BB_DESC_G_MANT_MASK | BB_DESC_G_EXP_MASK)
 
 #define BB_MOD_QPSK               0u
 #define BB_MOD_QAM16              1u
 #define BB_MOD_QAM64              2u
 #define BB_MOD_QAM256             3u
 #define BB_MOD_QAM1024            4u
+#define BB_MOD_QAM4096            5u
+#define BB_MOD_MAX                BB_MOD_QAM4096
+
+/* output and a-priori beats: 8-bit LLR slots, a fixed group per stream */
+#define BB_BITS_PER_AXIS          6u
+#define BB_SLOTS_PER_STREAM       (2u * BB_BITS_PER_AXIS)
+#define BB_STREAMS                4u
+#define BB_SLOTS                  (BB_STREAMS * BB_SLOTS_PER_STREAM)
+#define BB_LLR_BITS               (8u * BB_SLOTS)
+#define BB_SLOT(stream, bit)      (BB_SLOTS_PER_STREAM * (unsigned)(stream) + (unsigned)(bit))
 
 /* QUEUE_STATUS */
 #define BB_QUEUE_COUNT_MASK       0x00000007u

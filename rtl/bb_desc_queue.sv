@@ -118,7 +118,7 @@ module bb_desc_queue #(
     desc_bad = (desc.n_sc == '0) || (desc.n_sc > BB_NSC_W'(CFG.subcarriers)) ||
         (desc.n_sym == '0) || (desc.n_streams == '0) || (desc.n_streams > 3'(BB_STREAMS));
     for (int j = 0; j < BB_STREAMS; j++) begin
-      if ((3'(j) < desc.n_streams) && (desc.mods[j] > BB_MOD_W'(BB_QAM1024))) begin
+      if ((3'(j) < desc.n_streams) && (desc.mods[j] > BB_MOD_MAX)) begin
         desc_bad = 1'b1;
       end
     end

@@ -46,7 +46,7 @@ module bb_regs
   localparam int unsigned WORD_ADDR_W = 10;
   localparam int unsigned COUNT_W = 32;
   localparam logic [15:0] ID_BLOCK_CODE = 16'h424D;
-  localparam logic [7:0] ID_VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] ID_VERSION_MAJOR = 8'd2;
   localparam logic [7:0] ID_VERSION_MINOR = 8'd0;
   localparam logic [31:0] ID_VALUE = {ID_BLOCK_CODE, ID_VERSION_MAJOR, ID_VERSION_MINOR};
 
@@ -85,6 +85,7 @@ module bb_regs
   localparam int unsigned SET_SCALE = 16;
   localparam int unsigned STREAMS_MOD = 4;
   localparam int unsigned STREAMS_MOD_STEP = 4;
+  localparam int unsigned G_EXP = 16;
   localparam int unsigned LAST_PKT = 8;
 
   logic                                                 unused_byte;
@@ -110,6 +111,7 @@ module bb_regs
   logic           [                  2:0]               desc_streams_q;
   logic           [       BB_STREAMS-1:0][BB_MOD_W-1:0] desc_mods_q;
   logic           [           BB_G_W-1:0]               desc_g_q;
+  logic           [       BB_G_EXP_W-1:0]               desc_g_exp_q;
   logic           [                 31:0]               desc_deadline_lo_q;
   logic           [                 31:0]               desc_deadline_hi_q;
   logic           [        BB_EVENTS-1:0]               status_q;
@@ -222,7 +224,10 @@ module bb_regs
           read_data[STREAMS_MOD+STREAMS_MOD_STEP*stream+:BB_MOD_W] = desc_mods_q[stream];
         end
       end
-      A_DESC_G: read_data[BB_G_W-1:0] = desc_g_q;
+      A_DESC_G: begin
+        read_data[BB_G_W-1:0] = desc_g_q;
+        read_data[G_EXP+:BB_G_EXP_W] = desc_g_exp_q;
+      end
       A_DESC_DEADLINE_LO: read_data = desc_deadline_lo_q;
       A_DESC_DEADLINE_HI: read_data = desc_deadline_hi_q;
       A_QUEUE_STATUS: read_data[2:0] = queue_count;
@@ -257,6 +262,7 @@ module bb_regs
       desc_streams_q <= '0;
       desc_mods_q <= '0;
       desc_g_q <= '0;
+      desc_g_exp_q <= '0;
       desc_deadline_lo_q <= '0;
       desc_deadline_hi_q <= '0;
       irq_enable_q <= '0;
@@ -290,7 +296,10 @@ module bb_regs
               desc_mods_q[stream] <= pwdata[STREAMS_MOD+STREAMS_MOD_STEP*stream+:BB_MOD_W];
             end
           end
-          A_DESC_G: desc_g_q <= pwdata[BB_G_W-1:0];
+          A_DESC_G: begin
+            desc_g_q <= pwdata[BB_G_W-1:0];
+            desc_g_exp_q <= pwdata[G_EXP+:BB_G_EXP_W];
+          end
           A_DESC_DEADLINE_LO: desc_deadline_lo_q <= pwdata;
           A_DESC_DEADLINE_HI: desc_deadline_hi_q <= pwdata;
           A_IRQ_ENABLE: irq_enable_q <= pwdata[BB_EVENTS-1:0];
@@ -345,6 +354,7 @@ module bb_regs
   assign time_load_value = {load_hi_q, load_lo_q};
   assign desc = '{
           deadline: {desc_deadline_hi_q, desc_deadline_lo_q},
+          g_exp: desc_g_exp_q,
           g: desc_g_q,
           mods: desc_mods_q,
           n_streams: desc_streams_q,

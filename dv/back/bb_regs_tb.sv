@@ -3,7 +3,7 @@ module bb_regs_tb;
   import bb_pkg::*;
 
   localparam int unsigned EVENTS = 11;
-  localparam bit [31:0] ID_VALUE = 32'h424D_0100;
+  localparam bit [31:0] ID_VALUE = 32'h424D_0200;
 
   typedef struct {
     bit [11:0] addr;
@@ -153,7 +153,7 @@ module bb_regs_tb;
       12'h044: return 32'h0000_1FFF;
       12'h048: return 32'h0000_FFFF;
       12'h04C: return 32'h0007_7777;
-      12'h050: return 32'h0000_FFFF;
+      12'h050: return 32'h0007_FFFF;
       default: return 32'hFFFF_FFFF;
     endcase
   endfunction
@@ -196,7 +196,7 @@ module bb_regs_tb;
           || d.n_sym !== m_desc[12'h048][15:0] || d.n_streams !== m_desc[12'h04C][2:0]
           || d.mods[0] !== m_desc[12'h04C][6:4] || d.mods[1] !== m_desc[12'h04C][10:8]
           || d.mods[2] !== m_desc[12'h04C][14:12] || d.mods[3] !== m_desc[12'h04C][18:16]
-          || d.g !== m_desc[12'h050][15:0]
+          || d.g !== m_desc[12'h050][15:0] || d.g_exp !== m_desc[12'h050][18:16]
           || d.deadline !== {m_desc[12'h058], m_desc[12'h054]})
         fail($sformatf("cycle %0d: pushed descriptor %p", cycle, d));
     end
@@ -507,11 +507,17 @@ module bb_regs_tb;
     write_reg(12'h044, 32'd1234);
     write_reg(12'h048, 32'd7);
     write_reg(12'h04C, 32'h0004_3214);
-    write_reg(12'h050, 32'h0180);
+    write_reg(12'h050, 32'h0005_0180);
     write_reg(12'h054, 32'hDEAD_BEEF);
     write_reg(12'h058, 32'h0000_0042);
     write_reg(12'h060, 32'h1);
     write_reg(12'h060, 32'h0);
+    write_reg(12'h060, 32'h1);
+    wait_idle();
+
+    // 4096-QAM on the last stream, the largest exponent
+    write_reg(12'h04C, 32'h0005_4324);
+    write_reg(12'h050, 32'h0007_FFFF);
     write_reg(12'h060, 32'h1);
     wait_idle();
 
