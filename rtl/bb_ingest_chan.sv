@@ -83,6 +83,7 @@ module bb_ingest_chan #(
   logic        [     NSC_W-1:0]               subcarriers_q;
   logic        [BB_STREAMS-1:0][BB_MOD_W-1:0] mods_q;
   logic        [    BB_G_W-1:0]               g_q;
+  logic        [BB_G_EXP_W-1:0]               g_exp_q;
   logic                                       bank_q;
   logic        [     PKT_W-1:0]               pkt_q;
   logic        [           1:0]               column_q;
@@ -99,6 +100,7 @@ module bb_ingest_chan #(
   logic        [     NSC_W-1:0]               cur_subcarriers;
   logic        [BB_STREAMS-1:0][BB_MOD_W-1:0] cur_mods;
   logic        [    BB_G_W-1:0]               cur_g;
+  logic        [BB_G_EXP_W-1:0]               cur_g_exp;
   logic                                       cur_bank;
   logic        [     PKT_W-1:0]               cur_pkt;
   logic        [           1:0]               cur_column;
@@ -122,6 +124,7 @@ module bb_ingest_chan #(
       cur_subcarriers = queue_hit_desc.n_sc;
       cur_mods        = queue_hit_desc.mods;
       cur_g           = queue_hit_desc.g;
+      cur_g_exp       = queue_hit_desc.g_exp;
       cur_bank        = first_free;
       cur_pkt         = queue_hit_desc.pkt_id;
       cur_column      = '0;
@@ -131,6 +134,7 @@ module bb_ingest_chan #(
       cur_subcarriers = subcarriers_q;
       cur_mods        = mods_q;
       cur_g           = g_q;
+      cur_g_exp       = g_exp_q;
       cur_bank        = bank_q;
       cur_pkt         = pkt_q;
       cur_column      = column_q;
@@ -232,6 +236,7 @@ module bb_ingest_chan #(
       subcarriers_q <= '0;
       mods_q        <= '0;
       g_q           <= '0;
+      g_exp_q       <= '0;
       bank_q        <= 1'b0;
       pkt_q         <= '0;
       column_q      <= '0;
@@ -243,6 +248,7 @@ module bb_ingest_chan #(
         subcarriers_q <= cur_subcarriers;
         mods_q        <= cur_mods;
         g_q           <= cur_g;
+        g_exp_q       <= cur_g_exp;
         bank_q        <= cur_bank;
         pkt_q         <= cur_pkt;
       end
@@ -275,6 +281,7 @@ module bb_ingest_chan #(
     req_next.n_streams = cur_streams;
     req_next.mods = cur_mods;
     req_next.g = cur_g;
+    req_next.g_exp = cur_g_exp;
     req_next.bank = cur_bank;
     req_next.addr = cur_index[BB_SC_W-1:0];
   end

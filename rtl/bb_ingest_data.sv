@@ -91,6 +91,7 @@ module bb_ingest_data #(
   logic [BB_NSYM_W-1:0] symbols_q;
   logic [          2:0] streams_q;
   logic [   BB_G_W-1:0] g_q;
+  logic [BB_G_EXP_W-1:0] g_exp_q;
   logic [    PKT_W-1:0] pkt_q;
 
   // framing
@@ -166,6 +167,7 @@ module bb_ingest_data #(
   logic [ NSC_W-1:0] cur_subcarriers;
   logic [       2:0] cur_streams;
   logic [BB_G_W-1:0] cur_g;
+  logic [BB_G_EXP_W-1:0] cur_g_exp;
   logic [ PKT_W-1:0] cur_pkt;
   logic              cur_has_bank;
   logic              cur_bank;
@@ -177,6 +179,7 @@ module bb_ingest_data #(
       cur_subcarriers = subcarriers_q;
       cur_streams     = streams_q;
       cur_g           = g_q;
+      cur_g_exp       = g_exp_q;
       cur_pkt         = pkt_q;
       cur_has_bank    = queue_open_has_bank;
       cur_bank        = queue_open_bank;
@@ -186,6 +189,7 @@ module bb_ingest_data #(
       cur_subcarriers = queue_hit_desc.n_sc;
       cur_streams     = queue_hit_desc.n_streams;
       cur_g           = queue_hit_desc.g;
+      cur_g_exp       = queue_hit_desc.g_exp;
       cur_pkt         = queue_hit_desc.pkt_id;
       cur_has_bank    = queue_hit_has_bank;
       cur_bank        = queue_hit_bank;
@@ -204,6 +208,7 @@ module bb_ingest_data #(
       symbols_q     <= '0;
       streams_q     <= '0;
       g_q           <= '0;
+      g_exp_q       <= '0;
       pkt_q         <= '0;
     end else begin
       if (take) begin
@@ -213,6 +218,7 @@ module bb_ingest_data #(
         symbols_q     <= '0;
         streams_q     <= queue_hit_desc.n_streams;
         g_q           <= queue_hit_desc.g;
+        g_exp_q       <= queue_hit_desc.g_exp;
         pkt_q         <= queue_hit_desc.pkt_id;
       end
       if (accept && rx_last) begin
@@ -256,6 +262,7 @@ module bb_ingest_data #(
     vec_in.settings = bank_settings[cur_bank];
     vec_in.n_streams = cur_streams;
     vec_in.g = cur_g;
+    vec_in.g_exp = cur_g_exp;
     vec_in.bank = cur_bank;
     vec_in.lane = cycle_parity;
   end
