@@ -33,6 +33,7 @@ module bb_rotation #(
 
   // lane request beside the datapath
   logic [BB_G_W-1:0]     stream_g;
+  logic [BB_G_EXP_W-1:0] stream_g_exp;
   logic [BB_STREAMS-1:0] stream_active;
   req_t                  side_req;
 
@@ -47,6 +48,7 @@ module bb_rotation #(
       .in_vec       (in_vec),
       .in_row       (in_row),
       .stream_g     (stream_g),
+      .stream_g_exp (stream_g_exp),
       .stream_active(stream_active),
       .lane_valid   (lane_valid),
       .lane_req     (side_req)
@@ -63,6 +65,7 @@ module bb_rotation #(
         .qh    (in_row.qh[k][ANT-1:0]),
         .y     (in_vec.y[ANT-1:0]),
         .g     (stream_g),
+        .g_exp (stream_g_exp),
         .active(stream_active[k]),
         .ytil  (ytil_q[2*k+:2])
     );

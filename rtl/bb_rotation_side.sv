@@ -2,8 +2,9 @@
 //
 // Carries the channel row, settings and metadata of each vector through the
 // rotation's six stages, and gathers the a-priori LLRs of each real tree row
-// in sorted order on the way in. It also delays g and N_s to the stages of
-// the streams that use them, and picks the lane chosen at ingest.
+// in sorted order on the way in. It also delays g, its exponent and N_s to
+// the stages of the streams that use them, and picks the lane chosen at
+// ingest.
 module bb_rotation_side #(
     parameter type vec_t = bb_pkg::bb_vec_t,
     parameter type row_t = bb_pkg::bb_chan_row_t,
@@ -20,6 +21,7 @@ module bb_rotation_side #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [bb_pkg::BB_G_W-1:0]       stream_g,       // stage 4
+    output logic [bb_pkg::BB_G_EXP_W-1:0]   stream_g_exp,   // stage 5
     output logic [bb_pkg::BB_STREAMS-1:0]   stream_active,  // stage 5
     output logic [1:0]                      lane_valid,
     output req_t                            lane_req        // y~ left zero
@@ -82,14 +84,17 @@ module bb_rotation_side #(
     end
   end
 
-  // g for the multiply of stage 5
+  // g for the multiply of stage 5, its exponent for the shift of stage 6
   logic [3:0][BB_G_W-1:0] g_q;
+  logic [4:0][BB_G_EXP_W-1:0] g_exp_q;
 
   always_ff @(posedge clk) begin
     g_q <= {g_q[2:0], in_vec.g};
+    g_exp_q <= {g_exp_q[3:0], in_vec.g_exp};
   end
 
   assign stream_g = g_q[3];
+  assign stream_g_exp = g_exp_q[4];
 
   // streams past N_s give zeros at stage 6
   always_comb begin

@@ -1,6 +1,6 @@
 // One sorted stream of the rotation
 //
-// Computes y~ = g * Q^H y for one row of Q^H as its I and Q parts. The
+// Computes y~ = g * 2^e * Q^H y for one row of Q^H as its I and Q parts. The
 // products of the row with y are summed in a tree of two-input adds, the
 // rounding constant rides on the last add, and the saturation of t shares a
 // stage with the multiply by g. A stream past N_s gives zeros.
@@ -12,6 +12,7 @@ module bb_rotation_stream #(
     input logic [ANT-1:0][2*bb_pkg::BB_QH_W-1:0]     qh,      // stage 0
     input logic [ANT-1:0][2*bb_pkg::BB_SAMPLE_W-1:0] y,       // stage 0
     input logic [bb_pkg::BB_G_W-1:0]                 g,       // stage 4
+    input logic [bb_pkg::BB_G_EXP_W-1:0]             g_exp,   // stage 5
     input logic                                      active,  // stage 5
 
     output logic [1:0][bb_pkg::BB_RES_W-1:0] ytil  // part 1 = Q
@@ -26,7 +27,9 @@ module bb_rotation_stream #(
   localparam int unsigned T_W = 16;
   localparam int unsigned TG_W = T_W + BB_G_W + 1;
   localparam int unsigned Z_SHIFT = 15;
-  localparam int unsigned TG_SHIFT = 14;
+  localparam int unsigned T_FRAC = 14;
+  localparam int unsigned G_FRAC = 8;
+  localparam int unsigned TG_SHIFT = T_FRAC + G_FRAC - BB_R_FRAC;  // at exponent 0
 
   typedef logic signed [BB_SAMPLE_W-1:0] sample_t;
 
@@ -108,10 +111,11 @@ module bb_rotation_stream #(
     end
   end
 
-  // stage 6: y~ = sat18(round(t * g, 14)), zero past N_s
-  localparam logic signed [TG_W-1:0] TG_ROUND = TG_W'(1) <<< (TG_SHIFT - 1);
-
-  localparam int unsigned YS_W = TG_W - TG_SHIFT;
+  // stage 6: y~ = sat22(round(t * g, 12 - e)), zero past N_s
+  // We shift by all but the last place first and round on the narrower word,
+  // so the exponent only selects the shift and no adder spans the product.
+  localparam int unsigned MIN_SHIFT = TG_SHIFT - (2 ** BB_G_EXP_W - 1);
+  localparam int unsigned YS_W = TG_W - MIN_SHIFT + 1;
 
   function automatic logic signed [BB_RES_W-1:0] sat_y(input logic signed [YS_W-1:0] value);
     if (value > YS_W'(2 ** (BB_RES_W - 1) - 1)) begin
@@ -127,8 +131,12 @@ module bb_rotation_stream #(
 
   always_ff @(posedge clk) begin
     for (int part = 0; part < 2; part++) begin
+      logic signed [YS_W-1:0] shifted;
+      logic signed [YS_W-1:0] rounded;
+      shifted = YS_W'($signed(tg_q[part]) >>> (TG_SHIFT - 1 - int'(g_exp)));
+      rounded = (shifted + YS_W'(1)) >>> 1;
       if (active) begin
-        ytil_q[part] <= sat_y(YS_W'((tg_q[part] + TG_ROUND) >>> TG_SHIFT));
+        ytil_q[part] <= sat_y(rounded);
       end else begin
         ytil_q[part] <= '0;
       end

@@ -219,6 +219,7 @@ module bb_front_tb;
     bb_chan_row_t           row;
     logic [2:0]             n_streams;
     logic [15:0]            g;
+    logic [BB_G_EXP_W-1:0]  g_exp;
     bb_settings_t           settings;
     logic                   lane;
     bit                     race;          // readiness follows the last QR row
@@ -251,17 +252,20 @@ module bb_front_tb;
     int unsigned n_sym;
     logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods;
     logic [15:0] g;
+    logic [BB_G_EXP_W-1:0] g_exp;
     logic [127:0] h[][];
     bb_settings_t settings;
 
     function new(int unsigned id, int unsigned n_s, int unsigned n_sc, int unsigned n_sym,
-                 logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods, logic [15:0] g, int amp_bits);
+                 logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods, logic [15:0] g, int amp_bits,
+                 logic [BB_G_EXP_W-1:0] g_exp = '0);
       this.id = id;
       this.n_s = n_s;
       this.n_sc = n_sc;
       this.n_sym = n_sym;
       this.mods = mods;
       this.g = g;
+      this.g_exp = g_exp;
       h = new[n_sc + 4];
       for (int sc = 0; sc < n_sc + 4; sc++) begin
         h[sc] = new[4];
@@ -276,6 +280,7 @@ module bb_front_tb;
       req.n_streams = 3'(n_s);
       req.mods = mods;
       req.g = g;
+      req.g_exp = g_exp;
       req.addr = BB_SC_W'(sc);
       return stub_row(req);
     endfunction
@@ -507,12 +512,12 @@ module bb_front_tb;
            exp.user.subcarrier,
            exp.user.symbol
            ));
-    if (lane_req.ytil != expect_ytil(exp.row, exp.data, exp.g, exp.n_streams))
+    if (lane_req.ytil != expect_ytil(exp.row, exp.data, exp.g, exp.g_exp, exp.n_streams))
       fail($sformatf(
            "ytil %h, expected %h",
            lane_req.ytil,
            expect_ytil(
-               exp.row, exp.data, exp.g, exp.n_streams
+               exp.row, exp.data, exp.g, exp.g_exp, exp.n_streams
            )
            ));
     if (lane_req.r_diag != exp.row.r_diag || lane_req.r_off != exp.row.r_off ||
@@ -536,6 +541,7 @@ module bb_front_tb;
     desc.n_streams <= (n_s_field != 0) ? n_s_field : 3'(p.n_s);
     desc.mods <= p.mods;
     desc.g <= p.g;
+    desc.g_exp <= p.g_exp;
     desc.deadline <= deadline;
     @(negedge clk);
     desc_push <= 1'b0;
@@ -576,6 +582,7 @@ module bb_front_tb;
     beat.prior = used ? prior : '0;
     beat.n_streams = 3'(p.n_s);
     beat.g = p.g;
+    beat.g_exp = p.g_exp;
     beat.settings = p.settings;
     beat.race = (rows == -2);
     beat.wait_cycles = wait_cycles;
@@ -691,12 +698,12 @@ module bb_front_tb;
     drain();
     wait_idle_queue();
 
-    q = new(2, 1, 64, 3, {3'd0, 3'd0, 3'd0, 3'd4}, 16'h0100, 16);
+    q = new(2, 1, 64, 3, {3'd0, 3'd0, 3'd0, 3'd5}, 16'h0100, 16, 3'd3);
     push(q);
-    p = new(3, 4, 40, 2, {3'd4, 3'd3, 3'd2, 3'd1}, 16'h0233, 10);
+    p = new(3, 4, 40, 2, {3'd5, 3'd4, 3'd2, 3'd1}, 16'h0233, 10, 3'd7);
     push(p);
     // the third channel waits for the bank of the first
-    r = new(5, 3, 30, 1, {3'd0, 3'd3, 3'd1, 3'd2}, 16'h00c0, 14);
+    r = new(5, 3, 30, 1, {3'd0, 3'd3, 3'd5, 3'd2}, 16'h00c0, 14, 3'd1);
     push(r);
     race_pkt = r;
     send_chan(q);
@@ -778,7 +785,7 @@ module bb_front_tb;
     logic [BB_LLR_BITS-1:0] d;
     $display("apriori: equal, older, newer and wrapped symbols");
     clear_events();
-    p = new(11, 4, 6, 2, {3'd1, 3'd4, 3'd2, 3'd3}, 16'h0100, 11);
+    p = new(11, 4, 6, 2, {3'd1, 3'd5, 3'd2, 3'd5}, 16'h0100, 11, 3'd2);
     push(p);
     send_chan(p);
     drain(2 * p.n_sc + 200);
@@ -1002,15 +1009,27 @@ module bb_front_tb;
 
   task automatic test_push_errors();
     packet_c p;
+    packet_c q;
     $display("push errors: invalid field and full queue");
     clear_events();
     p = new(40, 2, 4, 1, '0, 16'h0100, 12);
     push(p, '1, 3'd5);
-    for (int i = 0; i < 5; i++) push(p);
+    // code 5 is taken, codes 6 and 7 are refused on a present stream only
+    q = new(41, 2, 4, 1, {3'd7, 3'd6, 3'd0, 3'd5}, 16'h0100, 12, 3'd7);
+    push(q);
+    q = new(42, 2, 4, 1, {3'd0, 3'd0, 3'd6, 3'd5}, 16'h0100, 12);
+    push(q);
+    q = new(43, 1, 4, 1, {3'd0, 3'd0, 3'd0, 3'd7}, 16'h0100, 12);
+    push(q);
+    repeat (3) @(posedge clk);
+    if (queue_count != 1) fail($sformatf("queue count %0d, expected 1", queue_count));
+    for (int i = 0; i < 4; i++) push(p);
+    // invalid and full at once
+    push(q);
     repeat (3) @(posedge clk);
     if (queue_count != 4) fail($sformatf("queue count %0d, expected 4", queue_count));
-    expect_events("invalid", 1);
-    expect_events("overflow", 1);
+    expect_events("invalid", 4);
+    expect_events("overflow", 2);
     expect_no_other({"invalid", "overflow"});
   endtask
 

@@ -19,14 +19,15 @@ package bb_front_tb_pkg;
       row.perm[k] = stub_perm(k, req.n_streams);
       if (k < req.n_streams) begin
         row.mods[k]   = req.mods[row.perm[k]];
-        row.r_diag[k] = 16'(int'(req.addr) * 4 + k + 1);
+        row.r_diag[k] = BB_R_W'(int'(req.addr) * 4 + k + 1);
         for (int i = 0; i < BB_ANTENNAS; i++) begin
           row.qh[k][i] = req.h[row.perm[k]][i];
         end
       end
     end
     for (int p = 0; p < BB_OFFDIAG; p++) begin
-      row.r_off[p] = req.h[0][p%BB_ANTENNAS] ^ {4'(p), 16'(req.addr), 12'(0)};
+      row.r_off[p] = (2 * BB_R_W)'({8'(req.g_exp), req.h[0][p%BB_ANTENNAS]})
+                   ^ (2 * BB_R_W)'({8'(p), 16'(req.addr), 16'(0)});
     end
     return row;
   endfunction
@@ -45,10 +46,13 @@ package bb_front_tb_pkg;
     return (value + (longint'(1) <<< (n - 1))) >>> n;
   endfunction
 
+  // t has 14 fraction bits and g 8, y~ has BB_R_FRAC
+  localparam int YT_SHIFT = 14 + 8 - BB_R_FRAC;
+
   // y~ in plain integer arithmetic
   function automatic logic [BB_ROWS-1:0][BB_RES_W-1:0] expect_ytil(
       input bb_chan_row_t row, input logic [BB_ANTENNAS-1:0][31:0] y, input logic [15:0] g,
-      input logic [2:0] n_streams);
+      input logic [BB_G_EXP_W-1:0] g_exp, input logic [2:0] n_streams);
     logic [BB_ROWS-1:0][BB_RES_W-1:0] ytil;
     ytil = '0;
     for (int k = 0; k < BB_STREAMS; k++) begin
@@ -73,8 +77,9 @@ package bb_front_tb_pkg;
       end
       t_re = sat(round_shift(z_re, 15), 16);
       t_im = sat(round_shift(z_im, 15), 16);
-      ytil[2*k] = BB_RES_W'(sat(round_shift(t_re * longint'(g), 14), 18));
-      ytil[2*k+1] = BB_RES_W'(sat(round_shift(t_im * longint'(g), 14), 18));
+      ytil[2*k] = BB_RES_W'(sat(round_shift(t_re * longint'(g), YT_SHIFT - int'(g_exp)), BB_RES_W));
+      ytil[2*k+1] = BB_RES_W'(sat(round_shift(t_im * longint'(g), YT_SHIFT - int'(g_exp)),
+                                  BB_RES_W));
     end
     return ytil;
   endfunction
@@ -89,7 +94,7 @@ package bb_front_tb_pkg;
       for (int axis = 0; axis < 2; axis++) begin
         for (int i = 0; i < m; i++) begin
           int slot;
-          slot = 10 * int'(row.perm[k]) + axis * m + i;
+          slot = BB_SLOTS_PER_STREAM * int'(row.perm[k]) + axis * m + i;
           level[2*k+axis][8*i+:8] = prior[8*slot+:8];
         end
       end
