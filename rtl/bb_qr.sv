@@ -63,6 +63,7 @@ module bb_qr
       .in_valid (accept),
       .in_h     (in_req.h),
       .in_g     (in_req.g),
+      .in_g_exp (in_req.g_exp),
       .in_meta  (in_meta),
       .out_valid(scale_valid),
       .out_a    (scale_a),

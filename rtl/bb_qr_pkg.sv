@@ -6,15 +6,19 @@ package bb_qr_pkg;
   localparam int unsigned QR_W = BB_CORDIC_W;
   localparam int unsigned QR_ROWS = BB_ANTENNAS;
   localparam int unsigned QR_COLS = BB_STREAMS;
-  localparam int unsigned QR_A_W = BB_R_W;  // scaled channel, 8 fraction bits
+  localparam int unsigned QR_A_W = BB_A_W;  // scaled channel, BB_R_FRAC fraction bits
   localparam int unsigned QR_PROD_W = BB_SAMPLE_W + BB_G_W + 1;
-  localparam int unsigned QR_SQ_W = 2 * QR_A_W - 1;  // a^2 <= 2^30
-  localparam int unsigned QR_SQ_LO_W = 16;
+  localparam int unsigned QR_A_SHIFT = 15 + 8 - BB_R_FRAC;  // h * gc to a at exponent 0
+  // 4096-QAM keeps extra fraction bits in its gain, because its NORM is small
+  localparam int unsigned QR_GC_EXTRA = 5;
+  localparam int unsigned QR_SQ_W = 2 * QR_A_W - 1;  // a^2 <= 2^(2 QR_A_W - 2)
+  localparam int unsigned QR_SQ_LO_W = QR_A_W;
   localparam int unsigned QR_SQ_HI_W = QR_SQ_W - QR_SQ_LO_W;
   localparam int unsigned QR_QUAD_LO_W = QR_SQ_LO_W + 2;
   localparam int unsigned QR_QUAD_HI_W = QR_SQ_HI_W + 2;
   localparam int unsigned QR_NORM_LO_W = QR_SQ_LO_W;
   localparam int unsigned QR_NORM_HI_W = QR_SQ_HI_W + 3;
+  localparam int unsigned QR_NORM_HI_MAX = 1 << (2 * QR_A_W + 1 - QR_SQ_LO_W);  // 8 a^2 at most
   localparam int unsigned QR_RANK_W = 2;
   localparam int unsigned QR_GUARD = BB_CORDIC_GUARD;  // fraction bits below the outputs
   localparam int unsigned QR_ONE = 1 << (16 + QR_GUARD);  // Q^H side, 20 fraction bits
@@ -59,7 +63,7 @@ package bb_qr_pkg;
     logic [1:0] d;    // d[0] first iteration of the stage, d[1] second
   } qr_dir_t;
 
-  // scaled channel a[i][j], 8 fraction bits
+  // scaled channel a[i][j]
   typedef logic signed [QR_A_W-1:0] qr_a_word_t;
 
   typedef struct packed {
@@ -70,7 +74,7 @@ package bb_qr_pkg;
   typedef qr_a_cplx_t [QR_COLS-1:0] qr_a_row_t;
   typedef qr_a_row_t [QR_ROWS-1:0] qr_a_mat_t;
 
-  // column norm, kept as two fields so no compare spans more than 18 bits
+  // column norm, kept as two fields so no compare spans the whole norm
   typedef struct packed {
     logic [QR_NORM_HI_W-1:0] hi;
     logic [QR_NORM_LO_W-1:0] lo;
@@ -113,6 +117,11 @@ package bb_qr_pkg;
       result[row][row].re = qr_word_t'(QR_ONE);
     end
     return result;
+  endfunction
+
+  // extra fraction bits of the gain of a column
+  function automatic int unsigned qr_gc_extra(input logic [BB_MOD_W-1:0] mod);
+    return (mod == BB_QAM4096) ? QR_GC_EXTRA : 0;
   endfunction
 
   // first iteration and iteration count of rotation stage s
@@ -173,17 +182,37 @@ package bb_qr_pkg;
   endfunction
 
   // sat16(round(word, shift)) of a working-matrix word, shift >= 1
-  function automatic logic signed [15:0] qr_round_sat16(input qr_word_t word,
-                                                        input int unsigned shift);
+  function automatic logic signed [BB_QH_W-1:0] qr_round_sat16(input qr_word_t word,
+                                                               input int unsigned shift);
     logic signed [QR_W:0] rounded;
     rounded = (QR_W + 1)'(word) + (QR_W + 1)'(1 << (shift - 1));
     return qr_sat16(40'(rounded >>> shift));
   endfunction
 
-  function automatic logic signed [15:0] qr_sat16(input logic signed [39:0] value);
+  // sat20(round(word, shift)) of a working-matrix word to an R entry
+  function automatic logic signed [BB_R_W-1:0] qr_round_sat_r(input qr_word_t word,
+                                                              input int unsigned shift);
+    logic signed [QR_W:0] rounded;
+    rounded = (QR_W + 1)'(word) + (QR_W + 1)'(1 << (shift - 1));
+    return qr_sat_r(40'(rounded >>> shift));
+  endfunction
+
+  function automatic logic signed [BB_QH_W-1:0] qr_sat16(input logic signed [39:0] value);
     if (value > 40'sd32767) return 16'sh7fff;
     if (value < -40'sd32768) return 16'sh8000;
-    return value[15:0];
+    return value[BB_QH_W-1:0];
+  endfunction
+
+  function automatic logic signed [BB_R_W-1:0] qr_sat_r(input logic signed [39:0] value);
+    if (value > 40'((1 << (BB_R_W - 1)) - 1)) return {1'b0, {(BB_R_W - 1) {1'b1}}};
+    if (value < -40'(1 << (BB_R_W - 1))) return {1'b1, {(BB_R_W - 1) {1'b0}}};
+    return value[BB_R_W-1:0];
+  endfunction
+
+  function automatic logic signed [QR_A_W-1:0] qr_sat_a(input logic signed [39:0] value);
+    if (value > 40'((1 << (QR_A_W - 1)) - 1)) return {1'b0, {(QR_A_W - 1) {1'b1}}};
+    if (value < -40'(1 << (QR_A_W - 1))) return {1'b1, {(QR_A_W - 1) {1'b0}}};
+    return value[QR_A_W-1:0];
   endfunction
 
 endpackage

@@ -52,15 +52,15 @@ module bb_qr_row
 
   always_comb begin
     for (int k = 0; k < BB_STREAMS; k++) begin
-      r_diag[k]    = present[k] ? qr_round_sat16(in_data[k][k].re, QR_GUARD) : '0;
+      r_diag[k]    = present[k] ? qr_round_sat_r(in_data[k][k].re, QR_GUARD) : '0;
       zero_diag[k] = present[k] && r_diag[k] == '0;
     end
     for (int idx = 0; idx < BB_OFFDIAG; idx++) begin
       r_off[idx] = '0;
       if (present[OFF_K[idx]]) begin
         r_off[idx] = {
-          qr_round_sat16(in_data[OFF_J[idx]][OFF_K[idx]].im, QR_GUARD),
-          qr_round_sat16(in_data[OFF_J[idx]][OFF_K[idx]].re, QR_GUARD)
+          qr_round_sat_r(in_data[OFF_J[idx]][OFF_K[idx]].im, QR_GUARD),
+          qr_round_sat_r(in_data[OFF_J[idx]][OFF_K[idx]].re, QR_GUARD)
         };
       end
     end

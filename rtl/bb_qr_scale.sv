@@ -1,9 +1,10 @@
 // Column scaling and exact column norms.
 //
-// Each column is multiplied by its gain gc_j = g * NORM[m_j], rounded and
-// saturated to 16 bits, and its norm is the exact sum of eight squares. We
-// keep every square as a 16-bit low and a 15-bit high field and add the
-// fields separately, so the norm needs no adder wider than 19 bits.
+// Each column is multiplied by its gain gc_j = g * NORM[m_j], and the product
+// is rounded at a point that the exponent of g and the gain's own extra
+// fraction bits move, then saturated to QR_A_W bits. The norm is the exact sum of eight squares. We keep every
+// square as a low and a high field of about half its width and add the
+// fields separately, so no adder of the norm spans the whole sum.
 module bb_qr_scale
   import bb_pkg::*;
   import bb_qr_pkg::*;
@@ -13,6 +14,7 @@ module bb_qr_scale
     input  logic                                                           in_valid,
     input  logic      [BB_STREAMS-1:0][BB_ANTENNAS-1:0][2*BB_SAMPLE_W-1:0] in_h,
     input  logic      [    BB_G_W-1:0]                                     in_g,
+    input  logic      [BB_G_EXP_W-1:0]                                     in_g_exp,
     input  qr_meta_t                                                       in_meta,
     output logic                                                           out_valid,
     output qr_a_mat_t                                                      out_a,
@@ -31,6 +33,9 @@ module bb_qr_scale
   logic      [BB_STREAMS-1:0][BB_ANTENNAS-1:0][2*BB_SAMPLE_W-1:0] h1_q;
   logic      [BB_STREAMS-1:0][BB_ANTENNAS-1:0][2*BB_SAMPLE_W-1:0] h2_q;
   logic      [    BB_G_W-1:0]                                     g1_q;
+  logic      [BB_G_EXP_W-1:0]                                     g_exp1_q;
+  logic      [BB_G_EXP_W-1:0]                                     g_exp2_q;
+  logic      [BB_G_EXP_W-1:0]                                     g_exp3_q;
   logic      [   QR_COLS-1:0][     BB_G_W-1:0]                    gc2_q;
   prod_t                                                          prod3_q   [QR_ROWS][QR_COLS] [2];
   qr_a_mat_t                                                      a4_q;
@@ -64,25 +69,31 @@ module bb_qr_scale
   // stage 1: input register
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      h1_q <= in_h;
-      g1_q <= in_g;
+      h1_q     <= in_h;
+      g1_q     <= in_g;
+      g_exp1_q <= in_g_exp;
     end
   end
 
   // stage 2: column gains
   logic [2*BB_G_W-1:0] gc_full[QR_COLS];
+  logic [BB_G_W-1:0] gc[QR_COLS];
 
   always_comb begin
     for (int j = 0; j < QR_COLS; j++) begin
-      gc_full[j] = g1_q * bb_qam_norm(meta_q[1].mods[j]) + (2 * BB_G_W)'(1 << 15);
+      int unsigned extra;
+      extra = qr_gc_extra(meta_q[1].mods[j]);
+      gc_full[j] = g1_q * bb_qam_norm(meta_q[1].mods[j]) + (2 * BB_G_W)'(1 << (15 - extra));
+      gc[j] = BB_G_W'(gc_full[j] >> (BB_G_W - extra));
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      h2_q <= h1_q;
+      h2_q     <= h1_q;
+      g_exp2_q <= g_exp1_q;
       for (int j = 0; j < QR_COLS; j++) begin
-        gc2_q[j] <= gc_full[j][2*BB_G_W-1:BB_G_W];
+        gc2_q[j] <= gc[j];
       end
     end
   end
@@ -102,20 +113,34 @@ module bb_qr_scale
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[2]) prod3_q <= prod;
+    if (valid_q[2]) begin
+      prod3_q  <= prod;
+      g_exp3_q <= g_exp2_q;
+    end
   end
 
-  // stage 4: round and saturate to 16 bits
+  // stage 4: round at 13 + extra - e places and saturate
+  // We shift by all but the last place first and round on the narrower word,
+  // so the exponent only selects the shift.
+  localparam int unsigned SHIFTED_W = QR_PROD_W - (QR_A_SHIFT - (2 ** BB_G_EXP_W - 1)) + 1;
+
+  function automatic qr_a_word_t round_a(input prod_t value, input int unsigned shift);
+    logic signed [SHIFTED_W-1:0] shifted;
+    logic signed [SHIFTED_W-1:0] rounded;
+    shifted = SHIFTED_W'(value >>> (shift - 1));
+    rounded = (shifted + SHIFTED_W'(1)) >>> 1;
+    return qr_sat_a(40'(rounded));
+  endfunction
+
   qr_a_mat_t a_scaled;
 
   always_comb begin
-    prod_t rounded;
-    for (int i = 0; i < QR_ROWS; i++) begin
-      for (int j = 0; j < QR_COLS; j++) begin
-        rounded = prod3_q[i][j][0] + prod_t'(1 << 14);
-        a_scaled[i][j].re = qr_sat16(40'(rounded >>> 15));
-        rounded = prod3_q[i][j][1] + prod_t'(1 << 14);
-        a_scaled[i][j].im = qr_sat16(40'(rounded >>> 15));
+    for (int j = 0; j < QR_COLS; j++) begin
+      int unsigned shift;
+      shift = QR_A_SHIFT + qr_gc_extra(meta_q[3].mods[j]) - int'(g_exp3_q);
+      for (int i = 0; i < QR_ROWS; i++) begin
+        a_scaled[i][j].re = round_a(prod3_q[i][j][0], shift);
+        a_scaled[i][j].im = round_a(prod3_q[i][j][1], shift);
       end
     end
   end
@@ -208,11 +233,11 @@ module bb_qr_scale
   a_valid_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid);
 
-  // a norm never exceeds 8 * 2^30
+  // a norm never exceeds 8 * 2^(2 QR_A_W - 2)
   for (genvar j = 0; j < QR_COLS; j++) begin : g_assert
     a_norm_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> norm7_q[j].hi <= QR_NORM_HI_W'(1 << 17));
+      out_valid |-> norm7_q[j].hi <= QR_NORM_HI_W'(QR_NORM_HI_MAX));
   end
 `endif
 
