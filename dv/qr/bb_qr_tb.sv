@@ -7,6 +7,7 @@ module bb_qr_tb;
   // float-check tolerances, identical to qr_ref.py
   localparam real R_ABS = 4.0;
   localparam real R_COND = 4.0;
+  localparam real R_REL = 1.0e-4;
   localparam real QH_ABS = 4.0;
   localparam real QH_COND = 8.0;
   localparam real PIVOT_MIN = 16.0;
@@ -29,6 +30,7 @@ module bb_qr_tb;
     int mode;  // 0: offered every cycle, 1: random gaps
     int n_streams;
     int g;
+    int g_exp;
     int bank;
     int addr;
     int mods[4];
@@ -40,7 +42,7 @@ module bb_qr_tb;
     int perm[4];
     int mods_sorted[4];
     int zero_diag[4];
-    // float reference: sorted a, R (2^-8), Q^H (2^-14)
+    // float reference: sorted a and R in units of 2^-BB_R_FRAC, Q^H in 2^-14
     real a[4][4][2];
     real r[4][4][2];
     real q[4][4][2];
@@ -121,7 +123,8 @@ module bb_qr_tb;
     for (int m = 0; m < count; m++) begin
       vector_t v;
       code = 0;
-      code += $fscanf(fd, "%d %d %d %d %d %d", v.case_id, v.mode, v.n_streams, v.g, v.bank, v.addr);
+      code += $fscanf(fd, "%d %d %d %d %d %d %d", v.case_id, v.mode, v.n_streams, v.g, v.g_exp,
+                      v.bank, v.addr);
       for (int j = 0; j < 4; j++) code += $fscanf(fd, "%d", v.mods[j]);
       for (int j = 0; j < 4; j++)
       for (int i = 0; i < 4; i++)
@@ -144,7 +147,7 @@ module bb_qr_tb;
       for (int k = 0; k < 4; k++)
       for (int i = 0; i < 4; i++)
       for (int p = 0; p < 2; p++) code += $fscanf(fd, "%f", v.q[k][i][p]);
-      if (code != 6 + 4 + 32 + 4 + 12 + 32 + 12 + 32 + 32 + 32) begin
+      if (code != 7 + 4 + 32 + 4 + 12 + 32 + 12 + 32 + 32 + 32) begin
         $fatal(1, "%s: matrix %0d is short (%0d fields)", path, m, code);
       end
       vectors.push_back(v);
@@ -156,6 +159,7 @@ module bb_qr_tb;
     bb_qr_req_t req;
     req.n_streams = 3'(v.n_streams);
     req.g         = 16'(v.g);
+    req.g_exp     = BB_G_EXP_W'(v.g_exp);
     req.bank      = v.bank[0];
     req.addr      = BB_SC_W'(v.addr);
     for (int j = 0; j < 4; j++) begin
@@ -179,9 +183,11 @@ module bb_qr_tb;
 
   // small complex helpers on (re, im) reals
 
-  function automatic real clip16(real x);
-    if (x > 32767.0) return 32767.0;
-    if (x < -32768.0) return -32768.0;
+  function automatic real clip_r(real x);
+    real high;
+    high = real'((longint'(1) << (BB_R_W - 1)) - 1);
+    if (x > high) return high;
+    if (x < -high - 1.0) return -high - 1.0;
     return x;
   endfunction
 
@@ -193,6 +199,13 @@ module bb_qr_tb;
     return part == 0 ? int'($signed(word[15:0])) : int'($signed(word[31:16]));
   endfunction
 
+  // one part of an off-diagonal R entry
+  function automatic int r_field(logic [2*BB_R_W-1:0] word, int part);
+    logic signed [BB_R_W-1:0] value;
+    value = word[part*BB_R_W+:BB_R_W];
+    return int'(value);
+  endfunction
+
   // R entry (k, j) of the output row, j >= k
   function automatic void row_r(bb_chan_row_t row, int k, int j, output real re, output real im);
     re = 0.0;
@@ -202,8 +215,8 @@ module bb_qr_tb;
     end else begin
       for (int x = 0; x < 6; x++) begin
         if (OFF_J[x] == k && OFF_K[x] == j) begin
-          re = real'(field(row.r_off[x], 0));
-          im = real'(field(row.r_off[x], 1));
+          re = real'(r_field(row.r_off[x], 0));
+          im = real'(r_field(row.r_off[x], 1));
         end
       end
     end
@@ -264,10 +277,10 @@ module bb_qr_tb;
     end
     for (int x = 0; x < 6; x++) begin
       for (int p = 0; p < 2; p++) begin
-        if (field(row.r_off[x], p) != v.r_off[x][p]) begin
+        if (r_field(row.r_off[x], p) != v.r_off[x][p]) begin
           fail(idx, CHK_EXACT, $sformatf(
-               "r_off[%0d] part %0d %0d, expected %0d", x, p, field(row.r_off[x], p), v.r_off[x][p]
-               ));
+               "r_off[%0d] part %0d %0d, expected %0d", x, p, r_field(row.r_off[x], p),
+               v.r_off[x][p]));
         end
       end
     end
@@ -319,13 +332,13 @@ module bb_qr_tb;
         float_skipped[v.case_id]++;
         continue;
       end
-      tol_r = R_ABS + R_COND * amax / rho;
+      tol_r = R_ABS + R_COND * amax / rho + R_REL * amax;
       tol_q = QH_ABS + QH_COND * 16384.0 / rho;
       for (int j = k; j < n; j++) begin
         real re;
         real im;
         row_r(row, k, j, re, im);
-        if (magnitude(re - clip16(v.r[k][j][0]), im - clip16(v.r[k][j][1])) > tol_r) begin
+        if (magnitude(re - clip_r(v.r[k][j][0]), im - clip_r(v.r[k][j][1])) > tol_r) begin
           fail(idx, CHK_FLOAT_R, $sformatf(
                "R[%0d][%0d] (%0.0f, %0.0f), float (%0.1f, %0.1f), tol %0.1f",
                k,
@@ -405,7 +418,7 @@ module bb_qr_tb;
         er = 0.0;
         ei = 0.0;
         if (j >= k) row_r(row, k, j, er, ei);
-        if (magnitude(clip16(re) - er, clip16(im) - ei) > RECON_ABS + RECON_REL * amax) begin
+        if (magnitude(clip_r(re) - er, clip_r(im) - ei) > RECON_ABS + RECON_REL * amax) begin
           fail(idx, CHK_RECON, $sformatf(
                "(Q^H A)[%0d][%0d] (%0.1f, %0.1f), R (%0.0f, %0.0f)", k, j, re, im, er, ei));
         end
