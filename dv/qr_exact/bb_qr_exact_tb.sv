@@ -77,6 +77,10 @@ module bb_qr_exact_tb;
     return int'($signed(value));
   endfunction
 
+  function automatic int s_r(logic [BB_R_W-1:0] value);
+    return int'($signed(value));
+  endfunction
+
   function automatic string row_difference(bb_chan_row_t seen, bb_chan_row_t want);
     string detail = "";
     if (seen.zero_diag !== want.zero_diag)
@@ -86,7 +90,7 @@ module bb_qr_exact_tb;
     for (int k = 0; k < BB_STREAMS; k++) begin
       if (seen.r_diag[k] !== want.r_diag[k])
         detail = {
-          detail, $sformatf(" r_diag[%0d] %0d/%0d", k, s16(seen.r_diag[k]), s16(want.r_diag[k]))
+          detail, $sformatf(" r_diag[%0d] %0d/%0d", k, s_r(seen.r_diag[k]), s_r(want.r_diag[k]))
         };
       for (int i = 0; i < BB_ANTENNAS; i++) begin
         if (seen.qh[k][i] !== want.qh[k][i])
@@ -119,17 +123,17 @@ module bb_qr_exact_tb;
           $sformatf(
               " r_off[%0d] (%0d,%0d)/(%0d,%0d)",
               p,
-              s16(
-                  seen.r_off[p][15:0]
+              s_r(
+                  seen.r_off[p][BB_R_W-1:0]
               ),
-              s16(
-                  seen.r_off[p][31:16]
+              s_r(
+                  seen.r_off[p][2*BB_R_W-1:BB_R_W]
               ),
-              s16(
-                  want.r_off[p][15:0]
+              s_r(
+                  want.r_off[p][BB_R_W-1:0]
               ),
-              s16(
-                  want.r_off[p][31:16]
+              s_r(
+                  want.r_off[p][2*BB_R_W-1:BB_R_W]
               )
           )
         };
@@ -145,14 +149,10 @@ module bb_qr_exact_tb;
     int order[BB_STREAMS];
     bb_chan_row_t spec_row;
     for (int j = 0; j < n_streams; j++) begin
-      longint gc = (longint'(item.req.g) * longint'(bb_qam_norm(item.req.mods[j])) + 32768) >>> 16;
       norm[j] = 0;
       for (int i = 0; i < BB_ANTENNAS; i++) begin
         for (int part = 0; part < 2; part++) begin
-          longint h = longint'($signed(item.req.h[j][i][16*part+:16]));
-          longint a = (h * gc + 16384) >>> 15;
-          if (a > 32767) a = 32767;
-          if (a < -32768) a = -32768;
+          longint a = scaled(item.req, j, i, part);
           norm[j] += a * a;
         end
       end
@@ -189,6 +189,17 @@ module bb_qr_exact_tb;
         model_fail(item, $sformatf("sorted position %0d beyond N_s not zero", k));
       end
     end
+  endfunction
+
+  // Scaling section: gc has five more fraction bits at 4096-QAM, and the
+  // rounding point moves with them and with the exponent of g
+  function automatic longint scaled(bb_qr_req_t req, int j, int i, int part);
+    int extra = (req.mods[j] == BB_QAM4096) ? 5 : 0;
+    longint gc = (longint'(req.g) * longint'(bb_qam_norm(req.mods[j]))
+                  + (longint'(1) << (15 - extra))) >>> (16 - extra);
+    int shift = 15 + 8 + extra - BB_R_FRAC - int'(req.g_exp);
+    longint h = longint'($signed(req.h[j][i][16*part+:16]));
+    return sat((h * gc + (longint'(1) << (shift - 1))) >>> shift, BB_A_W);
   endfunction
 
   // CORDIC QR section worked independently of the model
@@ -278,10 +289,15 @@ module bb_qr_exact_tb;
     return (value + (longint'(1) << (bits - 1))) >>> bits;
   endfunction
 
-  function automatic longint sat16(longint value);
-    if (value > 32767) return 32767;
-    if (value < -32768) return -32768;
+  function automatic longint sat(longint value, int bits);
+    longint high = (longint'(1) << (bits - 1)) - 1;
+    if (value > high) return high;
+    if (value < -high - 1) return -high - 1;
     return value;
+  endfunction
+
+  function automatic longint sat16(longint value);
+    return sat(value, 16);
   endfunction
 
   function automatic void givens(ref w_t w, input int p, input int q, input int k);
@@ -312,12 +328,8 @@ module bb_qr_exact_tb;
     int pair = 0;
     for (int i = 0; i < BB_ANTENNAS; i++) begin
       for (int k = 0; k < BB_STREAMS; k++) begin
-        longint gc = (k < n_streams) ? (longint'(req.g) * longint'(bb_qam_norm(
-            req.mods[order[k]]
-        )) + 32768) >>> 16 : 0;
         for (int part = 0; part < 2; part++) begin
-          longint h = (k < n_streams) ? longint'($signed(req.h[order[k]][i][16*part+:16])) : 0;
-          w[i][k][part] = sat16((h * gc + 16384) >>> 15) <<< GUARD;
+          w[i][k][part] = (k < n_streams) ? scaled(req, order[k], i, part) <<< GUARD : 0;
           w[i][BB_STREAMS+k][part] = (part == 0 && i == k) ? (longint'(1) << (16 + GUARD)) : 0;
         end
       end
@@ -359,7 +371,7 @@ module bb_qr_exact_tb;
       row.perm[k] = 2'((k < n_streams) ? order[k] : k);
       if (k >= n_streams) continue;
       row.mods[k] = req.mods[order[k]];
-      row.r_diag[k] = 16'(sat16(round_guard(w[k][k][0], GUARD)));
+      row.r_diag[k] = BB_R_W'(sat(round_guard(w[k][k][0], GUARD), BB_R_W));
       row.zero_diag[k] = (row.r_diag[k] == 0);
       for (int i = 0; i < BB_ANTENNAS; i++) begin
         row.qh[k][i] = {
@@ -372,7 +384,8 @@ module bb_qr_exact_tb;
       for (int k = j + 1; k < BB_STREAMS; k++) begin
         if (k < n_streams)
           row.r_off[pair] = {
-            16'(sat16(round_guard(w[j][k][1], GUARD))), 16'(sat16(round_guard(w[j][k][0], GUARD)))
+            BB_R_W'(sat(round_guard(w[j][k][1], GUARD), BB_R_W)),
+            BB_R_W'(sat(round_guard(w[j][k][0], GUARD), BB_R_W))
           };
         pair++;
       end
@@ -496,7 +509,7 @@ module bb_qr_exact_tb;
     bb_qr_req_t req;
     logic bank;
     logic [BB_SC_W-1:0] addr;
-    for (int j = 0; j < n_streams; j++) mods[j] = bb_random_mod(rng);
+    for (int j = 0; j < n_streams; j++) mods[j] = BB_MOD_W'(rng.below(int'(BB_MOD_MAX) + 1));
     channel.randomize_channel(rng, n_streams, mods, real'(rng.range(0, 40)));
     // one draw per statement, so every simulator draws in the same order
     bank = rng.chance(50);
@@ -511,6 +524,7 @@ module bb_qr_exact_tb;
       2: req.g = BB_G_W'(rng.range(4096, 65535));
       default: ;
     endcase
+    req.g_exp = BB_G_EXP_W'(rng.below(1 << BB_G_EXP_W));
     if (garbage) begin
       for (int j = n_streams; j < BB_STREAMS; j++)
       for (int i = 0; i < BB_ANTENNAS; i++) req.h[j][i] = 32'(rng.next());
@@ -600,7 +614,9 @@ module bb_qr_exact_tb;
         end
       end
       req.g = (v < 10) ? 16'hFFFF : BB_G_W'(rng.range(1, 65535));
+      req.g_exp = (v < 10) ? '1 : BB_G_EXP_W'(rng.below(1 << BB_G_EXP_W));
       if (v % 5 == 0) req.mods = '0;
+      if (v % 5 == 1) req.mods = {BB_STREAMS{BB_MOD_W'(BB_QAM4096)}};
       send($sformatf("full_scale_s%0d", n_streams), req);
     end
   endtask
