@@ -3,7 +3,8 @@
 // 39797 is 2^15 + 2^13 - 2^10 - 2^7 - 2^4 + 2^2 + 1. We sum the four low
 // terms and the three high terms separately, then floor the low sum by 2^10
 // before adding the high sum. Flooring a partial sum whose partner is a
-// multiple of 2^10 is exact, and no adder gets wider than 32 bits.
+// multiple of 2^10 is exact. The low sum is the widest adder, QR_W + 8 bits,
+// which is 36 with 28-bit working words.
 module bb_cordic_gain
   import bb_qr_pkg::*;
 (
