@@ -2,9 +2,10 @@
 //
 // Each column is multiplied by its gain gc_j = g * NORM[m_j], and the product
 // is rounded at a point that the exponent of g and the gain's own extra
-// fraction bits move, then saturated to QR_A_W bits. The norm is the exact sum of eight squares. We keep every
-// square as a low and a high field of about half its width and add the
-// fields separately, so no adder of the norm spans the whole sum.
+// fraction bits move, then saturated to QR_A_W bits. The norm is the exact
+// sum of eight squares. We keep every square as a low and a high field of
+// about half its width and add the fields separately, so no adder of the
+// norm spans the whole sum.
 module bb_qr_scale
   import bb_pkg::*;
   import bb_qr_pkg::*;
