@@ -60,7 +60,7 @@ module bb_queue_props #(
     desc_valid = (desc.n_sc != '0) && (desc.n_sc <= BB_NSC_W'(CFG.subcarriers)) &&
         (desc.n_sym != '0) && (desc.n_streams != '0) && (desc.n_streams <= 3'(BB_STREAMS));
     for (int j = 0; j < BB_STREAMS; j++) begin
-      if ((3'(j) < desc.n_streams) && (desc.mods[j] > BB_MOD_W'(BB_QAM1024))) begin
+      if ((3'(j) < desc.n_streams) && (desc.mods[j] > BB_MOD_MAX)) begin
         desc_valid = 1'b0;
       end
     end
