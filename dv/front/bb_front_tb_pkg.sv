@@ -78,8 +78,8 @@ package bb_front_tb_pkg;
       t_re = sat(round_shift(z_re, 15), 16);
       t_im = sat(round_shift(z_im, 15), 16);
       ytil[2*k] = BB_RES_W'(sat(round_shift(t_re * longint'(g), YT_SHIFT - int'(g_exp)), BB_RES_W));
-      ytil[2*k+1] = BB_RES_W'(sat(round_shift(t_im * longint'(g), YT_SHIFT - int'(g_exp)),
-                                  BB_RES_W));
+      ytil[2*k+1] =
+          BB_RES_W'(sat(round_shift(t_im * longint'(g), YT_SHIFT - int'(g_exp)), BB_RES_W));
     end
     return ytil;
   endfunction

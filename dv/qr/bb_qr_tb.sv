@@ -123,8 +123,9 @@ module bb_qr_tb;
     for (int m = 0; m < count; m++) begin
       vector_t v;
       code = 0;
-      code += $fscanf(fd, "%d %d %d %d %d %d %d", v.case_id, v.mode, v.n_streams, v.g, v.g_exp,
-                      v.bank, v.addr);
+      code += $fscanf(
+          fd, "%d %d %d %d %d %d %d", v.case_id, v.mode, v.n_streams, v.g, v.g_exp, v.bank, v.addr
+      );
       for (int j = 0; j < 4; j++) code += $fscanf(fd, "%d", v.mods[j]);
       for (int j = 0; j < 4; j++)
       for (int i = 0; i < 4; i++)
@@ -278,9 +279,10 @@ module bb_qr_tb;
     for (int x = 0; x < 6; x++) begin
       for (int p = 0; p < 2; p++) begin
         if (r_field(row.r_off[x], p) != v.r_off[x][p]) begin
-          fail(idx, CHK_EXACT, $sformatf(
-               "r_off[%0d] part %0d %0d, expected %0d", x, p, r_field(row.r_off[x], p),
-               v.r_off[x][p]));
+          fail(
+              idx, CHK_EXACT, $sformatf(
+              "r_off[%0d] part %0d %0d, expected %0d", x, p, r_field(row.r_off[x], p), v.r_off[x][p]
+              ));
         end
       end
     end

@@ -195,8 +195,9 @@ module bb_qr_exact_tb;
   // rounding point moves with them and with the exponent of g
   function automatic longint scaled(bb_qr_req_t req, int j, int i, int part);
     int extra = (req.mods[j] == BB_QAM4096) ? 5 : 0;
-    longint gc = (longint'(req.g) * longint'(bb_qam_norm(req.mods[j]))
-                  + (longint'(1) << (15 - extra))) >>> (16 - extra);
+    longint gc = (longint'(req.g) * longint'(bb_qam_norm(
+        req.mods[j]
+    )) + (longint'(1) << (15 - extra))) >>> (16 - extra);
     int shift = 15 + 8 + extra - BB_R_FRAC - int'(req.g_exp);
     longint h = longint'($signed(req.h[j][i][16*part+:16]));
     return sat((h * gc + (longint'(1) << (shift - 1))) >>> shift, BB_A_W);
