@@ -10,42 +10,45 @@ module bb_kbest_expand
     parameter bb_cfg_t CFG    = BB_CFG_PRODUCT,
     parameter type     cand_t = bb_kbest_cand_t
 ) (
-    input  logic                                           clk,
+    input  logic                                             clk,
     // slice stage
-    input  logic                                           in_valid,
-    input  logic        [$clog2(CFG.k)-1:0]                in_parent,
-    input  logic signed [     BB_RES_W-1:0]                in_b,
-    input  logic        [  BB_METRIC_W-1:0]                in_c,
-    input  logic        [  BB_METRIC_W-1:0]                in_a,
-    input  logic        [              2:0]                in_bits,       // bits per axis, 1..5
-    input  logic                                           in_zero_diag,
-    input  logic                                           in_pass,
-    input  logic        [    KB_POINTS-1:0][KB_MULT_W-1:0] in_thresh,     // r * i
+    input  logic                                             in_valid,
+    input  logic        [$clog2(CFG.k)-1:0]                  in_parent,
+    input  logic signed [     BB_RES_W-1:0]                  in_b,
+    input  logic        [  BB_METRIC_W-1:0]                  in_c,
+    input  logic        [  BB_METRIC_W-1:0]                  in_a,
+    input  logic        [              2:0]                  in_bits,       // bits per axis
+    input  logic                                             in_zero_diag,
+    input  logic                                             in_pass,
+    input  logic        [    KB_POINTS-1:0][KB_THRESH_W-1:0] in_thresh,     // r * i, clipped
     // residual stage
-    input  logic        [       KB_ODD-1:0][KB_MULT_W-1:0] res_odd,       // r * (2o + 1)
-    input  logic        [    KB_POINTS-1:0][  KB_PI_W-1:0] res_pi,
-    input  logic        [              2:0]                res_scale,
+    input  logic        [       KB_ODD-1:0][KB_THRESH_W-1:0] res_odd,       // r * (2o + 1), clipped
+    input  logic        [    KB_POINTS-1:0][    KB_PI_W-1:0] res_pi,
+    input  logic        [              2:0]                  res_scale,
     // metric stage
-    input  logic                                           met_linf,
-    output cand_t       [   CFG.window-1:0]                out_cand
+    input  logic                                             met_linf,
+    output cand_t       [   CFG.window-1:0]                  out_cand
 );
 
   localparam int unsigned Children = CFG.window;
   localparam int unsigned ParentW = $clog2(CFG.k);
   localparam int unsigned Thresh = 2 * KB_POINTS - 1;
   localparam int unsigned CountW = $clog2(Thresh + 1);
-  localparam int unsigned CmpW = KB_MULT_W + 1;
-  localparam int unsigned ResW = KB_MULT_W + 1;
+  localparam int unsigned CmpW = KB_THRESH_W + 2;
+  localparam int unsigned ResW = KB_THRESH_W + 2;
   localparam int unsigned IdxW = BB_PAM_IDX_W;
+  localparam int unsigned PointW = IdxW + 2;  // signed odd point
   localparam int unsigned OddW = $clog2(KB_ODD);
-  localparam logic [ResW-1:0] QMax = ResW'(16'hffff);
+  localparam int unsigned QW = 16;  // square input
+  localparam int unsigned QShift = 2;  // q drops two fraction bits of e
+  localparam logic [ResW-1:0] QMax = ResW'({QW{1'b1}});
 
   // ---------------------------------------------------------------- slice
   logic        [Thresh-1:0] above;
   logic        [CountW-1:0] count;
-  logic signed [       6:0] nearest;
-  logic signed [       6:0] clamped;
-  logic signed [       6:0] top;
+  logic signed [PointW-1:0] nearest;
+  logic signed [PointW-1:0] clamped;
+  logic signed [PointW-1:0] top;
   logic                     dir_up;
   logic        [  IdxW-1:0] p0;
   logic        [  IdxW-1:0] up_room;
@@ -53,17 +56,17 @@ module bb_kbest_expand
   logic        [  IdxW-1:0] second_room;
   logic        [  IdxW-1:0] both_room;
   logic                     long_up;
-  logic        [       5:0] points;
+  logic        [  IdxW:0] points;
 
-  // thermometer of b > r * i for i = -31..31
+  // thermometer of b > r * i for i = -(points - 1) .. points - 1
   always_comb begin
     logic signed [CmpW-1:0] b_ext;
     b_ext = CmpW'(in_b);
     for (int i = 0; i < KB_POINTS - 1; i++) begin
-      above[KB_POINTS-2-i] = (b_ext + $signed({1'b0, in_thresh[i+1]})) > 0;
+      above[KB_POINTS-2-i] = (b_ext + $signed({2'b00, in_thresh[i+1]})) > 0;
     end
     for (int i = 0; i < KB_POINTS; i++) begin
-      above[KB_POINTS-1+i] = b_ext > $signed({1'b0, in_thresh[i]});
+      above[KB_POINTS-1+i] = b_ext > $signed({2'b00, in_thresh[i]});
     end
   end
 
@@ -81,9 +84,9 @@ module bb_kbest_expand
 
   // nearest point, lower on a tie, then the zigzag bounds
   always_comb begin
-    points      = 6'd1 << in_bits;
-    top         = 7'(points) - 7'sd1;
-    nearest     = (7'(count) - 7'sd32) | 7'sd1;
+    points      = (IdxW + 1)'(1) << in_bits;
+    top         = PointW'(points) - PointW'(1);
+    nearest     = (PointW'(count) - PointW'(KB_POINTS)) | PointW'(1);
     dir_up      = count[0];
     clamped     = (nearest > top) ? top : (nearest < -top) ? -top : nearest;
     p0          = IdxW'((clamped + top) >>> 1);
@@ -110,7 +113,7 @@ module bb_kbest_expand
         up  = long_up;
       end
       child_p[j]     = up ? p0 + mag : p0 - mag;
-      child_valid[j] = in_valid && (6'(j) < points) && (j == 0 || !(in_zero_diag || in_pass));
+      child_valid[j] = in_valid && ((IdxW + 1)'(j) < points) && (j == 0 || !(in_zero_diag || in_pass));
     end
     if (in_zero_diag) child_p[0] = IdxW'(points >> 1);
     if (in_pass) child_p[0] = '0;
@@ -155,7 +158,7 @@ module bb_kbest_expand
   end
 
   // ---------------------------------------------------------------- residual
-  logic [Children-1:0][           15:0] q;
+  logic [Children-1:0][         QW-1:0] q;
   logic [Children-1:0][BB_METRIC_W-1:0] a_new;
 
   always_comb begin
@@ -166,14 +169,16 @@ module bb_kbest_expand
       logic signed [       ResW-1:0] e_pos;
       logic signed [       ResW-1:0] e_neg;
       logic        [       ResW-1:0] e_abs;
+      logic        [       ResW-1:0] q_full;
       logic        [BB_METRIC_W-1:0] prior;
-      prod  = $signed({1'b0, res_odd[s1_odd[j]]});
+      prod  = $signed({2'b00, res_odd[s1_odd[j]]});
       e_pos = s1_neg[j] ? b_ext + prod : b_ext - prod;
       e_neg = s1_neg[j] ? -b_ext - prod : prod - b_ext;
-      e_abs = e_pos[ResW-1] ? e_neg : e_pos;
+      e_abs  = e_pos[ResW-1] ? e_neg : e_pos;
+      q_full = e_abs >> QShift;
       if (s1_quiet) q[j] = '0;
-      else if (e_abs > QMax) q[j] = '1;
-      else q[j] = e_abs[15:0];
+      else if (q_full > QMax) q[j] = '1;
+      else q[j] = q_full[QW-1:0];
       prior = s1_no_prior ? '0 : BB_METRIC_W'(res_pi[s1_p[j]]) << res_scale;
       a_new[j] = bb_kbest_usat20({2'b00, s1_a} + {2'b00, prior});
     end
@@ -183,7 +188,7 @@ module bb_kbest_expand
   logic [BB_METRIC_W-1:0]                  s2_c;
   logic [   Children-1:0][       IdxW-1:0] s2_p;
   logic [   Children-1:0]                  s2_valid;
-  logic [   Children-1:0][           15:0] s2_q;
+  logic [   Children-1:0][         QW-1:0] s2_q;
   logic [   Children-1:0][BB_METRIC_W-1:0] s2_a;
 
   always_ff @(posedge clk) begin
@@ -201,8 +206,8 @@ module bb_kbest_expand
 
   always_comb begin
     for (int j = 0; j < Children; j++) begin
-      logic [31:0] square;
-      square = 32'(s2_q[j]) * 32'(s2_q[j]);
+      logic [2*QW-1:0] square;
+      square = (2 * QW)'(s2_q[j]) * (2 * QW)'(s2_q[j]);
       dc[j]  = BB_METRIC_W'(square >> 12);
       ca[j]  = {1'b0, s2_c} + {1'b0, s2_a[j]};
     end

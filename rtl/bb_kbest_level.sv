@@ -121,13 +121,13 @@ module bb_kbest_level
   end
 
   // ---------------------------------------------------------------- build, cycle 0
-  logic [KB_POINTS-1:0][KB_MULT_W-1:0] thresh;
-  logic [KB_POINTS-1:0][KB_MULT_W-1:0] build_thresh;
+  logic [KB_POINTS-1:0][KB_THRESH_W-1:0] thresh;
+  logic [KB_POINTS-1:0][KB_THRESH_W-1:0] build_thresh;
 
   always_comb begin
     logic signed [KB_MULT_W-1:0] r;
     r = KB_MULT_W'(in_ctx.r_diag[in_ctx.row[KB_ROW_W-1:1]]);
-    for (int i = 0; i < KB_POINTS; i++) build_thresh[i] = bb_kbest_times(r, i);
+    for (int i = 0; i < KB_POINTS; i++) build_thresh[i] = bb_kbest_clip(bb_kbest_times(r, i));
   end
 
   always_ff @(posedge clk) begin
@@ -151,34 +151,34 @@ module bb_kbest_level
   logic [KB_POINTS-1:0][KB_PI_W-1:0] build_pi;
 
   always_comb begin
-    logic [BB_LEVEL_PRIOR_W-1:0]              raw;
-    logic [                 4:0][KB_PI_W-1:0] cost_one;
-    logic [                 4:0][KB_PI_W-1:0] cost_zero;
+    logic [BB_LEVEL_PRIOR_W-1:0]                         raw;
+    logic [    BB_BITS_AXIS-1:0][KB_PI_W-1:0]            cost_one;
+    logic [    BB_BITS_AXIS-1:0][KB_PI_W-1:0]            cost_zero;
     raw = hold_ctx[0].level_prior[hold_ctx[0].row];
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < BB_BITS_AXIS; i++) begin
       logic signed [BB_LLR_W-1:0] llr;
       llr          = raw[BB_LLR_W*i+:BB_LLR_W];
       cost_one[i]  = (llr > 0) ? KB_PI_W'(llr) : '0;
-      cost_zero[i] = (llr < 0) ? KB_PI_W'(-11'(llr)) : '0;
+      cost_zero[i] = (llr < 0) ? KB_PI_W'(-(KB_PI_W + 1)'(llr)) : '0;
     end
     for (int p = 0; p < KB_POINTS; p++) begin
-      logic [4:0] gray;
-      logic [4:0] label;
+      logic [BB_PAM_IDX_W-1:0] gray;
+      logic [BB_PAM_IDX_W-1:0] label;
       // first label bit is the most significant of the axis' bits
-      gray        = 5'(p) ^ (5'(p) >> 1);
-      label       = gray << (3'd5 - bits0);
+      gray        = BB_PAM_IDX_W'(p) ^ (BB_PAM_IDX_W'(p) >> 1);
+      label       = gray << (3'(BB_BITS_AXIS) - bits0);
       build_pi[p] = '0;
-      for (int i = 0; i < 5; i++) begin
+      for (int i = 0; i < BB_BITS_AXIS; i++) begin
         if (3'(i) < bits0) begin
-          build_pi[p] = build_pi[p] + (label[4-i] ? cost_one[i] : cost_zero[i]);
+          build_pi[p] = build_pi[p] + (label[BB_BITS_AXIS-1-i] ? cost_one[i] : cost_zero[i]);
         end
       end
     end
   end
 
   // residual stage settings, cycles 2 and 3
-  logic [   KB_ODD-1:0][KB_MULT_W-1:0] res_odd;
-  logic [KB_POINTS-1:0][  KB_PI_W-1:0] res_pi;
+  logic [   KB_ODD-1:0][KB_THRESH_W-1:0] res_odd;
+  logic [KB_POINTS-1:0][    KB_PI_W-1:0] res_pi;
   logic [          2:0]                res_scale;
   logic                                met_linf;
 

@@ -2,10 +2,11 @@
 package bb_kbest_pkg;
   import bb_pkg::*;
 
-  localparam int unsigned KB_MULT_W = 22;  // r times an integer up to 31
-  localparam int unsigned KB_POINTS = 32;  // PAM points of the widest axis
-  localparam int unsigned KB_ODD = 16;  // odd magnitudes 1..31
-  localparam int unsigned KB_PI_W = 10;  // sum of five |LLR| up to 640
+  localparam int unsigned KB_POINTS = BB_PAM_POINTS;  // PAM points of the widest axis
+  localparam int unsigned KB_ODD = KB_POINTS / 2;  // odd magnitudes 1 .. KB_POINTS - 1
+  localparam int unsigned KB_MULT_W = BB_R_W + BB_BITS_AXIS + 1;  // R entry times a point, signed
+  localparam int unsigned KB_THRESH_W = BB_RES_W;  // r times a point, saturated
+  localparam int unsigned KB_PI_W = $clog2(BB_BITS_AXIS * (1 << (BB_LLR_W - 1)) + 1);
   localparam int unsigned KB_METRIC_W = BB_METRIC_W + 1;  // invalid flag above the key
   localparam int unsigned KB_UPD_ROWS = 6;  // rows of streams 0..2 take updates
   localparam int unsigned KB_ROW_W = $clog2(BB_ROWS);
@@ -45,13 +46,22 @@ package bb_kbest_pkg;
       input logic signed [KB_MULT_W-1:0] value, input int unsigned factor);
     logic signed [KB_MULT_W-1:0] sum;
     sum = '0;
-    for (int bit_index = 0; bit_index < 5; bit_index++) begin
+    for (int bit_index = 0; bit_index < BB_BITS_AXIS; bit_index++) begin
       if (factor[bit_index]) sum = sum + (value <<< bit_index);
     end
     return sum;
   endfunction
 
-  function automatic logic signed [BB_RES_W-1:0] bb_kbest_sat18(input logic signed [KB_MULT_W:0] x);
+  // Saturates a non-negative multiple of r to the threshold width. A residual
+  // is narrower than a threshold's full range, so every clipped threshold still
+  // lies beyond every residual and the clipped residual |b - r s| stays above
+  // the limit of q.
+  function automatic logic [KB_THRESH_W-1:0] bb_kbest_clip(input logic [KB_MULT_W-1:0] x);
+    return (x[KB_MULT_W-1:KB_THRESH_W] != '0) ? '1 : x[KB_THRESH_W-1:0];
+  endfunction
+
+  function automatic logic signed [BB_RES_W-1:0] bb_kbest_sat_res(
+      input logic signed [KB_MULT_W:0] x);
     localparam logic signed [KB_MULT_W:0] Max = (1 <<< (BB_RES_W - 1)) - 1;
     localparam logic signed [KB_MULT_W:0] Min = -(1 <<< (BB_RES_W - 1));
     if (x > Max) return Max[BB_RES_W-1:0];

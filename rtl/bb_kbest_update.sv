@@ -29,7 +29,7 @@ module bb_kbest_update
       logic signed [KB_MULT_W:0] prod;
       b_ext      = (KB_MULT_W + 1)'($signed(in_b[row]));
       prod       = (KB_MULT_W + 1)'($signed(coef_odd[row][odd]));
-      out_b[row] = bb_kbest_sat18(negative ? b_ext + prod : b_ext - prod);
+      out_b[row] = bb_kbest_sat_res(negative ? b_ext + prod : b_ext - prod);
     end
   end
 
