@@ -94,15 +94,15 @@ module bb_kbest_engine_tb #(
     for (int v = 0; v < vec_count; v++) begin
       bb_lane_req_t req;
       req = '0;
-      for (int row = 0; row < 8; row++) begin
+      for (int row = 0; row < BB_ROWS; row++) begin
         void'($fscanf(fd, "%d", value));
         req.ytil[row] = BB_RES_W'(value);
       end
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < BB_STREAMS; k++) begin
         void'($fscanf(fd, "%d", value));
         req.r_diag[k] = BB_R_W'(value);
       end
-      for (int idx = 0; idx < 6; idx++) begin
+      for (int idx = 0; idx < BB_OFFDIAG; idx++) begin
         /* verilator lint_off UNUSEDSIGNAL */
         int re;
         int im;
@@ -110,20 +110,20 @@ module bb_kbest_engine_tb #(
         void'($fscanf(fd, "%d %d", re, im));
         req.r_off[idx] = {BB_R_W'(im), BB_R_W'(re)};
       end
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < BB_STREAMS; k++) begin
         void'($fscanf(fd, "%d", value));
         req.mods[k] = BB_MOD_W'(value);
       end
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < BB_STREAMS; k++) begin
         void'($fscanf(fd, "%d", value));
         req.zero_diag[k] = value[0];
       end
       void'($fscanf(fd, "%d", value));
       req.n_streams = 3'(value);
-      for (int row = 0; row < 8; row++) begin
-        for (int i = 0; i < 5; i++) begin
+      for (int row = 0; row < BB_ROWS; row++) begin
+        for (int i = 0; i < BB_BITS_AXIS; i++) begin
           void'($fscanf(fd, "%d", value));
-          req.level_prior[row][8*i+:8] = 8'(value);
+          req.level_prior[row][BB_LLR_W*i+:BB_LLR_W] = BB_LLR_W'(value);
         end
       end
       void'($fscanf(fd, "%d", value));
