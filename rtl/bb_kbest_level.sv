@@ -104,15 +104,18 @@ module bb_kbest_level
   // Every slot moves at the end of each phase-low cycle, whether or not a list
   // is present, so slot s always holds the list that arrived 2s+1 or 2s+2
   // cycles ago.
-  bb_surv_t      [    K-1:0]        hold_list;
-  bb_kbest_res_t [UpdHold:1][K-1:0] hold_b;
-  bb_kbest_ctx_t [Holds-1:0]        hold_ctx;
+  bb_surv_t      [    K-1:0]                hold_list;
+  logic          [    K-1:0][BB_RES_W-1:0]  hold_row_b;
+  bb_kbest_res_t [UpdHold:1][    K-1:0]     hold_b;
+  bb_kbest_ctx_t [Holds-1:0]                hold_ctx;
 
   always_ff @(posedge clk) begin
     if (!phase_local) begin
       hold_list <= in_list;
       // no list between vectors, so idle slots expand nothing
       for (int n = 0; n < K; n++) hold_list[n].valid <= in_valid && in_list[n].valid;
+      // the row's own residual, so the slice starts at a register
+      for (int n = 0; n < K; n++) hold_row_b[n] <= in_list[n].b[in_ctx.row];
       hold_ctx[0] <= in_ctx;
       for (int n = 0; n < K; n++) hold_b[1][n] <= hold_list[n].b;
       for (int s = 2; s <= UpdHold; s++) hold_b[s] <= hold_b[s-1];
@@ -197,8 +200,7 @@ module bb_kbest_level
   cand_t [Half-1:0][Children-1:0] cand;
 
   for (genvar i = 0; i < Half; i++) begin : g_expand
-    bb_surv_t               parent;
-    logic     [ParentW-1:0] position;
+    logic [ParentW-1:0] position;
 
     if (K > 2) begin : g_position
       assign position = {upper_half, (ParentW - 1)'(i)};
@@ -206,18 +208,16 @@ module bb_kbest_level
       assign position = upper_half;
     end
 
-    assign parent = hold_list[position];
-
     bb_kbest_expand #(
         .CFG   (CFG),
         .cand_t(cand_t)
     ) u_expand (
         .clk         (clk),
-        .in_valid    (parent.valid),
+        .in_valid    (hold_list[position].valid),
         .in_parent   (position),
-        .in_b        (parent.b[hold_ctx[0].row]),
-        .in_c        (parent.c),
-        .in_a        (parent.a),
+        .in_b        (hold_row_b[position]),
+        .in_c        (hold_list[position].c),
+        .in_a        (hold_list[position].a),
         .in_bits     (bits0),
         .in_zero_diag(zero0),
         .in_pass     (pass0),
