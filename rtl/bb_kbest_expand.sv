@@ -37,40 +37,43 @@ module bb_kbest_expand
   localparam int unsigned CmpW = KB_THRESH_W + 2;
   localparam int unsigned ResW = KB_THRESH_W + 2;
   localparam int unsigned IdxW = BB_PAM_IDX_W;
-  localparam int unsigned PointW = IdxW + 2;  // signed odd point
   localparam int unsigned OddW = $clog2(KB_ODD);
   localparam int unsigned QW = 16;  // square input
   localparam int unsigned QShift = 2;  // q drops two fraction bits of e
   localparam logic [ResW-1:0] QMax = ResW'({QW{1'b1}});
 
   // ---------------------------------------------------------------- slice
-  logic        [Thresh-1:0] above;
-  logic        [CountW-1:0] count;
-  logic signed [PointW-1:0] nearest;
-  logic signed [PointW-1:0] clamped;
-  logic signed [PointW-1:0] top;
-  logic                     dir_up;
-  logic        [  IdxW-1:0] p0;
-  logic        [  IdxW-1:0] up_room;
-  logic        [  IdxW-1:0] first_room;
-  logic        [  IdxW-1:0] second_room;
-  logic        [  IdxW-1:0] both_room;
-  logic                     long_up;
-  logic        [  IdxW:0] points;
+  logic [  IdxW:0] points;
+  logic [IdxW-1:0] half;
+  logic [IdxW-1:0] index_mask;
 
-  // thermometer of b > r * i for i = -(points - 1) .. points - 1
+  always_comb begin
+    points     = (IdxW + 1)'(1) << in_bits;
+    half       = IdxW'(points >> 1);
+    index_mask = IdxW'(points - 1'b1);
+  end
+
+  // Thermometer of b > r * t for t = -(KB_POINTS - 1) .. KB_POINTS - 1. The
+  // thresholds at and beyond the outer points of the row's modulation are
+  // forced, which clamps the nearest point to the axis without a compare.
+  logic [Thresh-1:0] above;
+
   always_comb begin
     logic signed [CmpW-1:0] b_ext;
     b_ext = CmpW'(in_b);
     for (int i = 0; i < KB_POINTS - 1; i++) begin
       above[KB_POINTS-2-i] = (b_ext + $signed({2'b00, in_thresh[i+1]})) > 0;
+      if (IdxW'(i + 1) >= index_mask) above[KB_POINTS-2-i] = 1'b1;
     end
     for (int i = 0; i < KB_POINTS; i++) begin
       above[KB_POINTS-1+i] = b_ext > $signed({2'b00, in_thresh[i]});
+      if (IdxW'(i) >= index_mask) above[KB_POINTS-1+i] = 1'b0;
     end
   end
 
   // thermometer to binary, ones fill from the bottom
+  logic [CountW-1:0] count;
+
   always_comb begin
     logic [Thresh:0] fill;
     fill  = {1'b0, above};
@@ -82,54 +85,48 @@ module bb_kbest_expand
     end
   end
 
-  // nearest point, lower on a tie, then the zigzag bounds
+  // Nearest point as an offset from the centre of the axis, lower on a tie.
+  // A point offset u (-half .. half - 1) has PAM index u + half, which is u
+  // with bit m - 1 inverted in m bits, and |s| = 2 * (u < 0 ? ~u : u) + 1.
+  // The count's upper bits are the even thresholds below b and its lowest bit
+  // tells on which side of the nearest point b lies.
+  logic [IdxW-1:0] centre;
+  logic            dir_up;
+  logic [OddW-1:0] short_room;
+  logic            long_up;
+
   always_comb begin
-    points      = (IdxW + 1)'(1) << in_bits;
-    top         = PointW'(points) - PointW'(1);
-    nearest     = (PointW'(count) - PointW'(KB_POINTS)) | PointW'(1);
-    dir_up      = count[0];
-    clamped     = (nearest > top) ? top : (nearest < -top) ? -top : nearest;
-    p0          = IdxW'((clamped + top) >>> 1);
-    up_room     = IdxW'(top) - p0;
-    first_room  = dir_up ? up_room : p0;
-    second_room = dir_up ? p0 : up_room;
-    both_room   = (first_room < second_room) ? first_room : second_room;
-    long_up     = (first_room > second_room) ? dir_up : !dir_up;
+    centre     = {!count[CountW-1], count[CountW-2:1]};
+    dir_up     = count[0];
+    short_room = OddW'((half - 1'b1) & ~(centre ^ {IdxW{centre[IdxW-1]}}));
+    long_up    = centre[IdxW-1];
   end
 
-  // children in nearest-first order
+  // Children in nearest-first order: a zigzag about the nearest point while
+  // both sides have room, then on along the long side from the edge point.
+  logic [Children-1:0][IdxW-1:0] child_u;
   logic [Children-1:0][IdxW-1:0] child_p;
   logic [Children-1:0]           child_valid;
-
-  always_comb begin
-    for (int j = 0; j < Children; j++) begin
-      logic [IdxW-1:0] mag;
-      logic            up;
-      if (IdxW'(j) <= {both_room[IdxW-2:0], 1'b0}) begin
-        mag = IdxW'((j + 1) >> 1);
-        up  = (j % 2 == 1) ? dir_up : !dir_up;
-      end else begin
-        mag = IdxW'(j) - both_room;
-        up  = long_up;
-      end
-      child_p[j]     = up ? p0 + mag : p0 - mag;
-      child_valid[j] = in_valid && ((IdxW + 1)'(j) < points) && (j == 0 || !(in_zero_diag || in_pass));
-    end
-    if (in_zero_diag) child_p[0] = IdxW'(points >> 1);
-    if (in_pass) child_p[0] = '0;
-  end
-
-  // sign of s and index of |s| among the odd magnitudes
   logic [Children-1:0]           child_neg;
   logic [Children-1:0][OddW-1:0] child_odd;
 
   always_comb begin
-    logic [IdxW-1:0] half_points;
-    half_points = IdxW'(points >> 1);
     for (int j = 0; j < Children; j++) begin
-      child_neg[j] = child_p[j] < half_points;
-      child_odd[j] = OddW'(child_neg[j] ? half_points - 1'b1 - child_p[j]
-                                        : child_p[j] - half_points);
+      logic [IdxW-1:0] step;
+      logic            zig_up;
+      step   = IdxW'((j + 1) >> 1);
+      zig_up = (j % 2 == 1) ? dir_up : !dir_up;
+      if (IdxW'(j) <= {short_room, 1'b0}) begin
+        child_u[j] = zig_up ? centre + step : centre - step;
+      end else begin
+        child_u[j] = long_up ? IdxW'(j) - half : half - 1'b1 - IdxW'(j);
+      end
+      if (j == 0 && in_zero_diag) child_u[j] = '0;
+      if (j == 0 && in_pass) child_u[j] = -half;
+      child_p[j]     = (child_u[j] & index_mask) ^ half;
+      child_neg[j]   = child_u[j][IdxW-1];
+      child_odd[j]   = child_u[j][OddW-1:0] ^ {OddW{child_neg[j]}};
+      child_valid[j] = in_valid && ((IdxW + 1)'(j) < points) && (j == 0 || !(in_zero_diag || in_pass));
     end
   end
 
