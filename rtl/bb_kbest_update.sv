@@ -17,9 +17,11 @@ module bb_kbest_update
   logic            negative;
   logic [OddW-1:0] odd;
 
+  // half_points is a power of two, so the sign is one bit of the index and
+  // the odd magnitude is the index below it, inverted for negative points
   always_comb begin
-    negative = in_symbol < half_points;
-    odd      = OddW'(negative ? half_points - 1'b1 - in_symbol : in_symbol - half_points);
+    negative = (in_symbol & half_points) == '0;
+    odd      = OddW'((in_symbol ^ {BB_PAM_IDX_W{negative}}) & (half_points - 1'b1));
   end
 
   always_comb begin
