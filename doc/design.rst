@@ -95,8 +95,8 @@ every unit and bench takes them from its own configuration:
      - 4
      - 4
    * - ``max_bits_axis``
-     - 5
-     - 5
+     - 6
+     - 6
    * - ``subcarriers``, rows per channel-memory bank
      - 4096
      - 16
@@ -302,7 +302,7 @@ product a level takes 14 cycles:
    * - Cycle
      - Work
    * - 0
-     - multiples r x 0 .. r x 31 of the row's diagonal
+     - multiples r x 0 .. r x 63 of the row's diagonal
    * - 1, 2
      - parents 0..7, then 8..15, enter the expansion; the a-priori cost of
        every point is built in cycle 1
@@ -323,6 +323,21 @@ Two points differ from the plan. The r multiples are built in the level's own
 first cycle, because level 1 receives the request in the same cycle as its
 list, so there is no earlier cycle to build them in. The update shares a cycle
 with the last merge, so the select picks already updated survivors.
+
+The slice compares b with r x t for every integer t from -63 to 63, so one
+count gives both the nearest point and the side of it on which b lies. The
+multiples are clipped to the 22 bits of a residual. That changes no comparison
+and no q, because a clipped multiple lies beyond every residual and leaves
+|e| far above the limit of q. The thresholds at and beyond the outer points of
+the row's own modulation are forced, so the count stays on the axis and no
+clamp follows it. The nearest point is kept as its offset u from the centre
+of the axis (-2^(m-1) to 2^(m-1) - 1). Its PAM index is u with bit m - 1
+inverted, and |s| is 2u + 1 or -2u - 1, so the children, their signs and
+their odd magnitudes need no adder beyond the zigzag step. Once the short
+side runs out of points, child j is point j counted from the edge. For
+example, a 4096-QAM row with b = 62r has the nearest point +61 and the
+children +61, +63, +59, +57 and on down, because the tie between +61 and +63
+goes to the lower point.
 
 The level is generic in K (a power of two from 2 to 16) and in the window W
 (1 to K). Each half of the list is K/2 parents. They are ranked in groups of
