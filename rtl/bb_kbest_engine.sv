@@ -43,6 +43,7 @@ module bb_kbest_engine
     root_ctx.zero_diag     = in_req.zero_diag;
     root_ctx.mods          = in_req.mods;
     root_ctx.r_diag        = in_req.r_diag;
+    root_ctx.r_row         = in_req.r_diag[(Levels-1)/2];
     root_ctx.r_off         = in_req.r_off;
     root_ctx.level_prior   = in_req.level_prior;
   end

@@ -10,24 +10,24 @@ module bb_kbest_expand
     parameter bb_cfg_t CFG    = BB_CFG_PRODUCT,
     parameter type     cand_t = bb_kbest_cand_t
 ) (
-    input  logic                                             clk,
+    input  logic                                            clk,
     // slice stage
-    input  logic                                             in_valid,
-    input  logic        [$clog2(CFG.k)-1:0]                  in_parent,
-    input  logic signed [     BB_RES_W-1:0]                  in_b,
-    input  logic        [  BB_METRIC_W-1:0]                  in_c,
-    input  logic        [  BB_METRIC_W-1:0]                  in_a,
-    input  logic        [              2:0]                  in_bits,       // bits per axis
-    input  logic                                             in_zero_diag,
-    input  logic                                             in_pass,
-    input  logic        [    KB_POINTS-1:0][KB_THRESH_W-1:0] in_thresh,     // r * i, clipped
+    input  logic                                            in_valid,
+    input  logic           [$clog2(CFG.k)-1:0]              in_parent,
+    input  logic signed    [     BB_RES_W-1:0]              in_b,
+    input  logic           [  BB_METRIC_W-1:0]              in_c,
+    input  logic           [  BB_METRIC_W-1:0]              in_a,
+    input  logic           [              2:0]              in_bits,       // bits per axis
+    input  logic                                            in_zero_diag,
+    input  logic                                            in_pass,
+    input  bb_kbest_mult_t [    KB_POINTS-1:0]              in_thresh,     // r * i
     // residual stage
-    input  logic        [       KB_ODD-1:0][KB_THRESH_W-1:0] res_odd,       // r * (2o + 1), clipped
-    input  logic        [    KB_POINTS-1:0][    KB_PI_W-1:0] res_pi,
-    input  logic        [              2:0]                  res_scale,
+    input  bb_kbest_mult_t [       KB_ODD-1:0]              res_odd,       // r * (2o + 1)
+    input  logic           [    KB_POINTS-1:0][KB_PI_W-1:0] res_pi,
+    input  logic           [              2:0]              res_scale,
     // metric stage
-    input  logic                                             met_linf,
-    output cand_t       [   CFG.window-1:0]                  out_cand
+    input  logic                                            met_linf,
+    output cand_t          [   CFG.window-1:0]              out_cand
 );
 
   localparam int unsigned Children = CFG.window;
@@ -62,11 +62,12 @@ module bb_kbest_expand
     logic signed [CmpW-1:0] b_ext;
     b_ext = CmpW'(in_b);
     for (int i = 0; i < KB_POINTS - 1; i++) begin
-      above[KB_POINTS-2-i] = (b_ext + $signed({2'b00, in_thresh[i+1]})) > 0;
+      above[KB_POINTS-2-i] = in_thresh[i+1].beyond ||
+          (b_ext + $signed({2'b00, in_thresh[i+1].value})) > 0;
       if (IdxW'(i + 1) >= index_mask) above[KB_POINTS-2-i] = 1'b1;
     end
     for (int i = 0; i < KB_POINTS; i++) begin
-      above[KB_POINTS-1+i] = b_ext > $signed({2'b00, in_thresh[i]});
+      above[KB_POINTS-1+i] = !in_thresh[i].beyond && b_ext > $signed({2'b00, in_thresh[i].value});
       if (IdxW'(i) >= index_mask) above[KB_POINTS-1+i] = 1'b0;
     end
   end
@@ -98,7 +99,7 @@ module bb_kbest_expand
   always_comb begin
     centre     = {!count[CountW-1], count[CountW-2:1]};
     dir_up     = count[0];
-    short_room = OddW'((half - 1'b1) & ~(centre ^ {IdxW{centre[IdxW-1]}}));
+    short_room = OddW'((half - 1'b1) & (centre[IdxW-1] ? centre : ~centre));
     long_up    = centre[IdxW-1];
   end
 
@@ -123,9 +124,9 @@ module bb_kbest_expand
       end
       if (j == 0 && in_zero_diag) child_u[j] = '0;
       if (j == 0 && in_pass) child_u[j] = -half;
-      child_p[j]     = (child_u[j] & index_mask) ^ half;
-      child_neg[j]   = child_u[j][IdxW-1];
-      child_odd[j]   = child_u[j][OddW-1:0] ^ {OddW{child_neg[j]}};
+      child_p[j] = (child_u[j] & index_mask) ^ half;
+      child_neg[j] = child_u[j][IdxW-1];
+      child_odd[j] = child_u[j][OddW-1:0] ^ {OddW{child_neg[j]}};
       child_valid[j] = in_valid && ((IdxW + 1)'(j) < points) && (j == 0 || !(in_zero_diag || in_pass));
     end
   end
@@ -168,13 +169,13 @@ module bb_kbest_expand
       logic        [       ResW-1:0] e_abs;
       logic        [       ResW-1:0] q_full;
       logic        [BB_METRIC_W-1:0] prior;
-      prod  = $signed({2'b00, res_odd[s1_odd[j]]});
-      e_pos = s1_neg[j] ? b_ext + prod : b_ext - prod;
-      e_neg = s1_neg[j] ? -b_ext - prod : prod - b_ext;
+      prod   = $signed({2'b00, res_odd[s1_odd[j]].value});
+      e_pos  = s1_neg[j] ? b_ext + prod : b_ext - prod;
+      e_neg  = s1_neg[j] ? -b_ext - prod : prod - b_ext;
       e_abs  = e_pos[ResW-1] ? e_neg : e_pos;
       q_full = e_abs >> QShift;
       if (s1_quiet) q[j] = '0;
-      else if (q_full > QMax) q[j] = '1;
+      else if (res_odd[s1_odd[j]].beyond || q_full > QMax) q[j] = '1;
       else q[j] = q_full[QW-1:0];
       prior = s1_no_prior ? '0 : BB_METRIC_W'(res_pi[s1_p[j]]) << res_scale;
       a_new[j] = bb_kbest_usat20({2'b00, s1_a} + {2'b00, prior});

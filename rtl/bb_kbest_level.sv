@@ -104,10 +104,10 @@ module bb_kbest_level
   // Every slot moves at the end of each phase-low cycle, whether or not a list
   // is present, so slot s always holds the list that arrived 2s+1 or 2s+2
   // cycles ago.
-  bb_surv_t      [    K-1:0]                hold_list;
-  logic          [    K-1:0][BB_RES_W-1:0]  hold_row_b;
-  bb_kbest_res_t [UpdHold:1][    K-1:0]     hold_b;
-  bb_kbest_ctx_t [Holds-1:0]                hold_ctx;
+  bb_surv_t      [    K-1:0]               hold_list;
+  logic          [    K-1:0][BB_RES_W-1:0] hold_row_b;
+  bb_kbest_res_t [UpdHold:1][       K-1:0] hold_b;
+  bb_kbest_ctx_t [Holds-1:0]               hold_ctx;
 
   always_ff @(posedge clk) begin
     if (!phase_local) begin
@@ -124,13 +124,15 @@ module bb_kbest_level
   end
 
   // ---------------------------------------------------------------- build, cycle 0
-  logic [KB_POINTS-1:0][KB_THRESH_W-1:0] thresh;
-  logic [KB_POINTS-1:0][KB_THRESH_W-1:0] build_thresh;
+  // The previous level selects r for this row, so that the multiples start
+  // at the input without a row select.
+  bb_kbest_mult_t [KB_POINTS-1:0] thresh;
+  bb_kbest_mult_t [KB_POINTS-1:0] build_thresh;
 
   always_comb begin
     logic signed [KB_MULT_W-1:0] r;
-    r = KB_MULT_W'(in_ctx.r_diag[in_ctx.row[KB_ROW_W-1:1]]);
-    for (int i = 0; i < KB_POINTS; i++) build_thresh[i] = bb_kbest_clip(bb_kbest_times(r, i));
+    r = KB_MULT_W'(in_ctx.r_row);
+    for (int i = 0; i < KB_POINTS; i++) build_thresh[i] = bb_kbest_cut(bb_kbest_times(r, i));
   end
 
   always_ff @(posedge clk) begin
@@ -154,9 +156,9 @@ module bb_kbest_level
   logic [KB_POINTS-1:0][KB_PI_W-1:0] build_pi;
 
   always_comb begin
-    logic [BB_LEVEL_PRIOR_W-1:0]                         raw;
-    logic [    BB_BITS_AXIS-1:0][KB_PI_W-1:0]            cost_one;
-    logic [    BB_BITS_AXIS-1:0][KB_PI_W-1:0]            cost_zero;
+    logic [BB_LEVEL_PRIOR_W-1:0]              raw;
+    logic [    BB_BITS_AXIS-1:0][KB_PI_W-1:0] cost_one;
+    logic [    BB_BITS_AXIS-1:0][KB_PI_W-1:0] cost_zero;
     raw = hold_ctx[0].level_prior[hold_ctx[0].row];
     for (int i = 0; i < BB_BITS_AXIS; i++) begin
       logic signed [BB_LLR_W-1:0] llr;
@@ -180,10 +182,10 @@ module bb_kbest_level
   end
 
   // residual stage settings, cycles 2 and 3
-  logic [   KB_ODD-1:0][KB_THRESH_W-1:0] res_odd;
-  logic [KB_POINTS-1:0][    KB_PI_W-1:0] res_pi;
-  logic [          2:0]                res_scale;
-  logic                                met_linf;
+  bb_kbest_mult_t [   KB_ODD-1:0]              res_odd;
+  logic           [KB_POINTS-1:0][KB_PI_W-1:0] res_pi;
+  logic           [          2:0]              res_scale;
+  logic                                        met_linf;
 
   always_ff @(posedge clk) begin
     if (phase_local) begin
@@ -467,8 +469,9 @@ module bb_kbest_level
       out_rec[n].symbol = final_pick[n].symbol;
       out_rec[n].parent = BB_PARENT_W'(final_pick[n].parent);
     end
-    out_ctx     = hold_ctx[Holds-1];
-    out_ctx.row = hold_ctx[Holds-1].row - 1'b1;
+    out_ctx       = hold_ctx[Holds-1];
+    out_ctx.row   = hold_ctx[Holds-1].row - 1'b1;
+    out_ctx.r_row = hold_ctx[Holds-1].r_diag[out_ctx.row[KB_ROW_W-1:1]];
   end
 
 `ifndef SYNTHESIS
@@ -479,12 +482,15 @@ module bb_kbest_level
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !phase_local)
   else $error("list offered in a local phase-high cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    phase_local == phase && upper_half == !phase)
+  assert property (@(posedge clk) disable iff (!rst_n) phase_local == phase && upper_half == !phase)
   else $error("local phase differs from the lane's");
 
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
   else $error("lists closer than two cycles");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid |-> in_ctx.r_row == in_ctx.r_diag[in_ctx.row[KB_ROW_W-1:1]])
+  else $error("r of the row differs from the diagonal of its stream");
 
   // the phase is held through reset and toggles from the first cycle after it
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> phase != $past(phase))

@@ -5,7 +5,7 @@ package bb_kbest_pkg;
   localparam int unsigned KB_POINTS = BB_PAM_POINTS;  // PAM points of the widest axis
   localparam int unsigned KB_ODD = KB_POINTS / 2;  // odd magnitudes 1 .. KB_POINTS - 1
   localparam int unsigned KB_MULT_W = BB_R_W + BB_BITS_AXIS + 1;  // R entry times a point, signed
-  localparam int unsigned KB_THRESH_W = BB_RES_W;  // r times a point, saturated
+  localparam int unsigned KB_THRESH_W = BB_RES_W;  // r times a point, cut
   localparam int unsigned KB_PI_W = $clog2(BB_BITS_AXIS * (1 << (BB_LLR_W - 1)) + 1);
   localparam int unsigned KB_METRIC_W = BB_METRIC_W + 1;  // invalid flag above the key
   localparam int unsigned KB_UPD_ROWS = 6;  // rows of streams 0..2 take updates
@@ -20,6 +20,7 @@ package bb_kbest_pkg;
     logic [BB_STREAMS-1:0]                    zero_diag;
     logic [BB_STREAMS-1:0][BB_MOD_W-1:0]      mods;
     logic [BB_STREAMS-1:0][BB_R_W-1:0]        r_diag;
+    logic [BB_R_W-1:0]                        r_row;          // r_diag of this row's stream
     logic [BB_OFFDIAG-1:0][2*BB_R_W-1:0]      r_off;
     logic [BB_ROWS-1:0][BB_LEVEL_PRIOR_W-1:0] level_prior;
   } bb_kbest_ctx_t;
@@ -52,12 +53,16 @@ package bb_kbest_pkg;
     return sum;
   endfunction
 
-  // Saturates a non-negative multiple of r to the threshold width. A residual
-  // is narrower than a threshold's full range, so every clipped threshold still
-  // lies beyond every residual and the clipped residual |b - r s| stays above
-  // the limit of q.
-  function automatic logic [KB_THRESH_W-1:0] bb_kbest_clip(input logic [KB_MULT_W-1:0] x);
-    return (x[KB_MULT_W-1:KB_THRESH_W] != '0) ? '1 : x[KB_THRESH_W-1:0];
+  // A non-negative multiple of r, cut to the residual width. A multiple that
+  // does not fit lies beyond every residual, and |b - r s| then lies far above
+  // the limit of q, so its flag stands in for the upper bits.
+  typedef struct packed {
+    logic                   beyond;
+    logic [KB_THRESH_W-1:0] value;
+  } bb_kbest_mult_t;
+
+  function automatic bb_kbest_mult_t bb_kbest_cut(input logic [KB_MULT_W-1:0] x);
+    return '{beyond: x[KB_MULT_W-1:KB_THRESH_W] != '0, value: x[KB_THRESH_W-1:0]};
   endfunction
 
   function automatic logic signed [BB_RES_W-1:0] bb_kbest_sat_res(
