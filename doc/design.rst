@@ -324,6 +324,10 @@ first cycle, because level 1 receives the request in the same cycle as its
 list, so there is no earlier cycle to build them in. The update shares a cycle
 with the last merge, so the select picks already updated survivors.
 
+Neither the multiples nor the slice start with a row select. The previous
+level (the engine, for level 1) hands over r of the row beside the diagonal,
+and each parent's residual of the row is picked as the list arrives.
+
 The slice compares b with r x t for every integer t from -63 to 63, so one
 count gives both the nearest point and the side of it on which b lies. The
 multiples are clipped to the 22 bits of a residual. That changes no comparison
