@@ -329,10 +329,11 @@ level (the engine, for level 1) hands over r of the row beside the diagonal,
 and each parent's residual of the row is picked as the list arrives.
 
 The slice compares b with r x t for every integer t from -63 to 63, so one
-count gives both the nearest point and the side of it on which b lies. The
-multiples are clipped to the 22 bits of a residual. That changes no comparison
-and no q, because a clipped multiple lies beyond every residual and leaves
-|e| far above the limit of q. The thresholds at and beyond the outer points of
+count gives both the nearest point and the side of it on which b lies. Each
+multiple keeps the 22 bits of a residual and one flag for its upper bits. A
+flagged multiple lies beyond every residual and leaves |e| far above the limit
+of q, so the flag alone settles its comparison and its q. The thresholds at
+and beyond the outer points of
 the row's own modulation are forced, so the count stays on the axis and no
 clamp follows it. The nearest point is kept as its offset u from the centre
 of the axis (-2^(m-1) to 2^(m-1) - 1). Its PAM index is u with bit m - 1
