@@ -10,64 +10,71 @@ module bb_kbest_expand
     parameter bb_cfg_t CFG    = BB_CFG_PRODUCT,
     parameter type     cand_t = bb_kbest_cand_t
 ) (
-    input  logic                                           clk,
+    input  logic                                            clk,
     // slice stage
-    input  logic                                           in_valid,
-    input  logic        [$clog2(CFG.k)-1:0]                in_parent,
-    input  logic signed [     BB_RES_W-1:0]                in_b,
-    input  logic        [  BB_METRIC_W-1:0]                in_c,
-    input  logic        [  BB_METRIC_W-1:0]                in_a,
-    input  logic        [              2:0]                in_bits,       // bits per axis, 1..5
-    input  logic                                           in_zero_diag,
-    input  logic                                           in_pass,
-    input  logic        [    KB_POINTS-1:0][KB_MULT_W-1:0] in_thresh,     // r * i
+    input  logic                                            in_valid,
+    input  logic           [$clog2(CFG.k)-1:0]              in_parent,
+    input  logic signed    [     BB_RES_W-1:0]              in_b,
+    input  logic           [  BB_METRIC_W-1:0]              in_c,
+    input  logic           [  BB_METRIC_W-1:0]              in_a,
+    input  logic           [              2:0]              in_bits,       // bits per axis
+    input  logic                                            in_zero_diag,
+    input  logic                                            in_pass,
+    input  bb_kbest_mult_t [    KB_POINTS-1:0]              in_thresh,     // r * i
     // residual stage
-    input  logic        [       KB_ODD-1:0][KB_MULT_W-1:0] res_odd,       // r * (2o + 1)
-    input  logic        [    KB_POINTS-1:0][  KB_PI_W-1:0] res_pi,
-    input  logic        [              2:0]                res_scale,
+    input  bb_kbest_mult_t [       KB_ODD-1:0]              res_odd,       // r * (2o + 1)
+    input  logic           [    KB_POINTS-1:0][KB_PI_W-1:0] res_pi,
+    input  logic           [              2:0]              res_scale,
     // metric stage
-    input  logic                                           met_linf,
-    output cand_t       [   CFG.window-1:0]                out_cand
+    input  logic                                            met_linf,
+    output cand_t          [   CFG.window-1:0]              out_cand
 );
 
   localparam int unsigned Children = CFG.window;
   localparam int unsigned ParentW = $clog2(CFG.k);
   localparam int unsigned Thresh = 2 * KB_POINTS - 1;
   localparam int unsigned CountW = $clog2(Thresh + 1);
-  localparam int unsigned CmpW = KB_MULT_W + 1;
-  localparam int unsigned ResW = KB_MULT_W + 1;
+  localparam int unsigned CmpW = KB_THRESH_W + 2;
+  localparam int unsigned ResW = KB_THRESH_W + 2;
   localparam int unsigned IdxW = BB_PAM_IDX_W;
   localparam int unsigned OddW = $clog2(KB_ODD);
-  localparam logic [ResW-1:0] QMax = ResW'(16'hffff);
+  localparam int unsigned QW = 16;  // square input
+  localparam int unsigned QShift = 2;  // q drops two fraction bits of e
+  localparam logic [ResW-1:0] QMax = ResW'({QW{1'b1}});
 
   // ---------------------------------------------------------------- slice
-  logic        [Thresh-1:0] above;
-  logic        [CountW-1:0] count;
-  logic signed [       6:0] nearest;
-  logic signed [       6:0] clamped;
-  logic signed [       6:0] top;
-  logic                     dir_up;
-  logic        [  IdxW-1:0] p0;
-  logic        [  IdxW-1:0] up_room;
-  logic        [  IdxW-1:0] first_room;
-  logic        [  IdxW-1:0] second_room;
-  logic        [  IdxW-1:0] both_room;
-  logic                     long_up;
-  logic        [       5:0] points;
+  logic [  IdxW:0] points;
+  logic [IdxW-1:0] half;
+  logic [IdxW-1:0] index_mask;
 
-  // thermometer of b > r * i for i = -31..31
+  always_comb begin
+    points     = (IdxW + 1)'(1) << in_bits;
+    half       = IdxW'(points >> 1);
+    index_mask = IdxW'(points - 1'b1);
+  end
+
+  // Thermometer of b > r * t for t = -(KB_POINTS - 1) .. KB_POINTS - 1. The
+  // thresholds at and beyond the outer points of the row's modulation are
+  // forced, which clamps the nearest point to the axis without a compare.
+  logic [Thresh-1:0] above;
+
   always_comb begin
     logic signed [CmpW-1:0] b_ext;
     b_ext = CmpW'(in_b);
     for (int i = 0; i < KB_POINTS - 1; i++) begin
-      above[KB_POINTS-2-i] = (b_ext + $signed({1'b0, in_thresh[i+1]})) > 0;
+      above[KB_POINTS-2-i] = in_thresh[i+1].beyond ||
+          (b_ext + $signed({2'b00, in_thresh[i+1].value})) > 0;
+      if (IdxW'(i + 1) >= index_mask) above[KB_POINTS-2-i] = 1'b1;
     end
     for (int i = 0; i < KB_POINTS; i++) begin
-      above[KB_POINTS-1+i] = b_ext > $signed({1'b0, in_thresh[i]});
+      above[KB_POINTS-1+i] = !in_thresh[i].beyond && b_ext > $signed({2'b00, in_thresh[i].value});
+      if (IdxW'(i) >= index_mask) above[KB_POINTS-1+i] = 1'b0;
     end
   end
 
   // thermometer to binary, ones fill from the bottom
+  logic [CountW-1:0] count;
+
   always_comb begin
     logic [Thresh:0] fill;
     fill  = {1'b0, above};
@@ -79,54 +86,48 @@ module bb_kbest_expand
     end
   end
 
-  // nearest point, lower on a tie, then the zigzag bounds
+  // Nearest point as an offset from the centre of the axis, lower on a tie.
+  // A point offset u (-half .. half - 1) has PAM index u + half, which is u
+  // with bit m - 1 inverted in m bits, and |s| = 2 * (u < 0 ? ~u : u) + 1.
+  // The count's upper bits are the even thresholds below b and its lowest bit
+  // tells on which side of the nearest point b lies.
+  logic [IdxW-1:0] centre;
+  logic            dir_up;
+  logic [OddW-1:0] short_room;
+  logic            long_up;
+
   always_comb begin
-    points      = 6'd1 << in_bits;
-    top         = 7'(points) - 7'sd1;
-    nearest     = (7'(count) - 7'sd32) | 7'sd1;
-    dir_up      = count[0];
-    clamped     = (nearest > top) ? top : (nearest < -top) ? -top : nearest;
-    p0          = IdxW'((clamped + top) >>> 1);
-    up_room     = IdxW'(top) - p0;
-    first_room  = dir_up ? up_room : p0;
-    second_room = dir_up ? p0 : up_room;
-    both_room   = (first_room < second_room) ? first_room : second_room;
-    long_up     = (first_room > second_room) ? dir_up : !dir_up;
+    centre     = {!count[CountW-1], count[CountW-2:1]};
+    dir_up     = count[0];
+    short_room = OddW'((half - 1'b1) & (centre[IdxW-1] ? centre : ~centre));
+    long_up    = centre[IdxW-1];
   end
 
-  // children in nearest-first order
+  // Children in nearest-first order: a zigzag about the nearest point while
+  // both sides have room, then on along the long side from the edge point.
+  logic [Children-1:0][IdxW-1:0] child_u;
   logic [Children-1:0][IdxW-1:0] child_p;
   logic [Children-1:0]           child_valid;
-
-  always_comb begin
-    for (int j = 0; j < Children; j++) begin
-      logic [IdxW-1:0] mag;
-      logic            up;
-      if (IdxW'(j) <= {both_room[IdxW-2:0], 1'b0}) begin
-        mag = IdxW'((j + 1) >> 1);
-        up  = (j % 2 == 1) ? dir_up : !dir_up;
-      end else begin
-        mag = IdxW'(j) - both_room;
-        up  = long_up;
-      end
-      child_p[j]     = up ? p0 + mag : p0 - mag;
-      child_valid[j] = in_valid && (6'(j) < points) && (j == 0 || !(in_zero_diag || in_pass));
-    end
-    if (in_zero_diag) child_p[0] = IdxW'(points >> 1);
-    if (in_pass) child_p[0] = '0;
-  end
-
-  // sign of s and index of |s| among the odd magnitudes
   logic [Children-1:0]           child_neg;
   logic [Children-1:0][OddW-1:0] child_odd;
 
   always_comb begin
-    logic [IdxW-1:0] half_points;
-    half_points = IdxW'(points >> 1);
     for (int j = 0; j < Children; j++) begin
-      child_neg[j] = child_p[j] < half_points;
-      child_odd[j] = OddW'(child_neg[j] ? half_points - 1'b1 - child_p[j]
-                                        : child_p[j] - half_points);
+      logic [IdxW-1:0] step;
+      logic            zig_up;
+      step   = IdxW'((j + 1) >> 1);
+      zig_up = (j % 2 == 1) ? dir_up : !dir_up;
+      if (IdxW'(j) <= {short_room, 1'b0}) begin
+        child_u[j] = zig_up ? centre + step : centre - step;
+      end else begin
+        child_u[j] = long_up ? IdxW'(j) - half : half - 1'b1 - IdxW'(j);
+      end
+      if (j == 0 && in_zero_diag) child_u[j] = '0;
+      if (j == 0 && in_pass) child_u[j] = -half;
+      child_p[j] = (child_u[j] & index_mask) ^ half;
+      child_neg[j] = child_u[j][IdxW-1];
+      child_odd[j] = child_u[j][OddW-1:0] ^ {OddW{child_neg[j]}};
+      child_valid[j] = in_valid && ((IdxW + 1)'(j) < points) && (j == 0 || !(in_zero_diag || in_pass));
     end
   end
 
@@ -155,7 +156,7 @@ module bb_kbest_expand
   end
 
   // ---------------------------------------------------------------- residual
-  logic [Children-1:0][           15:0] q;
+  logic [Children-1:0][         QW-1:0] q;
   logic [Children-1:0][BB_METRIC_W-1:0] a_new;
 
   always_comb begin
@@ -166,14 +167,16 @@ module bb_kbest_expand
       logic signed [       ResW-1:0] e_pos;
       logic signed [       ResW-1:0] e_neg;
       logic        [       ResW-1:0] e_abs;
+      logic        [       ResW-1:0] q_full;
       logic        [BB_METRIC_W-1:0] prior;
-      prod  = $signed({1'b0, res_odd[s1_odd[j]]});
-      e_pos = s1_neg[j] ? b_ext + prod : b_ext - prod;
-      e_neg = s1_neg[j] ? -b_ext - prod : prod - b_ext;
-      e_abs = e_pos[ResW-1] ? e_neg : e_pos;
+      prod   = $signed({2'b00, res_odd[s1_odd[j]].value});
+      e_pos  = s1_neg[j] ? b_ext + prod : b_ext - prod;
+      e_neg  = s1_neg[j] ? -b_ext - prod : prod - b_ext;
+      e_abs  = e_pos[ResW-1] ? e_neg : e_pos;
+      q_full = e_abs >> QShift;
       if (s1_quiet) q[j] = '0;
-      else if (e_abs > QMax) q[j] = '1;
-      else q[j] = e_abs[15:0];
+      else if (res_odd[s1_odd[j]].beyond || q_full > QMax) q[j] = '1;
+      else q[j] = q_full[QW-1:0];
       prior = s1_no_prior ? '0 : BB_METRIC_W'(res_pi[s1_p[j]]) << res_scale;
       a_new[j] = bb_kbest_usat20({2'b00, s1_a} + {2'b00, prior});
     end
@@ -183,7 +186,7 @@ module bb_kbest_expand
   logic [BB_METRIC_W-1:0]                  s2_c;
   logic [   Children-1:0][       IdxW-1:0] s2_p;
   logic [   Children-1:0]                  s2_valid;
-  logic [   Children-1:0][           15:0] s2_q;
+  logic [   Children-1:0][         QW-1:0] s2_q;
   logic [   Children-1:0][BB_METRIC_W-1:0] s2_a;
 
   always_ff @(posedge clk) begin
@@ -201,8 +204,8 @@ module bb_kbest_expand
 
   always_comb begin
     for (int j = 0; j < Children; j++) begin
-      logic [31:0] square;
-      square = 32'(s2_q[j]) * 32'(s2_q[j]);
+      logic [2*QW-1:0] square;
+      square = (2 * QW)'(s2_q[j]) * (2 * QW)'(s2_q[j]);
       dc[j]  = BB_METRIC_W'(square >> 12);
       ca[j]  = {1'b0, s2_c} + {1'b0, s2_a[j]};
     end

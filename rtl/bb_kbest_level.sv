@@ -104,15 +104,18 @@ module bb_kbest_level
   // Every slot moves at the end of each phase-low cycle, whether or not a list
   // is present, so slot s always holds the list that arrived 2s+1 or 2s+2
   // cycles ago.
-  bb_surv_t      [    K-1:0]        hold_list;
-  bb_kbest_res_t [UpdHold:1][K-1:0] hold_b;
-  bb_kbest_ctx_t [Holds-1:0]        hold_ctx;
+  bb_surv_t      [    K-1:0]               hold_list;
+  logic          [    K-1:0][BB_RES_W-1:0] hold_row_b;
+  bb_kbest_res_t [UpdHold:1][       K-1:0] hold_b;
+  bb_kbest_ctx_t [Holds-1:0]               hold_ctx;
 
   always_ff @(posedge clk) begin
     if (!phase_local) begin
       hold_list <= in_list;
       // no list between vectors, so idle slots expand nothing
       for (int n = 0; n < K; n++) hold_list[n].valid <= in_valid && in_list[n].valid;
+      // the row's own residual, so the slice starts at a register
+      for (int n = 0; n < K; n++) hold_row_b[n] <= in_list[n].b[in_ctx.row];
       hold_ctx[0] <= in_ctx;
       for (int n = 0; n < K; n++) hold_b[1][n] <= hold_list[n].b;
       for (int s = 2; s <= UpdHold; s++) hold_b[s] <= hold_b[s-1];
@@ -121,13 +124,15 @@ module bb_kbest_level
   end
 
   // ---------------------------------------------------------------- build, cycle 0
-  logic [KB_POINTS-1:0][KB_MULT_W-1:0] thresh;
-  logic [KB_POINTS-1:0][KB_MULT_W-1:0] build_thresh;
+  // The previous level selects r for this row, so that the multiples start
+  // at the input without a row select.
+  bb_kbest_mult_t [KB_POINTS-1:0] thresh;
+  bb_kbest_mult_t [KB_POINTS-1:0] build_thresh;
 
   always_comb begin
     logic signed [KB_MULT_W-1:0] r;
-    r = KB_MULT_W'(in_ctx.r_diag[in_ctx.row[KB_ROW_W-1:1]]);
-    for (int i = 0; i < KB_POINTS; i++) build_thresh[i] = bb_kbest_times(r, i);
+    r = KB_MULT_W'(in_ctx.r_row);
+    for (int i = 0; i < KB_POINTS; i++) build_thresh[i] = bb_kbest_cut(bb_kbest_times(r, i));
   end
 
   always_ff @(posedge clk) begin
@@ -152,35 +157,35 @@ module bb_kbest_level
 
   always_comb begin
     logic [BB_LEVEL_PRIOR_W-1:0]              raw;
-    logic [                 4:0][KB_PI_W-1:0] cost_one;
-    logic [                 4:0][KB_PI_W-1:0] cost_zero;
+    logic [    BB_BITS_AXIS-1:0][KB_PI_W-1:0] cost_one;
+    logic [    BB_BITS_AXIS-1:0][KB_PI_W-1:0] cost_zero;
     raw = hold_ctx[0].level_prior[hold_ctx[0].row];
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < BB_BITS_AXIS; i++) begin
       logic signed [BB_LLR_W-1:0] llr;
       llr          = raw[BB_LLR_W*i+:BB_LLR_W];
       cost_one[i]  = (llr > 0) ? KB_PI_W'(llr) : '0;
-      cost_zero[i] = (llr < 0) ? KB_PI_W'(-11'(llr)) : '0;
+      cost_zero[i] = (llr < 0) ? KB_PI_W'(-(KB_PI_W + 1)'(llr)) : '0;
     end
     for (int p = 0; p < KB_POINTS; p++) begin
-      logic [4:0] gray;
-      logic [4:0] label;
+      logic [BB_PAM_IDX_W-1:0] gray;
+      logic [BB_PAM_IDX_W-1:0] label;
       // first label bit is the most significant of the axis' bits
-      gray        = 5'(p) ^ (5'(p) >> 1);
-      label       = gray << (3'd5 - bits0);
+      gray        = BB_PAM_IDX_W'(p) ^ (BB_PAM_IDX_W'(p) >> 1);
+      label       = gray << (3'(BB_BITS_AXIS) - bits0);
       build_pi[p] = '0;
-      for (int i = 0; i < 5; i++) begin
+      for (int i = 0; i < BB_BITS_AXIS; i++) begin
         if (3'(i) < bits0) begin
-          build_pi[p] = build_pi[p] + (label[4-i] ? cost_one[i] : cost_zero[i]);
+          build_pi[p] = build_pi[p] + (label[BB_BITS_AXIS-1-i] ? cost_one[i] : cost_zero[i]);
         end
       end
     end
   end
 
   // residual stage settings, cycles 2 and 3
-  logic [   KB_ODD-1:0][KB_MULT_W-1:0] res_odd;
-  logic [KB_POINTS-1:0][  KB_PI_W-1:0] res_pi;
-  logic [          2:0]                res_scale;
-  logic                                met_linf;
+  bb_kbest_mult_t [   KB_ODD-1:0]              res_odd;
+  logic           [KB_POINTS-1:0][KB_PI_W-1:0] res_pi;
+  logic           [          2:0]              res_scale;
+  logic                                        met_linf;
 
   always_ff @(posedge clk) begin
     if (phase_local) begin
@@ -197,8 +202,7 @@ module bb_kbest_level
   cand_t [Half-1:0][Children-1:0] cand;
 
   for (genvar i = 0; i < Half; i++) begin : g_expand
-    bb_surv_t               parent;
-    logic     [ParentW-1:0] position;
+    logic [ParentW-1:0] position;
 
     if (K > 2) begin : g_position
       assign position = {upper_half, (ParentW - 1)'(i)};
@@ -206,18 +210,16 @@ module bb_kbest_level
       assign position = upper_half;
     end
 
-    assign parent = hold_list[position];
-
     bb_kbest_expand #(
         .CFG   (CFG),
         .cand_t(cand_t)
     ) u_expand (
         .clk         (clk),
-        .in_valid    (parent.valid),
+        .in_valid    (hold_list[position].valid),
         .in_parent   (position),
-        .in_b        (parent.b[hold_ctx[0].row]),
-        .in_c        (parent.c),
-        .in_a        (parent.a),
+        .in_b        (hold_row_b[position]),
+        .in_c        (hold_list[position].c),
+        .in_a        (hold_list[position].a),
         .in_bits     (bits0),
         .in_zero_diag(zero0),
         .in_pass     (pass0),
@@ -467,8 +469,9 @@ module bb_kbest_level
       out_rec[n].symbol = final_pick[n].symbol;
       out_rec[n].parent = BB_PARENT_W'(final_pick[n].parent);
     end
-    out_ctx     = hold_ctx[Holds-1];
-    out_ctx.row = hold_ctx[Holds-1].row - 1'b1;
+    out_ctx       = hold_ctx[Holds-1];
+    out_ctx.row   = hold_ctx[Holds-1].row - 1'b1;
+    out_ctx.r_row = hold_ctx[Holds-1].r_diag[out_ctx.row[KB_ROW_W-1:1]];
   end
 
 `ifndef SYNTHESIS
@@ -479,12 +482,15 @@ module bb_kbest_level
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !phase_local)
   else $error("list offered in a local phase-high cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    phase_local == phase && upper_half == !phase)
+  assert property (@(posedge clk) disable iff (!rst_n) phase_local == phase && upper_half == !phase)
   else $error("local phase differs from the lane's");
 
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
   else $error("lists closer than two cycles");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid |-> in_ctx.r_row == in_ctx.r_diag[in_ctx.row[KB_ROW_W-1:1]])
+  else $error("r of the row differs from the diagonal of its stream");
 
   // the phase is held through reset and toggles from the first cycle after it
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> phase != $past(phase))
