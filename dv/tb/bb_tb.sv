@@ -37,7 +37,7 @@ module bb_tb
   localparam logic [11:0] REG_LAST_EVENT = 12'h090;
   localparam logic [11:0] REG_COUNT0 = 12'h0A0;
 
-  localparam logic [31:0] ID_VALUE = 32'h424D_0100;
+  localparam logic [31:0] ID_VALUE = 32'h424D_0200;
   localparam logic [31:0] SETTINGS_RESET = 32'h0002_7F20;
   localparam logic [31:0] PRIOR_WAIT_RESET = 32'h0000_0100;
 
@@ -73,12 +73,12 @@ module bb_tb
   logic         rx_tlast;
   logic         prior_tvalid;
   logic         prior_tready;
-  logic [319:0] prior_tdata;
+  logic [BB_LLR_BITS-1:0] prior_tdata;
   logic [ 23:0] prior_tuser;
   logic         prior_tlast;
   logic         llr_tvalid;
   logic         llr_tready;
-  logic [319:0] llr_tdata;
+  logic [BB_LLR_BITS-1:0] llr_tdata;
   logic [103:0] llr_tuser;
   logic         llr_tlast;
 
@@ -181,7 +181,7 @@ module bb_tb
   );
 
   bb_tb_source #(
-      .DATA_W(320),
+      .DATA_W(BB_LLR_BITS),
       .USER_W(24)
   ) u_prior_src (
       .clk       (clk),
@@ -249,7 +249,7 @@ module bb_tb
 
   // output stream state
   bit                  out_hold;
-  logic        [319:0] hold_data;
+  logic [BB_LLR_BITS-1:0] hold_data;
   logic        [103:0] hold_user;
   logic                hold_last;
   longint              out_first;
@@ -309,7 +309,10 @@ module bb_tb
         staged.n_streams = data[2:0];
         for (int j = 0; j < BB_STREAMS; j++) staged.mods[j] = data[4*j+4+:3];
       end
-      REG_DESC_G: staged.g = data[BB_G_W-1:0];
+      REG_DESC_G: begin
+        staged.g     = data[BB_G_W-1:0];
+        staged.g_exp = data[16+:BB_G_EXP_W];
+      end
       REG_DESC_DL_LO: staged.deadline[31:0] = data;
       REG_DESC_DL_HI: staged.deadline[63:32] = data;
       REG_DESC_PUSH: begin
@@ -543,6 +546,10 @@ module bb_tb
     apb_write(REG_SETTINGS, value);
   endtask
 
+  function automatic logic [31:0] g_word(input bb_desc_t d);
+    return 32'({d.g_exp, d.g});
+  endfunction
+
   // stage and push a descriptor, returning the model's verdict
   task automatic push_desc(input bb_desc_t d, output bit accepted);
     int n;
@@ -552,7 +559,7 @@ module bb_tb
     apb_write(REG_DESC_STREAMS, {
               13'h0, d.mods[3], 1'b0, d.mods[2], 1'b0, d.mods[1], 1'b0, d.mods[0], 1'b0, d.n_streams
               });
-    apb_write(REG_DESC_G, 32'(d.g));
+    apb_write(REG_DESC_G, g_word(d));
     apb_write(REG_DESC_DL_LO, d.deadline[31:0]);
     apb_write(REG_DESC_DL_HI, d.deadline[63:32]);
     n = push_results.size();

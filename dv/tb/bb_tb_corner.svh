@@ -18,9 +18,19 @@ bb_beat         corner_priors  [$];
 // channel and vectors by packet id, for the best-path check
 logic [BB_STREAMS*BB_ANTENNAS*32-1:0] corner_h       [int];
 logic [127:0]                         corner_y       [longint];
-logic [319:0]                         corner_prior   [longint];
+logic [BB_LLR_BITS-1:0]               corner_prior   [longint];
 logic [31:0]                          corner_setting [int];
 bb_desc_t                             corner_desc    [int];
+
+localparam int unsigned STREAM_BITS = BB_SLOTS_PER_STREAM * BB_LLR_W;
+
+function automatic longint clamp_ytil(input longint value);
+  longint high;
+  high = (longint'(1) <<< (BB_RES_W - 1)) - 1;
+  if (value > high) return high;
+  if (value < -high - 1) return -high - 1;
+  return value;
+endfunction
 
 // figures of the best-path check
 longint corner_checked;
@@ -47,9 +57,10 @@ function automatic logic [31:0] corner_entry(input int re, input int im);
   return {16'(im), 16'(re)};
 endfunction
 
-// Case file: "packet name n_sc n_sym n_s mod0..mod3 g settings", the h lines
-// by subcarrier and column, the y lines by symbol and subcarrier, then "end".
-// An "a" line after a y line flags that vector and gives its a-priori beat.
+// Case file: "packet name n_sc n_sym n_s mod0..mod3 g g_exp settings", the h
+// lines by subcarrier and column, the y lines by symbol and subcarrier, then
+// "end". Files from before the exponent leave g_exp out, which reads as 0. An
+// "a" line after a y line flags that vector and gives its a-priori beat.
 task automatic corner_load(input string path);
   int fd;
   string line;
@@ -60,6 +71,7 @@ task automatic corner_load(input string path);
   int n_s;
   int mods[BB_STREAMS];
   int g;
+  int g_exp;
   int h_lines;
   int y_lines;
   bit open;
@@ -82,9 +94,19 @@ task automatic corner_load(input string path);
     void'($sscanf(line, "%s", kind));
 
     if (kind == "packet") begin
+      string tokens[$];
       if (open) fail($sformatf("%s:%0d: packet inside packet %s", path, line_number, p.name));
-      if ($sscanf(line, "packet %s %d %d %d %d %d %d %d %d %h", p.name, n_sc, n_sym, n_s,
-                  mods[0], mods[1], mods[2], mods[3], g, p.settings) != 10) begin
+      corner_split(line, tokens);
+      g_exp = 0;
+      if (tokens.size() == 12) begin
+        if ($sscanf(line, "packet %s %d %d %d %d %d %d %d %d %d %h", p.name, n_sc, n_sym, n_s,
+                    mods[0], mods[1], mods[2], mods[3], g, g_exp, p.settings) != 11) begin
+          fail($sformatf("%s:%0d: bad packet line", path, line_number));
+          break;
+        end
+      end else if (tokens.size() != 11 ||
+                   $sscanf(line, "packet %s %d %d %d %d %d %d %d %d %h", p.name, n_sc, n_sym, n_s,
+                           mods[0], mods[1], mods[2], mods[3], g, p.settings) != 10) begin
         fail($sformatf("%s:%0d: bad packet line", path, line_number));
         break;
       end
@@ -95,6 +117,7 @@ task automatic corner_load(input string path);
       p.desc.n_streams = n_s[2:0];
       for (int j = 0; j < BB_STREAMS; j++) p.desc.mods[j] = mods[j][BB_MOD_W-1:0];
       p.desc.g        = g[BB_G_W-1:0];
+      p.desc.g_exp    = g_exp[BB_G_EXP_W-1:0];
       p.desc.deadline = '1;
       p.first_chan    = corner_chan.size();
       p.first_vector  = corner_vectors.size();
@@ -287,7 +310,7 @@ endtask
 // Each LLR must carry the sign of entry 0's bit, and an exact key tie with
 // the counter-hypothesis must give magnitude 1. An extrinsic LLR has La taken
 // off, so with an a-priori beat it is left to the bit-exact comparison.
-task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t user);
+task automatic corner_check_beat(input logic [BB_LLR_BITS-1:0] data, input bb_llr_user_t user);
   bb_qr_req_t request;
   bb_chan_row_t row;
   bit [$bits(bb_chan_row_t)-1:0] row_bits;
@@ -296,7 +319,7 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
   bb_lane_req_t lane_request;
   bit [$bits(bb_lane_rsp_t)-1:0] response_bits;
   bb_lane_rsp_t response;
-  bit [16*9-1:0] records[1:BB_ROWS];
+  bit [16*$bits(bb_surv_rec_t)-1:0] records[1:BB_ROWS];
   bit [16*41-1:0] metrics[1:BB_ROWS];
   int count;
   int unsigned path[16][BB_ROWS];
@@ -326,6 +349,7 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
   request.n_streams = desc.n_streams;
   request.mods      = desc.mods;
   request.g         = desc.g;
+  request.g_exp     = desc.g_exp;
   bb_model_qr(request, row_bits);
   row                          = bb_chan_row_t'(row_bits);
   vector                       = '0;
@@ -342,6 +366,7 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
   vector.settings.apriori_scale = settings[18:16];
   vector.n_streams             = desc.n_streams;
   vector.g                     = desc.g;
+  vector.g_exp                 = desc.g_exp;
   vector.read_en               = 1'b1;
   bb_model_rotate(vector, row_bits, lane_bits);
   bb_model_lane(lane_bits, response_bits);
@@ -360,15 +385,19 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
     if (key[e] > 20'hFFFFF) key[e] = 20'hFFFFF;
     if (key[e] == 20'hFFFFF) corner_saturated_keys++;
     for (int t = BB_ROWS; t >= 1; t--) begin
-      path[e][BB_ROWS-t] = records[t][9*index+4+:5];
-      index              = int'(records[t][9*index+:4]);
+      bb_surv_rec_t record;
+      record             = bb_surv_rec_t'(records[t][$bits(bb_surv_rec_t)*index+:$bits(bb_surv_rec_t)]);
+      path[e][BB_ROWS-t] = record.symbol;
+      index              = int'(record.parent);
     end
   end
 
-  // Sorted order and saturated residuals. The 18-bit clamp of y~ is never
-  // reached, because t is clamped to 16 bits first, so we count clamped t.
-  t_high = (longint'(32767) * longint'(desc.g) + 8192) >>> 14;
-  t_low  = (longint'(-32768) * longint'(desc.g) + 8192) >>> 14;
+  // Sorted order and saturated residuals. y~ counts as clamped where t was
+  // clamped to 16 bits or y~ itself to 22 bits, which only a large exponent reaches.
+  t_high = clamp_ytil((longint'(32767) * longint'(desc.g) + (64'sd1 <<< (11 - desc.g_exp)))
+                      >>> (12 - desc.g_exp));
+  t_low  = clamp_ytil((longint'(-32768) * longint'(desc.g) + (64'sd1 <<< (11 - desc.g_exp)))
+                      >>> (12 - desc.g_exp));
   order  = 0;
   for (int k = 0; k < BB_STREAMS; k++) order = order * 4 + int'(row.perm[k]);
   if (!corner_orders.exists(order)) corner_orders[order] = 0;
@@ -394,9 +423,10 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
     u = int'(row.perm[k]);
     if (row.zero_diag[k]) begin
       corner_zero_diag[k]++;
-      if (data[80*u+:80] !== '0)
+      if (data[STREAM_BITS*u+:STREAM_BITS] !== '0)
         fail($sformatf("pkt %0d sym %0d sc %0d: user %0d has a zero diagonal but LLRs %h",
-                       user.pkt_id, user.symbol, user.subcarrier, u, data[80*u+:80]));
+                       user.pkt_id, user.symbol, user.subcarrier, u,
+                       data[STREAM_BITS*u+:STREAM_BITS]));
       continue;
     end
     for (int unsigned b = 0; b < 2 * m; b++) begin
@@ -408,7 +438,7 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
       rho     = 2 * k + ((b >= m) ? 1 : 0);
       label   = b % m;
       own     = label_bit(2 * int'(path[0][rho]) - int'((1 << m) - 1), m, label);
-      llr     = int'($signed(data[8*(10*u+int'(b))+:8]));
+      llr     = int'($signed(data[8*(BB_SLOTS_PER_STREAM*u+int'(b))+:8]));
       counter = -1;
       for (int e = 1; e < count && counter < 0; e++)
         if (label_bit(2 * int'(path[e][rho]) - int'((1 << m) - 1), m, label) != own) counter = e;
@@ -419,12 +449,12 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
       corner_llrs++;
       if (own ? (llr >= 0) : (llr <= 0))
         fail($sformatf("pkt %0d sym %0d sc %0d slot %0d: LLR %0d, best path bit %0b",
-                       user.pkt_id, user.symbol, user.subcarrier, 10 * u + int'(b), llr, own));
+                       user.pkt_id, user.symbol, user.subcarrier, BB_SLOTS_PER_STREAM * u + int'(b), llr, own));
       if (counter > 0 && key[counter] == key[0]) begin
         corner_ties[settings[0]]++;
         if (llr != 1 && llr != -1)
           fail($sformatf("pkt %0d sym %0d sc %0d slot %0d: exact tie gives LLR %0d",
-                         user.pkt_id, user.symbol, user.subcarrier, 10 * u + int'(b), llr));
+                         user.pkt_id, user.symbol, user.subcarrier, BB_SLOTS_PER_STREAM * u + int'(b), llr));
       end
     end
   end

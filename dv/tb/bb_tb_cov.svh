@@ -53,7 +53,7 @@ endclass
 bb_cover_table cover_table = new();
 bit            cover_active;
 
-string mod_names[5] = '{"qpsk", "qam16", "qam64", "qam256", "qam1024"};
+string mod_names[MODULATIONS] = '{"qpsk", "qam16", "qam64", "qam256", "qam1024", "qam4096"};
 string overrun_position_names[3] = '{"symbol_start", "symbol_middle", "symbol_end"};
 string reset_position_names[6] = '{
     "idle", "channel", "data_first_third", "data_middle_third", "data_last_third", "output_drain"
@@ -76,6 +76,7 @@ covergroup bb_cg_shape;
   streams: coverpoint cov_streams {bins s1 = {1}; bins s2 = {2}; bins s3 = {3}; bins s4 = {4};}
   modulation: coverpoint cov_mod {
     bins qpsk = {0}; bins qam16 = {1}; bins qam64 = {2}; bins qam256 = {3}; bins qam1024 = {4};
+    bins qam4096 = {5};
   }
   shape_x_modulation: cross streams, modulation;
 endgroup

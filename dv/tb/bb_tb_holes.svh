@@ -130,7 +130,7 @@ task automatic test_coverage_holes();
   end
   apb_check(REG_QUEUE_STATUS, 32'd0, "one_vector_symbol: QUEUE_STATUS");
 
-  // a code above 4 is refused on a present stream and ignored on an absent one
+  // a code above 5 is refused on a present stream and ignored on an absent one
   holes_phase("invalid_modulation");
   read_count(BB_EV_DESC_INVALID, count_before);
   absent = new_packet(16, 2, 2, '{2, 4, 0, 0});
@@ -141,9 +141,9 @@ task automatic test_coverage_holes();
   push_desc(bad, accepted);
   require(!accepted, "invalid_modulation: the model took code 7 on stream 3");
   bad.n_streams = 3'd3;
-  bad.mods[2] = 3'd5;
+  bad.mods[2] = 3'd6;
   push_desc(bad, accepted);
-  require(!accepted, "invalid_modulation: the model took code 5 on stream 2");
+  require(!accepted, "invalid_modulation: the model took code 6 on stream 2");
   apb_check(REG_QUEUE_STATUS, 32'd0, "invalid_modulation: QUEUE_STATUS after refused pushes");
   read_count(BB_EV_DESC_INVALID, count_after);
   require(count_after - count_before == 2, $sformatf(
@@ -153,7 +153,7 @@ task automatic test_coverage_holes();
   run_packet(absent, chan_pace(), line_pace(), start);
   drain();
   require(sb.ready_of(absent.id()) == absent.n_sc * absent.n_sym,
-          "invalid_modulation: the packet with codes above 4 on absent streams is not all ready");
+          "invalid_modulation: the packet with codes above 5 on absent streams is not all ready");
   read_count(BB_EV_DESC_INVALID, count_after);
   require(count_after - count_before == 2, "invalid_modulation: codes on absent streams raised DESC_INVALID");
 endtask

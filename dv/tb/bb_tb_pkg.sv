@@ -9,6 +9,7 @@ package bb_tb_pkg;
   `include "bb_model_dpi.svh"
 
   localparam int unsigned MAX_ERRORS_SHOWN = 20;
+  localparam int unsigned MODULATIONS = int'(BB_MOD_MAX) + 1;
 
   // error bookkeeping
   int errors;
@@ -155,7 +156,6 @@ package bb_tb_pkg;
       bb_rng rng;
       real amp;
       int unsigned top;
-      int g;
       this.n_sc  = n_sc;
       this.n_sym = n_sym;
       this.n_s   = n_s;
@@ -163,26 +163,20 @@ package bb_tb_pkg;
       this.mods  = mods;
       rng        = new(seed);
 
-      // noise from the densest stream unless given
-      top        = 0;
-      for (int j = 0; j < int'(n_s); j++) if (mods[j] > top) top = mods[j];
-      if (snr_db < 0.0) snr_db = 10.0 + 5.0 * real'(top);
-      amp   = 0.12;
-      sigma = amp * $pow(10.0, -snr_db / 20.0);
-      g     = $rtoi(256.0 / sigma + 0.5);
-      if (g > 65535) begin
-        g     = 65535;
-        sigma = 256.0 / 65535.0;
-      end
-
       desc           = '0;
       desc.pkt_id    = id[BB_PKT_W-1:0];
       desc.n_sc      = n_sc[BB_NSC_W-1:0];
       desc.n_sym     = n_sym[BB_NSYM_W-1:0];
       desc.n_streams = n_s[2:0];
       for (int j = 0; j < BB_STREAMS; j++) desc.mods[j] = mods[j][BB_MOD_W-1:0];
-      desc.g        = g[BB_G_W-1:0];
       desc.deadline = '1;
+
+      // noise from the densest stream unless given
+      top           = 0;
+      for (int j = 0; j < int'(n_s); j++) if (mods[j] > top) top = mods[j];
+      if (snr_db < 0.0) snr_db = 10.0 + 5.0 * real'(top);
+      amp = 0.12;
+      set_noise(1.0 / (amp * $pow(10.0, -snr_db / 20.0)));
 
       h_re          = new[n_sc * 16];
       h_im          = new[n_sc * 16];
@@ -190,6 +184,25 @@ package bb_tb_pkg;
         h_re[k] = sat16(rng.gauss() * amp * 0.7071067811865476 * 32768.0);
         h_im[k] = sat16(rng.gauss() * amp * 0.7071067811865476 * 32768.0);
       end
+    endfunction
+
+    // Noise scale 1/sigma as mantissa and exponent, by default the smallest
+    // exponent that keeps the mantissa within 16 bits. sigma follows the
+    // coded scale, so the noise is what the detector is told.
+    function void set_noise(input real scale, input int g_exp = -1);
+      int mant;
+      int e;
+      e = g_exp;
+      if (e < 0) begin
+        e = 0;
+        while (e < (1 << BB_G_EXP_W) - 1 && scale * 256.0 / real'(1 << e) > 65535.0) e++;
+      end
+      mant = $rtoi(scale * 256.0 / real'(1 << e) + 0.5);
+      if (mant > 65535) mant = 65535;
+      if (mant < 1) mant = 1;
+      desc.g     = mant[BB_G_W-1:0];
+      desc.g_exp = e[BB_G_EXP_W-1:0];
+      sigma      = 256.0 / (real'(mant) * real'(1 << e));
     endfunction
 
     function int hidx(input int unsigned sc, input int unsigned ant, input int unsigned col);
@@ -304,9 +317,12 @@ package bb_tb_pkg;
       end
     endfunction
 
-    // A-priori LLRs of the true bits, mostly right, zero in unused slots
+    // A-priori LLRs of the true bits, mostly right, zero in unused slots. A
+    // contrary beat is strong and wrong on every bit, and with junk the
+    // slots that no present bit owns hold random values.
     function bb_beat prior_beat(input bb_rng rng, input int unsigned sym,
-                                input int unsigned data_sym, input int unsigned sc);
+                                input int unsigned data_sym, input int unsigned sc,
+                                input bit contrary = 1'b0, input bit junk = 1'b0);
       bb_beat b;
       bb_prior_user_t u;
       int s_re[BB_STREAMS];
@@ -316,6 +332,8 @@ package bb_tb_pkg;
       points(data_sym, sc, s_re, s_im, n_re, n_im);
       b      = new;
       b.data = '0;
+      if (junk)
+        for (int slot = 0; slot < BB_SLOTS; slot++) b.data[8*slot+:8] = 8'(rng.below(256));
       for (int j = 0; j < int'(n_s); j++) begin
         int unsigned m;
         m = bb_bits_per_axis(mods[j][BB_MOD_W-1:0]);
@@ -324,10 +342,15 @@ package bb_tb_pkg;
           int mag;
           int llr;
           value = (k < m) ? label_bit(s_re[j], m, k) : label_bit(s_im[j], m, k - m);
-          mag   = rng.range(0, 60);
-          if (rng.below(10) == 0) value = !value;
+          if (contrary) begin
+            mag   = rng.range(100, 127);
+            value = !value;
+          end else begin
+            mag = rng.range(0, 60);
+            if (rng.below(10) == 0) value = !value;
+          end
           llr = value ? -mag : mag;
-          b.data[8*(10*j+int'(k))+:8] = 8'(llr);
+          b.data[8*(BB_SLOTS_PER_STREAM*j+int'(k))+:8] = 8'(llr);
         end
       end
       u.symbol     = sym[BB_SYM_W-1:0];
@@ -462,7 +485,7 @@ package bb_tb_pkg;
       return timestamp === 64'(stamp_for(a.cycle));
     endfunction
 
-    function void beat_out(input logic [319:0] data, input logic [103:0] user_bits,
+    function void beat_out(input logic [BB_LLR_BITS-1:0] data, input logic [103:0] user_bits,
                            input logic last, input longint first_cycle, input longint cycle);
       bb_llr_user_t user;
       user = bb_llr_user_t'(user_bits);
@@ -471,12 +494,12 @@ package bb_tb_pkg;
       last_handoff = cycle;
     endfunction
 
-    function void data_out_check(input logic [319:0] data, input bb_llr_user_t user,
+    function void data_out_check(input logic [BB_LLR_BITS-1:0] data, input bb_llr_user_t user,
                                  input logic last, input longint first_cycle);
       bb_accepted_t a;
       longint expected_first;
       longint taken;
-      bit [319:0] model_data;
+      bit [BB_LLR_BITS-1:0] model_data;
       bit [103:0] model_user;
       bit model_last;
       int unsigned ready_known;
@@ -607,11 +630,11 @@ package bb_tb_pkg;
       return (104'(got) === expected);
     endfunction
 
-    function void marker_out(input logic [319:0] data, input bb_llr_user_t user, input logic last);
+    function void marker_out(input logic [BB_LLR_BITS-1:0] data, input bb_llr_user_t user, input logic last);
       bb_marker_t m;
       bb_accepted_t a;
       bb_accepted_t first;
-      bit [319:0] model_data;
+      bit [BB_LLR_BITS-1:0] model_data;
       bit [103:0] model_user;
       bit model_last;
       int unsigned ready_known;
@@ -623,7 +646,7 @@ package bb_tb_pkg;
       markers++;
       marker_counts.push_back(longint'(m.count));
       dropped += m.count;
-      if (data[319:$bits(bb_marker_t)] !== '0 || m.pad0 !== '0 || m.pad1 !== '0)
+      if (data[BB_LLR_BITS-1:$bits(bb_marker_t)] !== '0 || m.pad0 !== '0 || m.pad1 !== '0)
         fail($sformatf("marker: nonzero reserved TDATA bits %h", data));
       if (last !== 1'b1 || user.subcarrier !== '0 || user.pkt_id !== m.last_pkt ||
           user.symbol !== m.last_symbol || user.flags.marker !== 1'b1 || user_raw[39:33] !== '0)
@@ -688,7 +711,7 @@ package bb_tb_pkg;
 
     // nothing may remain once the output has drained
     function void final_check();
-      bit [319:0] model_data;
+      bit [BB_LLR_BITS-1:0] model_data;
       bit [103:0] model_user;
       bit model_last;
       int unsigned ready_known;

@@ -262,10 +262,11 @@ function automatic bb_random_plan plan_packet(input bit stall = 1'b0, input bit 
   random_mods(n_s, mods);
   // stream 0 takes the modulations in turn for each shape, so that every
   // shape meets every modulation within a run
-  mods[0] = shape_mod[n_s-1] % 5;
+  mods[0] = shape_mod[n_s-1] % MODULATIONS;
   shape_mod[n_s-1]++;
   // an absent stream's modulation field is not checked
-  for (int j = int'(n_s); j < BB_STREAMS; j++) if (rng.below(4) == 0) mods[j] = rng.range(5, 7);
+  for (int j = int'(n_s); j < BB_STREAMS; j++)
+    if (rng.below(4) == 0) mods[j] = rng.range(MODULATIONS, 7);
 
   pick = rng.below(20);
   if (stall) n_sc = rng.range(72, 100);
@@ -278,6 +279,13 @@ function automatic bb_random_plan plan_packet(input bit stall = 1'b0, input bit 
   plan.iterative    = !stall && !plain && n_sc >= 16 && rng.below(3) == 0;
   plan.packet       = new_packet(n_sc, plan.syms * (plan.iterative ? 2 : 1), n_s, mods,
                                  4.0 + 5.0 * real'(max_mod(mods, n_s)) + real'(rng.range(-2, 6)));
+  // a coarser mantissa under a larger exponent now and then
+  if (rng.below(4) == 0) begin
+    int unsigned g_exp;
+    g_exp = plan.packet.desc.g_exp + rng.range(1, 3);
+    if (g_exp > 7) g_exp = 7;
+    plan.packet.set_noise(1.0 / plan.packet.sigma, g_exp);
+  end
   plan.tlast_beat   = -1;
   plan.extra_beats  = 0;
   plan.index_extra  = 0;
@@ -620,7 +628,7 @@ task automatic episode_errors();
       2: bad.n_sym = 0;
       3: bad.n_streams = 0;
       4: bad.n_streams = 3'(rng.range(5, 7));
-      default: bad.mods[rng.below(bad.n_streams)] = 3'(rng.range(5, 7));
+      default: bad.mods[rng.below(bad.n_streams)] = 3'(rng.range(MODULATIONS, 7));
     endcase
     push_desc(bad, accepted);
     require(!accepted, "errors: the model took an invalid descriptor");
@@ -694,8 +702,9 @@ function automatic bb_desc_t group_desc_template();
   d.n_sc         = 13'(rng.range(1, 4096));
   d.n_sym        = 16'(rng.range(1, 8));
   d.n_streams    = 3'(rng.range(1, 4));
-  for (int j = 0; j < BB_STREAMS; j++) d.mods[j] = 3'(rng.below(5));
+  for (int j = 0; j < BB_STREAMS; j++) d.mods[j] = 3'(rng.below(MODULATIONS));
   d.g        = 16'(rng.range(1, 65535));
+  d.g_exp    = 3'(rng.below(1 << BB_G_EXP_W));
   d.deadline = '1;
   return d;
 endfunction
@@ -842,7 +851,7 @@ task automatic test_random();
 
   cover_declare();
   random_state_reset();
-  foreach (shape_mod[n]) shape_mod[n] = rng.below(5);
+  foreach (shape_mod[n]) shape_mod[n] = rng.below(MODULATIONS);
   packets     = arg("PACKETS", 10);
   resets      = arg("RESETS", 3);
   stalls      = arg("STALLS", 5);

@@ -28,7 +28,7 @@ localparam logic [31:0] RW_FIELDS[REG_COUNT] = '{
     32'h0000_1FFF,
     32'h0000_FFFF,
     32'h0007_7777,
-    32'h0000_FFFF,
+    32'h0007_FFFF,
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,
     32'h0000_07FF
@@ -159,7 +159,7 @@ task automatic test_registers();
   apb_write(REG_DESC_G, 32'h0);
   apb_access(1'b1, REG_DESC_G + 12'h3, 32'h1234_5678, value, err, 4'b0001, 3'b111);
   require(err === 1'b0, "write to DESC_G + 3 gave PSLVERR");
-  apb_check(REG_DESC_G + 12'h2, 32'h0000_5678, "DESC_G written with PSTRB 0001, read at + 2");
+  apb_check(REG_DESC_G + 12'h2, 32'h0004_5678, "DESC_G written with PSTRB 0001, read at + 2");
   apb_access(1'b1, REG_DESC_DL_LO + 12'h1, 32'hCAFE_F00D, value, err, 4'b0000, 3'b101);
   require(err === 1'b0, "write to DESC_DEADLINE_LO + 1 gave PSLVERR");
   apb_check(REG_DESC_DL_LO, 32'hCAFE_F00D, "DESC_DEADLINE_LO written with PSTRB 0000");
@@ -211,14 +211,14 @@ task automatic test_registers();
   apb_write(REG_DESC_NSC, 32'hFFFF_E000 | 32'(p.desc.n_sc));
   apb_write(REG_DESC_NSYM, 32'hFFFF_0000 | 32'(p.desc.n_sym));
   apb_write(REG_DESC_STREAMS, 32'hFFF8_8888 | streams_word(p.desc));
-  apb_write(REG_DESC_G, 32'hFFFF_0000 | 32'(p.desc.g));
+  apb_write(REG_DESC_G, 32'hFFF8_0000 | g_word(p.desc));
   apb_write(REG_DESC_DL_LO, p.desc.deadline[31:0]);
   apb_write(REG_DESC_DL_HI, p.desc.deadline[63:32]);
   apb_check(REG_DESC_ID, 32'(p.desc.pkt_id), "DESC_ID with reserved bits written");
   apb_check(REG_DESC_NSC, 32'(p.desc.n_sc), "DESC_NSC with reserved bits written");
   apb_check(REG_DESC_NSYM, 32'(p.desc.n_sym), "DESC_NSYM with reserved bits written");
   apb_check(REG_DESC_STREAMS, streams_word(p.desc), "DESC_STREAMS with reserved bits written");
-  apb_check(REG_DESC_G, 32'(p.desc.g), "DESC_G with reserved bits written");
+  apb_check(REG_DESC_G, g_word(p.desc), "DESC_G with reserved bits written");
   apb_write(REG_DESC_PUSH, 32'h0);
   apb_write(REG_DESC_PUSH, 32'hFFFF_FFFE);
   apb_check(REG_QUEUE_STATUS, 32'h0, "QUEUE_STATUS after DESC_PUSH writes without bit 0");
@@ -574,11 +574,12 @@ task automatic test_events();
 
   // PACKET_SKIPPED by the channel side, then by the data side. The skipped
   // descriptor has every field at its largest valid value.
-  group[0] = new_packet(4096, 1, 4, '{4, 4, 4, 4});
+  group[0] = new_packet(4096, 1, 4, '{5, 5, 5, 5});
   group[1] = new_packet(4, 1, 1, '{3, 0, 0, 0});
   group[0].desc.pkt_id = 8'hFF;
   group[0].desc.n_sym  = 16'hFFFF;
   group[0].desc.g      = 16'hFFFF;
+  group[0].desc.g_exp  = 3'h7;
   push_packet(group[0]);
   push_packet(group[1]);
   k = chan_tlast_cycles.size();

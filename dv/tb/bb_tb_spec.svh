@@ -312,7 +312,7 @@ task automatic queue_leave_run(input bit fill, input bit by_skip, input int read
     apb_write(REG_DESC_NSC, 32'(late.desc.n_sc));
     apb_write(REG_DESC_NSYM, 32'(late.desc.n_sym));
     apb_write(REG_DESC_STREAMS, streams_word(late.desc));
-    apb_write(REG_DESC_G, 32'(late.desc.g));
+    apb_write(REG_DESC_G, g_word(late.desc));
     apb_write(REG_DESC_DL_LO, late.desc.deadline[31:0]);
     apb_write(REG_DESC_DL_HI, late.desc.deadline[63:32]);
     count_of(BB_EV_QUEUE_OVERFLOW, overflows);
@@ -731,7 +731,7 @@ task automatic deadline_push_case(input int offset);
   apb_write(REG_DESC_NSC, 32'(p.desc.n_sc));
   apb_write(REG_DESC_NSYM, 32'(p.desc.n_sym));
   apb_write(REG_DESC_STREAMS, streams_word(p.desc));
-  apb_write(REG_DESC_G, 32'(p.desc.g));
+  apb_write(REG_DESC_G, g_word(p.desc));
   apb_write(REG_DESC_DL_LO, p.desc.deadline[31:0]);
   apb_write(REG_DESC_DL_HI, p.desc.deadline[63:32]);
   apb_write(REG_IRQ_ENABLE, 32'(1 << BB_EV_DEADLINE_MISS));

@@ -31,7 +31,7 @@ function automatic bb_pace prior_pace();
 endfunction
 
 function automatic void random_mods(input int unsigned n_s, output int unsigned mods[BB_STREAMS]);
-  for (int j = 0; j < BB_STREAMS; j++) mods[j] = (j < int'(n_s)) ? rng.below(5) : 0;
+  for (int j = 0; j < BB_STREAMS; j++) mods[j] = (j < int'(n_s)) ? rng.below(MODULATIONS) : 0;
 endfunction
 
 function automatic int unsigned max_mod(input int unsigned mods[BB_STREAMS],
@@ -387,7 +387,7 @@ task automatic test_errors();
       2: bad.n_sym = 0;
       3: bad.n_streams = 0;
       4: bad.n_streams = 3'd5;
-      default: bad.mods[1] = 3'd5;
+      default: bad.mods[1] = 3'd6;
     endcase
     push_desc(bad, accepted);
     invalid++;
@@ -524,7 +524,7 @@ task automatic test_all_modulations();
   count = 0;
   for (int unsigned n_s = 1; n_s <= 4; n_s++) begin
     int unsigned cases;
-    cases = (n_s == 1) ? 5 : 4;
+    cases = (n_s == 1) ? MODULATIONS : 4;
     for (int unsigned c = 0; c < cases; c++) begin
       bb_packet p;
       int unsigned mods[BB_STREAMS];
@@ -536,7 +536,7 @@ task automatic test_all_modulations();
       norm_linf = c[0];
       extrinsic = c[1];
       for (int j = 0; j < BB_STREAMS; j++)
-      mods[j] = (j < int'(n_s)) ? ((n_s == 1) ? c : (c + unsigned'(j) + n_s) % 5) : 0;
+      mods[j] = (j < int'(n_s)) ? ((n_s * (c + 1) + unsigned'(j)) % MODULATIONS) : 0;
       if (n_s == 1) begin
         norm_linf = (rng.below(2) != 0);
         extrinsic = (rng.below(2) != 0);
@@ -588,6 +588,7 @@ task automatic test_accuracy();
   int n_sc;
   int n_s;
   int g;
+  int g_exp;
   int mods[BB_STREAMS];
   logic [127:0] word;
 
@@ -626,9 +627,10 @@ task automatic test_accuracy();
     longint t;
     int k;
     if (!stim_line(stim, line)) break;
-    count = $sscanf(line, "packet %d %d %d %d %d %d %d", n_sc, n_s, mods[0], mods[1], mods[2],
-                    mods[3], g);
-    if (count != 7) begin
+    g_exp = 0;
+    count = $sscanf(line, "packet %d %d %d %d %d %d %d %d", n_sc, n_s, mods[0], mods[1], mods[2],
+                    mods[3], g, g_exp);
+    if (count != 7 && count != 8) begin
       fail($sformatf("accuracy: bad packet line '%s'", line));
       break;
     end
@@ -639,6 +641,7 @@ task automatic test_accuracy();
     d.n_streams = n_s[2:0];
     for (int j = 0; j < BB_STREAMS; j++) d.mods[j] = mods[j][BB_MOD_W-1:0];
     d.g        = g[BB_G_W-1:0];
+    d.g_exp    = g_exp[BB_G_EXP_W-1:0];
     d.deadline = '1;
     next_id    = (next_id + 1) % 256;
     push_desc(d, accepted);
@@ -651,7 +654,7 @@ task automatic test_accuracy();
         break;
       end
       b      = new;
-      b.data = 320'(word);
+      b.data = BB_LLR_BITS'(word);
       b.gap  = 0;
       if (n < n_sc * n_s) begin
         bb_chan_user_t u;
