@@ -38,6 +38,8 @@ longint corner_llrs;
 longint corner_extrinsic;
 longint corner_ties[2];
 longint corner_midpoints;
+longint corner_outer_midpoints;
+longint corner_centres;
 longint corner_points;
 longint corner_zero_diag[BB_STREAMS];
 longint corner_saturated_ytil;
@@ -409,8 +411,14 @@ task automatic corner_check_beat(input logic [BB_LLR_BITS-1:0] data, input bb_ll
     r    = int'($signed(row.r_diag[rho/2]));
     if (ytil >= t_high || ytil <= t_low) corner_saturated_ytil++;
     if (r > 0 && ytil % r == 0) begin
-      if ((ytil / r) % 2 == 0) corner_midpoints++;
+      int multiple;
+      int unsigned m;
+      multiple = ytil / r;
+      m        = bb_bits_per_axis(row.mods[rho/2]);
+      if (multiple % 2 == 0) corner_midpoints++;
       else corner_points++;
+      if (multiple == (1 << m) - 2 || multiple == 2 - (1 << m)) corner_outer_midpoints++;
+      if (multiple == 0) corner_centres++;
     end
   end
 
@@ -479,6 +487,8 @@ task automatic corner_start(input string name);
   corner_extrinsic      = 0;
   corner_ties           = '{0, 0};
   corner_midpoints      = 0;
+  corner_outer_midpoints = 0;
+  corner_centres        = 0;
   corner_points         = 0;
   corner_zero_diag      = '{0, 0, 0, 0};
   corner_saturated_ytil = 0;
@@ -503,6 +513,8 @@ task automatic corner_finish(input string name);
            corner_zero_diag[0], corner_zero_diag[1], corner_zero_diag[2], corner_zero_diag[3]);
   $display("figures: y~ on a midpoint %0d, on a point %0d, clamped %0d, saturated final keys %0d",
            corner_midpoints, corner_points, corner_saturated_ytil, corner_saturated_keys);
+  $display("figures: y~ on the midpoint next to an outer point %0d, at the centre %0d",
+           corner_outer_midpoints, corner_centres);
   $display("figures: %0d sorted orders", corner_orders.num());
   expect_no_not_ready(name);
   require(sb.ready_out == vectors && corner_checked == vectors, $sformatf(

@@ -1227,6 +1227,7 @@ endtask
 `include "bb_tb_holes.svh"
 `include "bb_tb_regs.svh"
 `include "bb_tb_spec.svh"
+`include "bb_tb_qam4096.svh"
 
 // Every test runs in a process of its own, so that Verilator writes it as a
 // coroutine of its own. Called directly, all the tests and their tasks are
@@ -1262,6 +1263,14 @@ task automatic run_test(input string name);
     "tuser_unchecked":  fork test_tuser_unchecked(); join
     "settings_bank_wait": fork test_settings_bank_wait(); join
     "coverage_holes_reduced": fork test_coverage_holes(); join
+    "qam4096_shapes":   fork test_qam4096_shapes(); join
+    "qam4096_multiuser": fork test_qam4096_multiuser(); join
+    "full_rate_qam4096": fork test_full_rate_qam4096(); join
+    "qam4096_apriori":  fork test_qam4096_apriori(); join
+    "qam4096_saturation": fork test_qam4096_saturation(); join
+    "qam4096_ties":     fork test_qam4096_ties(); join
+    "g_max":            fork test_g_max(); join
+    "desc_codes":       fork test_desc_codes(); join
     "deadline_edge", "deadline_edge_skip", "event_order", "queue_leave", "queue_leave_skip",
     "event_edges", "prior_wrap", "prior_wait_write",
     "time_wide", "reset_held", "deadline_push",
