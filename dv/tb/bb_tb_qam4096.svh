@@ -166,8 +166,9 @@ task automatic test_qam4096_multiuser();
     $display("packet %0d: modulations%s, 1/sigma %0.1f, largest R part %0d of %0d, %0d saturated",
              packets[n].id(), mods_text(packets[n]), 1.0 / packets[n].sigma, largest,
              (1 << (BB_R_W - 1)) - 1, saturated);
-    require(saturated == 0, $sformatf(
-            "qam4096_multiuser: %0d R entries of packet %0d saturate", saturated, packets[n].id()));
+    require(saturated == 0 && largest > 0, $sformatf(
+            "qam4096_multiuser: packet %0d has %0d saturated R entries, the largest part %0d",
+            packets[n].id(), saturated, largest));
     send_packet_4096(packets[n], settings_word(n, 0, 2, 127, 2), 2);
     vectors += packets[n].n_sc * packets[n].n_sym;
   end
