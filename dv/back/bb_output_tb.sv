@@ -161,7 +161,7 @@ module bb_output_tb;
                                       input bit [11:0] subcarrier, input bit last);
     vec_t v;
     v.valid = 1'b1;
-    for (int word = 0; word < 10; word++) begin
+    for (int word = 0; word < BB_LLR_BITS / 32; word++) begin
       v.llr[32*word+:32] = $urandom;
     end
     v.pkt = pkt;
