@@ -10,14 +10,18 @@ K = 16
 ROWS = 8
 LEVELS = 8
 STREAMS = 4
-SLOTS = 10
+BITS_AXIS = 6  # largest modulation, 4096-QAM
+SLOTS = 2 * BITS_AXIS
+PARENT_W = 4
+REC_W = BITS_AXIS + PARENT_W
+MODS = 6  # codes 0 (QPSK) to 5 (4096-QAM)
 KEY_MAX = (1 << 20) - 1
-WORD_HEX = 80  # 320-bit words
+WORD_HEX = STREAMS * SLOTS * 8 // 4
 WORDS_PER_CASE = 27
 
 
 def bits_axis(mod):
-    return min(mod, 4) + 1
+    return min(mod, MODS - 1) + 1
 
 
 def gray(p):
@@ -74,7 +78,7 @@ class Case:
                          for s in rng.sample(symbols, children)]
                 new_length = min(K, len(pairs))
                 picked = rng.sample(pairs, new_length)
-                stage = picked + [(rng.randrange(K), rng.randrange(32))
+                stage = picked + [(rng.randrange(K), rng.randrange(1 << BITS_AXIS))
                                   for _ in range(K - new_length)]
             self.recs.append(stage)
             length = new_length
@@ -152,7 +156,7 @@ class Case:
         for stage in self.recs:
             word = 0
             for i, (parent, symbol) in enumerate(stage):
-                word |= ((symbol << 4) | parent) << (9 * i)
+                word |= ((symbol << PARENT_W) | parent) << (REC_W * i)
             out.append(word)
         for (valid, c, a) in self.leaf:
             out.append(valid | (c << 1) | (a << 21))
@@ -175,7 +179,7 @@ class Case:
 def random_case(rng, name):
     case = Case(name)
     case.n_streams = rng.randint(1, 4)
-    case.mods = [rng.randrange(5) for _ in range(STREAMS)]
+    case.mods = [rng.randrange(MODS) for _ in range(STREAMS)]
     head = list(range(case.n_streams))
     rng.shuffle(head)
     case.perm = head + list(range(case.n_streams, STREAMS))
@@ -248,7 +252,7 @@ def directed_cases(rng):
         case.mods = [4, 2, 1, 0]
         case.perm = [1, 2, 3, 0]
         case.settings.update(extrinsic=1, llr_shift=0, clip=127)
-        case.prior = [prior if j % 2 else -prior if prior != -128 else 127 for j in range(40)]
+        case.prior = [prior if j % 2 else -prior if prior != -128 else 127 for j in range(STREAMS * SLOTS)]
         case.build_tree(rng)
         case.build_keys(rng, "wide")
         cases.append(case)
@@ -258,7 +262,7 @@ def directed_cases(rng):
     case.perm = [0, 2, 1, 3]
     case.zero_diag = [0, 1, 0, 0]
     case.settings["extrinsic"] = 1
-    case.prior = [rng.randrange(-128, 128) for _ in range(40)]
+    case.prior = [rng.randrange(-128, 128) for _ in range(STREAMS * SLOTS)]
     case.build_tree(rng)
     case.build_keys(rng)
     cases.append(case)
@@ -267,7 +271,7 @@ def directed_cases(rng):
         case = Case(name)
         case.flags = flag
         case.mods = [2, 2, 2, 2]
-        case.prior = [rng.randrange(-128, 128) for _ in range(40)]
+        case.prior = [rng.randrange(-128, 128) for _ in range(STREAMS * SLOTS)]
         case.settings["extrinsic"] = 1
         case.build_tree(rng)
         case.build_keys(rng)
@@ -277,7 +281,59 @@ def directed_cases(rng):
     case.n_streams = 3
     case.mods = [4, 0, 3, 2]
     case.perm = [2, 0, 1, 3]
-    case.prior = [rng.randrange(-128, 128) for _ in range(40)]
+    case.prior = [rng.randrange(-128, 128) for _ in range(STREAMS * SLOTS)]
+    case.build_tree(rng)
+    case.build_keys(rng)
+    cases.append(case)
+
+    # 4096-QAM: all twelve slots of a stream in use
+    case = Case("qam4096_four_streams")
+    case.mods = [5, 5, 5, 5]
+    case.perm = [2, 0, 3, 1]
+    case.build_tree(rng)
+    case.build_keys(rng, "wide")
+    cases.append(case)
+
+    # rows 0 and 1 held at s = -63 and s = +63, so no survivor disagrees there
+    case = Case("qam4096_edge_points")
+    case.n_streams = 2
+    case.mods = [5, 5, 0, 0]
+    case.perm = [1, 0, 2, 3]
+    case.settings["clip"] = 77
+    case.build_tree(rng, frozen={0: 0, 1: 63})
+    case.build_keys(rng)
+    cases.append(case)
+
+    case = Case("qam4096_extrinsic")
+    case.mods = [5, 0, 5, 3]
+    case.perm = [3, 2, 1, 0]
+    case.settings.update(extrinsic=1, llr_shift=1)
+    case.prior = [rng.randrange(-128, 128) for _ in range(STREAMS * SLOTS)]
+    case.build_tree(rng)
+    case.build_keys(rng, "wide")
+    cases.append(case)
+
+    case = Case("qam4096_three_streams_mixed")
+    case.n_streams = 3
+    case.mods = [5, 4, 0, 2]
+    case.perm = [1, 2, 0, 3]
+    case.build_tree(rng)
+    case.build_keys(rng)
+    cases.append(case)
+
+    case = Case("qam4096_saturated_keys")
+    case.mods = [5, 5, 5, 5]
+    case.settings["llr_shift"] = 0
+    case.build_tree(rng)
+    case.build_keys(rng, "saturated")
+    cases.append(case)
+
+    case = Case("qam4096_zero_diagonal")
+    case.mods = [5, 5, 5, 1]
+    case.perm = [0, 3, 1, 2]
+    case.zero_diag = [0, 0, 1, 0]
+    case.settings["extrinsic"] = 1
+    case.prior = [rng.randrange(-128, 128) for _ in range(STREAMS * SLOTS)]
     case.build_tree(rng)
     case.build_keys(rng)
     cases.append(case)
