@@ -29,6 +29,9 @@ module bb_lane_tb #(
   localparam int METRIC_MAX = (1 << BB_METRIC_W) - 1;
   localparam int LANE_LAT = bb_lane_latency(CFG);
   localparam int DRAIN_CYCLES = 4 * LANE_LAT;
+  localparam int R_ONE = 1 << BB_R_FRAC;
+  localparam int R_MAX = (1 << (BB_R_W - 1)) - 1;
+  localparam int RES_MAX = (1 << (BB_RES_W - 1)) - 1;
   localparam int REPORT_LIMIT = 20;
 
   typedef bb_surv_rec_t [K-1:0] rec_list_t;
@@ -339,7 +342,7 @@ module bb_lane_tb #(
             path_t child = list[parent];
             int symbol = bb_pam_value(order[rank], bits);
             longint error = longint'(b) - longint'(r) * symbol;
-            longint q = (error < 0) ? -error : error;
+            longint q = ((error < 0) ? -error : error) >> 2;
             int dc;
             if (q > 65535) q = 65535;
             dc = int'((q * q) >> 12);
@@ -723,6 +726,7 @@ module bb_lane_tb #(
     vec.settings = settings;
     vec.n_streams = 3'(n_streams);
     vec.g = channel.g;
+    vec.g_exp = channel.g_exp;
     vec.read_en = 1'b1;
     return rotate(vec, sorted_qr(channel.qr_req(1'b0, vec.meta.subcarrier)));
   endfunction
@@ -769,7 +773,7 @@ module bb_lane_tb #(
   // cases
   task automatic random_sweep();
     bb_rng rng = new(bb_seed("lane_sweep", run_seed));
-    for (int mod = 0; mod < 5; mod++) begin
+    for (int mod = 0; mod <= int'(BB_MOD_MAX); mod++) begin
       for (int n_streams = 1; n_streams <= 4; n_streams++) begin
         for (int mode = 0; mode < 8; mode++) begin
           logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods = '0;
@@ -817,15 +821,15 @@ module bb_lane_tb #(
   task automatic exact_ties();
     logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods = {4{BB_QAM16}};
     int rotation = 0;
-    logic [BB_STREAMS-1:0][BB_R_W-1:0] r_diag = {16'd256, 16'd256, 16'd256, 16'd256};
+    logic [BB_STREAMS-1:0][BB_R_W-1:0] r_diag = {BB_STREAMS{BB_R_W'(R_ONE)}};
     logic [BB_OFFDIAG-1:0][2*BB_R_W-1:0] r_off = '0;
     logic [BB_ROWS-1:0][BB_RES_W-1:0] ytil;
     bb_meta_t meta = '0;
     for (int rho = 0; rho < BB_ROWS; rho++) begin
       case (rho % 3)
-        0: ytil[rho] = 18'sd512;
-        1: ytil[rho] = 18'sd0;
-        default: ytil[rho] = -18'sd512;
+        0: ytil[rho] = BB_RES_W'(2 * R_ONE);
+        1: ytil[rho] = '0;
+        default: ytil[rho] = BB_RES_W'(-2 * R_ONE);
       endcase
     end
     for (int linf = 0; linf < 2; linf++) begin
@@ -847,7 +851,7 @@ module bb_lane_tb #(
         end
       end
       // the same ties with off-diagonal terms
-      r_off = {6{16'sd128, 16'sd256}};
+      r_off = {BB_OFFDIAG{BB_R_W'(R_ONE / 2), BB_R_W'(R_ONE)}};
       send_req($sformatf("tie_16qam_off_%s", linf ? "linf" : "l2"), direct_req(
                4, mods, rotation, r_diag, r_off, ytil, make_settings(linf, 0), '0, meta));
       r_off = '0;
@@ -867,15 +871,15 @@ module bb_lane_tb #(
       int n_streams = (v % 4) + 1;
       for (int k = 0; k < BB_STREAMS; k++) begin
         mods[k]   = bb_random_mod(rng);
-        r_diag[k] = BB_R_W'(rng.range(64, 2000));
+        r_diag[k] = BB_R_W'(rng.range(R_ONE / 4, 8 * R_ONE));
       end
       r_diag[rng.below(n_streams)] = '0;
       if (v >= 8) r_diag = '0;
       for (int i = 0; i < BB_OFFDIAG; i++) begin
-        r_off[i][15:0]  = 16'(rng.range(-800, 800));
-        r_off[i][31:16] = 16'(rng.range(-800, 800));
+        r_off[i][BB_R_W-1:0]        = BB_R_W'(rng.range(-3 * R_ONE, 3 * R_ONE));
+        r_off[i][2*BB_R_W-1:BB_R_W] = BB_R_W'(rng.range(-3 * R_ONE, 3 * R_ONE));
       end
-      for (int rho = 0; rho < BB_ROWS; rho++) ytil[rho] = BB_RES_W'(rng.range(-20000, 20000));
+      for (int rho = 0; rho < BB_ROWS; rho++) ytil[rho] = BB_RES_W'(rng.range(-80 * R_ONE, 80 * R_ONE));
       prior = rng.chance(50) ? {BB_SLOTS{8'sd60}} : '0;
       meta  = random_meta(rng);
       send_req(
@@ -902,12 +906,14 @@ module bb_lane_tb #(
       vec.settings = make_settings(v[0], 0);
       vec.n_streams = 3'(n_streams);
       vec.g = channel.g;
+      vec.g_exp = channel.g_exp;
+    vec.g_exp = channel.g_exp;
       vec.read_en = 1'b1;
       send_req("zero_column_qr", rotate(vec, sorted_qr(channel.qr_req(1'b1, 12'd7))));
     end
   endtask
 
-  // y~ at the 18-bit limits, large R, saturating residuals and metrics
+  // y~ at the residual limits, large R, saturating residuals and metrics
   task automatic full_scale();
     bb_rng rng = new(bb_seed("lane_full_scale", run_seed));
     int rotation = 1;
@@ -922,21 +928,22 @@ module bb_lane_tb #(
       logic [BB_ROWS-1:0][BB_RES_W-1:0] ytil;
       int n_streams = (v < 8) ? 4 : rng.range(1, 4);
       for (int k = 0; k < BB_STREAMS; k++) begin
-        mods[k] = (v < 5) ? BB_MOD_W'(v) : bb_random_mod(rng);
+        mods[k] = (v <= int'(BB_MOD_MAX)) ? BB_MOD_W'(v) : bb_random_mod(rng);
         case (rng.below(
             3
         ))
-          0: r_diag[k] = 16'sd32767;
-          1: r_diag[k] = 16'd1;
-          default: r_diag[k] = BB_R_W'(rng.range(1, 32767));
+          0: r_diag[k] = BB_R_W'(R_MAX);
+          1: r_diag[k] = BB_R_W'(1);
+          default: r_diag[k] = BB_R_W'(rng.range(1, R_MAX));
         endcase
       end
       for (int i = 0; i < BB_OFFDIAG; i++) begin
-        logic [15:0] re = rng.chance(50) ? 16'sh7FFF : 16'sh8000;
-        logic [15:0] im = rng.chance(50) ? 16'sh7FFF : 16'sh8000;
+        logic [BB_R_W-1:0] re = rng.chance(50) ? BB_R_W'(R_MAX) : BB_R_W'(-R_MAX - 1);
+        logic [BB_R_W-1:0] im = rng.chance(50) ? BB_R_W'(R_MAX) : BB_R_W'(-R_MAX - 1);
         r_off[i] = {im, re};
       end
-      for (int rho = 0; rho < BB_ROWS; rho++) ytil[rho] = rng.chance(50) ? 18'sh1FFFF : 18'sh20000;
+      for (int rho = 0; rho < BB_ROWS; rho++)
+        ytil[rho] = rng.chance(50) ? BB_RES_W'(RES_MAX) : BB_RES_W'(-RES_MAX - 1);
       shift = rng.range(0, 15);
       scale = rng.range(0, 7);
       prior = rng.chance(50) ? {BB_SLOTS{8'sh81}} : '0;
@@ -957,23 +964,26 @@ module bb_lane_tb #(
     end
   endtask
 
-  // A strong prior for s = -31 on both axes while y~ sits at s = +29, so
-  // -31 would win but is not among the 16 nearest points.
-  task automatic contrary_prior_1024();
-    logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods = {4{BB_QAM1024}};
+  // A strong prior for the lowest point on both axes while y~ sits two
+  // points below the highest (s = +29 at 1024-QAM, +61 at 4096-QAM), so the
+  // lowest point would win but is not among the nearest points of the window.
+  task automatic contrary_prior(logic [BB_MOD_W-1:0] mod);
+    int r = R_ONE / 4;
+    int bits = bb_axis_bits(mod);
+    int top = (1 << bits) - 1;
+    int nearest_low = (1 << bits) - BB_CFG_PRODUCT.window;
+    logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods = {BB_STREAMS{mod}};
     int rotation = 0;
-    logic [BB_STREAMS-1:0][BB_R_W-1:0] r_diag = {4{16'd64}};
+    logic [BB_STREAMS-1:0][BB_R_W-1:0] r_diag = {BB_STREAMS{BB_R_W'(r)}};
     logic [BB_OFFDIAG-1:0][2*BB_R_W-1:0] r_off = '0;
     logic [BB_ROWS-1:0][BB_RES_W-1:0] ytil;
-    logic [BB_LLR_BITS-1:0] prior = '0;
-    for (int rho = 0; rho < BB_ROWS; rho++) ytil[rho] = BB_RES_W'(29 * 64);
-    for (int u = 0; u < BB_STREAMS; u++)
-      for (int b = 0; b < 10; b++) prior[8*(BB_SLOTS_PER_STREAM*u+b)+:8] = 8'sd127;
+    logic [BB_LLR_BITS-1:0] prior = {BB_SLOTS{8'sd127}};
+    for (int rho = 0; rho < BB_ROWS; rho++) ytil[rho] = BB_RES_W'((top - 2) * r);
     for (int n_streams = 1; n_streams <= 2; n_streams++) begin
       for (int mode = 0; mode < 4; mode++) begin
         lane_item item = predict(
             $sformatf(
-                "contrary_prior_1024_s%0d", n_streams
+                "contrary_prior_m%0d_s%0d", mod, n_streams
             ),
             direct_req(
                 n_streams,
@@ -988,15 +998,16 @@ module bb_lane_tb #(
                 prior,
                 '0)
         );
-        // the all -31 path: e = 60 r on every row, no a-priori cost
-        int row_cost = (60 * 64) * (60 * 64) >> 12;
+        // the path of lowest points: e = (2 top - 2) r on every row, no a-priori cost
+        longint q = longint'((2 * top - 2) * r) >> 2;
+        int row_cost = int'((q * q) >> 12);
         int outside_key = mode[0] ? row_cost : 2 * n_streams * row_cost;
         for (int t = LEVELS - 2 * n_streams + 1; t <= LEVELS; t++) begin
           for (int n = 0; n < item.n_valid[t-1]; n++) begin
-            if (item.recs[t-1][n].symbol < 16)
+            if (int'(item.recs[t-1][n].symbol) < nearest_low)
               model_fail(
                   item, $sformatf(
-                  "stage %0d keeps point %0d outside the 16 nearest", t, item.recs[t-1][n].symbol));
+                  "stage %0d keeps point %0d outside the nearest", t, item.recs[t-1][n].symbol));
           end
         end
         if (metric_key(item.metrics[LEVELS-1], 0) <= outside_key)
@@ -1044,7 +1055,8 @@ module bb_lane_tb #(
     repeat (4) @(negedge clk);
 
     exact_ties();
-    contrary_prior_1024();
+    contrary_prior(BB_QAM1024);
+    contrary_prior(BB_QAM4096);
     zero_diagonal();
     full_scale();
     flagged_vectors();

@@ -70,7 +70,7 @@ package bb_stim_pkg;
   endfunction
 
   function automatic logic [BB_MOD_W-1:0] bb_random_mod(bb_rng rng);
-    return BB_MOD_W'(rng.below(5));
+    return BB_MOD_W'(rng.below(int'(BB_MOD_MAX) + 1));
   endfunction
 
   // odd PAM value for a point index
@@ -90,9 +90,11 @@ package bb_stim_pkg;
     real h_im[BB_ANTENNAS][BB_STREAMS];
     real sigma;
     logic [BB_G_W-1:0] g;
+    logic [BB_G_EXP_W-1:0] g_exp;
 
     // Complex Gaussian entries with the receive amplitude near a quarter of
     // full scale, and g = 1/sigma for an SNR chosen per the densest stream.
+    // The exponent is the smallest that keeps the mantissa in 16 bits.
     function void randomize_channel(bb_rng rng, int streams,
                                     logic [BB_STREAMS-1:0][BB_MOD_W-1:0] stream_mods, real snr_db);
       real h_rms;
@@ -110,7 +112,12 @@ package bb_stim_pkg;
       snr = 10.0 ** (snr_db / 10.0);
       sigma = 0.25 / $sqrt(2.0 * snr);
       g_real = 256.0 / sigma;
-      g = (g_real > 65535.0) ? 16'hFFFF : BB_G_W'(longint'(g_real));
+      g_exp = '0;
+      while (g_real >= 65535.5 && g_exp != '1) begin
+        g_real = g_real / 2.0;
+        g_exp++;
+      end
+      g = (g_real >= 65535.5) ? '1 : BB_G_W'(longint'(g_real));
       if (g == 0) g = 1;
     endfunction
 
@@ -126,6 +133,7 @@ package bb_stim_pkg;
       req.n_streams = 3'(n_streams);
       req.mods = mods;
       req.g = g;
+      req.g_exp = g_exp;
       req.bank = bank;
       req.addr = addr;
       return req;
