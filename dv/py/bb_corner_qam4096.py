@@ -1,0 +1,304 @@
+#!/usr/bin/env python3
+"""4096-QAM corner-case packets for the top-level tests, written to dv/tests/cases/."""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+import bb_model_lib
+from bb_corner_cases import (FULL_NEGATIVE, FULL_POSITIVE, G_MAX, Packet, channel_parts,
+                             format_entries, full_scale, rayleigh_columns, settings_word)
+from bb_gen import NORM, bits_per_axis
+
+SEEDS = {
+    "qam4096_saturation": 4111,
+    "qam4096_ties": 4133,
+}
+
+QAM4096 = 5
+SLOTS = 48
+T_MAX = (1 << 15) - 1
+YT_MAX = (1 << 21) - 1
+
+# Mantissa and exponent pairs whose rounding is exact, so y~ equals t
+G_EXACT = [(0x1000, 0), (0x0200, 3)]
+
+
+class ScaledPacket(Packet):
+    """A packet whose noise scale has an exponent."""
+
+    def __init__(self, name, n_s, mods, g, g_exp, settings, n_sym):
+        super().__init__(name, n_s, mods, g, settings, n_sym)
+        self.g_exp = g_exp
+
+    def row(self, sc):
+        return bb_model_lib.qr(channel_parts(self.channels[sc]), self.n_s, self.mods[:self.n_s],
+                               self.g, self.g_exp)
+
+    def received(self, rng, sc, points=None):
+        """y = H x + noise at the packet's scale, x random unless given."""
+        if points is None:
+            points = []
+            for mod in self.mods[:self.n_s]:
+                top = (1 << bits_per_axis(mod)) - 1
+                points.append(complex(2 * rng.integers(0, top + 1) - top,
+                                      2 * rng.integers(0, top + 1) - top))
+        x = np.array([p * NORM[mod] / 65536.0 for p, mod in zip(points, self.mods)])
+        y = (self.channels[sc] / 32768.0).T @ x
+        sigma = 256.0 / (self.g * 2 ** self.g_exp)
+        y = y + sigma * (rng.standard_normal(4) + 1j * rng.standard_normal(4)) / np.sqrt(2)
+        return np.clip(np.round(y.real * 32768.0), -32768, 32767) + 1j * np.clip(
+            np.round(y.imag * 32768.0), -32768, 32767)
+
+    def write(self, out):
+        out.write(f"packet {self.name} {len(self.channels)} {self.n_sym} {self.n_s} "
+                  + " ".join(str(m) for m in self.mods)
+                  + f" {self.g} {self.g_exp} {self.settings:05x}\n")
+        for sc, columns in enumerate(self.channels):
+            out.write(f"# sc {sc}: {self.notes[sc]}\n")
+            for col in range(self.n_s):
+                out.write(f"h {sc} {col} {format_entries(columns[col])}\n")
+        for sym in range(self.n_sym):
+            for sc in range(len(self.channels)):
+                out.write(f"y {sym} {sc} {format_entries(self.vectors[(sym, sc)])}\n")
+                if (sym, sc) in self.priors:
+                    out.write(f"a {sym} {sc} " + " ".join(str(v) for v in self.priors[(sym, sc)])
+                              + "\n")
+        out.write("end\n")
+
+
+# ---------------------------------------------------------------------------
+# full-scale saturated inputs
+
+def saturation_packet(rng, name, n_s, mods, g_exp, settings):
+    packet = ScaledPacket(name, n_s, mods, G_MAX, g_exp, settings, 2)
+    hadamard = np.array([[1, 1, 1, 1], [1, -1, 1, -1], [1, 1, -1, -1], [1, -1, -1, 1]])
+    high = FULL_POSITIVE + 1j * FULL_POSITIVE
+    low = FULL_NEGATIVE + 1j * FULL_NEGATIVE
+    kinds = [
+        ("random full-scale channel and vector", full_scale(rng, (n_s, 4)), "full"),
+        ("every channel and vector part +32767", np.full((n_s, 4), high), "high"),
+        ("every channel and vector part -32768", np.full((n_s, 4), low), "low"),
+        ("re +32767 and im -32768 everywhere",
+         np.full((n_s, 4), FULL_POSITIVE + 1j * FULL_NEGATIVE), "mixed"),
+        ("orthogonal full-scale columns, random full-scale vector",
+         np.where(hadamard[:n_s] > 0, high, low), "full"),
+        ("full-scale channel, zero vector", full_scale(rng, (n_s, 4)), "zero"),
+        ("Rayleigh channel, random full-scale vector", rayleigh_columns(rng, n_s), "full"),
+        ("Rayleigh channel, vector of the outer corner points", rayleigh_columns(rng, n_s),
+         "corner"),
+    ]
+    for note, columns, vector in kinds:
+        packet.add_channel(columns, note)
+    before = bb_model_lib.cordic_overflows()
+    for sc in range(len(packet.channels)):
+        packet.row(sc)
+    assert bb_model_lib.cordic_overflows() == before, f"{name}: CORDIC left the 28-bit range"
+
+    for sym in range(packet.n_sym):
+        for sc, (_, _, vector) in enumerate(kinds):
+            if vector == "full":
+                y = full_scale(rng, (4,))
+            elif vector == "high":
+                y = np.full(4, high)
+            elif vector == "low":
+                y = np.full(4, low)
+            elif vector == "mixed":
+                y = np.full(4, FULL_POSITIVE + 1j * FULL_NEGATIVE)
+            elif vector == "zero":
+                y = np.zeros(4, dtype=complex)
+            else:
+                corner = [((1 << bits_per_axis(m)) - 1) * (1 + 1j) * (-1) ** sym
+                          for m in packet.mods[:n_s]]
+                y = packet.received(rng, sc, points=corner)
+            packet.vectors[(sym, sc)] = y
+    return packet
+
+
+def full_scale_priors(rng, packet):
+    """A-priori LLRs at +127 and -128 in all 48 slots, unused ones included."""
+    patterns = ["random", "all -128", "all +127", "alternating"]
+    for sym in range(packet.n_sym):
+        for sc in range(len(packet.channels)):
+            pattern = patterns[(sc + sym) % len(patterns)]
+            if pattern == "random":
+                values = np.where(rng.integers(0, 2, SLOTS) == 1, 127, -128)
+            elif pattern == "all -128":
+                values = np.full(SLOTS, -128)
+            elif pattern == "all +127":
+                values = np.full(SLOTS, 127)
+            else:
+                values = np.where(np.arange(SLOTS) % 2 == 0, 127, -128)
+            packet.priors[(sym, sc)] = [int(v) for v in values]
+
+
+def saturation(rng):
+    packets = [
+        saturation_packet(rng, "sat_4096_4x4_e7", 4, [5, 5, 5, 5], 7, settings_word()),
+        saturation_packet(rng, "sat_4096_4x4_e0", 4, [5, 5, 5, 5], 0, settings_word(linf=True)),
+        saturation_packet(rng, "sat_4096_4x1_e7", 1, [5], 7, settings_word(shift=0)),
+        saturation_packet(rng, "sat_mixed_4x4_e4", 4, [5, 0, 3, 5], 4, settings_word()),
+        saturation_packet(rng, "sat_mixed_4x2_e7", 2, [0, 5], 7,
+                          settings_word(extrinsic=True, shift=4)),
+        saturation_packet(rng, "sat_prior_4096_4x4_e7", 4, [5, 5, 5, 5], 7,
+                          settings_word(scale=7)),
+        saturation_packet(rng, "sat_prior_mixed_4x3_e2", 3, [1, 5, 0], 2,
+                          settings_word(extrinsic=True, scale=7)),
+    ]
+    for packet in packets[-2:]:
+        full_scale_priors(rng, packet)
+    return packets
+
+
+# ---------------------------------------------------------------------------
+# exact distance ties
+
+def rotate(row, y, g, g_exp):
+    """y~ per row rho = 2k + axis, as the rotation computes it."""
+    ytil = np.zeros(8, dtype=np.int64)
+    for k in range(4):
+        z_re = z_im = 0
+        for i in range(4):
+            q_re, q_im = int(row["qh"][k][i].real), int(row["qh"][k][i].imag)
+            y_re, y_im = int(y[i].real), int(y[i].imag)
+            z_re += q_re * y_re - q_im * y_im
+            z_im += q_re * y_im + q_im * y_re
+        for axis, z in enumerate((z_re, z_im)):
+            t = min(T_MAX, max(-T_MAX - 1, (z + (1 << 14)) >> 15))
+            shift = 12 - g_exp
+            ytil[2 * k + axis] = min(YT_MAX, max(-YT_MAX - 1, (t * g + (1 << (shift - 1))) >> shift))
+    return ytil
+
+
+def aligned_channel(rng, n_s, mods, g, g_exp):
+    """Columns on distinct antennas whose R has no off-diagonal part.
+
+    The entries keep r * 63 inside the 16-bit t, which is y~ here, with y
+    inside its 16 bits on one antenna.
+    """
+    for attempt in range(5000):
+        columns = np.zeros((n_s, 4), dtype=complex)
+        antennas = rng.permutation(4)[:n_s]
+        for j in range(n_s):
+            scale = 4000 if mods[j] < 3 else 24000
+            columns[j, antennas[j]] = rng.integers(scale // 2, scale)
+        row = bb_model_lib.qr(channel_parts(columns), n_s, mods, g, g_exp)
+        top = max(int(row["r_diag"][k]) * ((1 << bits_per_axis(row["mods"][k])) - 1)
+                  for k in range(n_s))
+        if np.all(row["r_off"] == 0) and min(row["r_diag"][:n_s]) > 0 and top < T_MAX // 2:
+            return columns, row
+    sys.exit("no channel with a diagonal R")
+
+
+def tie_targets(rng, row, n_s, kind):
+    """y~ per row on the midpoint next to an outer point, at the centre, or on a point."""
+    targets = np.zeros(8, dtype=np.int64)
+    for k in range(n_s):
+        top = (1 << bits_per_axis(row["mods"][k])) - 1
+        r = int(row["r_diag"][k])
+        for axis in range(2):
+            pick = kind if kind != "mixed" else ("outer", "centre", "point")[rng.integers(0, 3)]
+            sign = 1 if rng.integers(0, 2) else -1
+            if pick == "outer":
+                multiple = sign * (top - 1)
+            elif pick == "centre":
+                multiple = 0
+            else:
+                multiple = sign * top
+            targets[2 * k + axis] = r * multiple
+    return targets
+
+
+def solve_vector(row, targets, n_s, g, g_exp):
+    """A vector whose y~ hits the targets exactly, by a local search from the solved y."""
+    y = np.zeros(4, dtype=complex)
+    antenna_of = {k: int(np.argmax(np.abs(row["qh"][k]))) for k in range(n_s)}
+    antennas = [antenna_of[k] for k in range(n_s)]
+    wanted = np.array([complex(targets[2 * k], targets[2 * k + 1]) for k in range(n_s)])
+    start = np.linalg.solve(row["qh"][:n_s][:, antennas], 32768.0 * wanted)
+    y[antennas] = np.round(start.real) + 1j * np.round(start.imag)
+    for sweep in range(60):
+        ytil = rotate(row, y, g, g_exp)
+        wrong = [rho for rho in range(2 * n_s) if ytil[rho] != targets[rho]]
+        if not wrong:
+            if np.abs(y.real).max() > 32767 or np.abs(y.imag).max() > 32767:
+                return None
+            return y
+        for rho in wrong:
+            k, axis = divmod(rho, 2)
+            step = np.sign(targets[rho] - ytil[rho])
+            if axis == 0:
+                y[antenna_of[k]] += step
+            else:
+                y[antenna_of[k]] += 1j * step
+    return None
+
+
+def ties_packet(rng, name, n_s, mods, scale, settings, n_sc=8):
+    g, g_exp = scale
+    packet = ScaledPacket(name, n_s, mods, g, g_exp, settings, 2)
+    kinds = ["outer", "centre", "mixed", "point"]
+    rows = []
+    for sc in range(n_sc):
+        columns, row = aligned_channel(rng, n_s, mods, g, g_exp)
+        kind = kinds[sc % len(kinds)]
+        packet.add_channel(columns, f"diagonal R, vectors on {kind} ties")
+        rows.append((row, kind))
+    for sym in range(packet.n_sym):
+        for sc, (row, kind) in enumerate(rows):
+            for attempt in range(50):
+                targets = tie_targets(rng, row, n_s, kind)
+                y = solve_vector(row, targets, n_s, g, g_exp)
+                if y is not None:
+                    break
+            else:
+                sys.exit(f"{name} sc {sc}: no vector on the targets")
+            packet.vectors[(sym, sc)] = y
+    return packet
+
+
+def ties(rng):
+    packets = []
+    for norm, linf in (("l2", False), ("linf", True)):
+        packets += [
+            ties_packet(rng, f"ties_4096_4x1_{norm}", 1, [5], G_EXACT[0],
+                        settings_word(linf=linf)),
+            ties_packet(rng, f"ties_4096_4x4_{norm}", 4, [5, 5, 5, 5], G_EXACT[1],
+                        settings_word(linf=linf, shift=0)),
+            ties_packet(rng, f"ties_4096_qpsk_4x2_{norm}", 2, [5, 0], G_EXACT[0],
+                        settings_word(linf=linf)),
+            ties_packet(rng, f"ties_4096_mixed_4x3_{norm}", 3, [2, 5, 4], G_EXACT[1],
+                        settings_word(linf=linf, shift=1)),
+        ]
+    return packets
+
+
+CASES = {
+    "qam4096_saturation": saturation,
+    "qam4096_ties": ties,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default=os.path.join(bb_model_lib.ROOT, "dv", "tests", "cases"))
+    parser.add_argument("names", nargs="*", default=list(CASES))
+    args = parser.parse_args()
+    for name in args.names:
+        rng = np.random.default_rng(SEEDS[name])
+        packets = CASES[name](rng)
+        path = os.path.join(args.out, f"corner_{name}.txt")
+        with open(path, "w") as out:
+            out.write(f"# {name} packets from dv/py/bb_corner_qam4096.py, seed {name} "
+                      f"({SEEDS[name]})\n")
+            out.write("# packet name n_sc n_sym n_s mod0..mod3 g g_exp settings, then h sc\n"
+                      "# column and y symbol sc with re im per antenna, a symbol sc with 48\n"
+                      "# a-priori LLRs\n")
+            for packet in packets:
+                packet.write(out)
+        print(f"{path}: " + ", ".join(f"{p.name} ({len(p.channels)} sc)" for p in packets))
+
+
+if __name__ == "__main__":
+    main()
