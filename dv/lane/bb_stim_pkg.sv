@@ -117,8 +117,10 @@ package bb_stim_pkg;
         g_real = g_real / 2.0;
         g_exp++;
       end
-      g = (g_real >= 65535.5) ? '1 : BB_G_W'(longint'(g_real));
-      if (g == 0) g = 1;
+      if (g_real >= 65535.5 || g_real < 0.5) begin
+        $fatal(1, "noise scale %f outside what the descriptor holds", 1.0 / sigma);
+      end
+      g = BB_G_W'(longint'(g_real));
     endfunction
 
     function bb_qr_req_t qr_req(logic bank, logic [BB_SC_W-1:0] addr);
