@@ -55,11 +55,13 @@ module bb_llr_unit
   if (BB_LLR_LAT != 8) begin : g_bad_latency
     $error("bb_llr_unit: the pipeline is laid out for eight stages");
   end
-  if (2 * BB_PAM_IDX_W > SLOTS || BB_SLOTS != BB_STREAMS * SLOTS) begin : g_bad_slots
+  if (BB_PAM_IDX_W != BB_BITS_AXIS || 2 * BB_BITS_AXIS > SLOTS || BB_SLOTS != BB_STREAMS * SLOTS)
+  begin : g_bad_slots
     $error("bb_llr_unit: slot layout does not hold the labels");
   end
 
   typedef logic [BB_PAM_IDX_W-1:0] pam_t;
+  typedef logic [BB_BITS_AXIS-1:0] width_t;  // one-hot, bit m-1 for m bits per axis
   typedef logic [MAG_W-1:0] mag_t;
   typedef logic signed [BB_LLR_W-1:0] llr_t;
 
@@ -74,17 +76,15 @@ module bb_llr_unit
 
   // label bit b of a stream, from the Gray codes of its two axes; the loop
   // keeps every bit select constant
-  function automatic logic label_bit(input pam_t gray_i, input pam_t gray_q,
-                                     input logic [2:0] bits_axis, input int unsigned b);
+  function automatic logic label_bit(input pam_t gray_i, input pam_t gray_q, input width_t width,
+                                     input int unsigned b);
     logic value;
     value = 1'b0;
-    for (int m = 1; m <= BB_PAM_IDX_W; m++) begin
-      if (int'(bits_axis) == m) begin
-        if (b < m) begin
-          value = gray_i[m-1-b];
-        end else if (b < 2 * m) begin
-          value = gray_q[2*m-1-b];
-        end
+    for (int m = 1; m <= BB_BITS_AXIS; m++) begin
+      if (b < m) begin
+        value = value | (width[m-1] & gray_i[m-1-b]);
+      end else if (b < 2 * m) begin
+        value = value | (width[m-1] & gray_q[2*m-1-b]);
       end
     end
     return value;
@@ -181,6 +181,21 @@ module bb_llr_unit
     end
   end
 
+  // Bits per axis of each sorted stream, one-hot and a stage early. The label
+  // selects of all 48 bits hang on these, and decoding the modulation in the
+  // search stage itself was its longest path.
+  width_t [BB_STREAMS-1:0] width_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[PATH_STAGE-1]) begin
+      for (int k = 0; k < BB_STREAMS; k++) begin
+        for (int m = 1; m <= BB_BITS_AXIS; m++) begin
+          width_q[k][m-1] <= int'(bb_bits_per_axis(ctx_q[PATH_STAGE-1].mods[k])) == m;
+        end
+      end
+    end
+  end
+
   // counter-hypotheses, in sorted stream order
   logic [BB_STREAMS-1:0][SLOTS-1:0]        best_d;
   logic [BB_STREAMS-1:0][SLOTS-1:0]        found_d;
@@ -191,10 +206,8 @@ module bb_llr_unit
 
   always_comb begin
     for (int k = 0; k < BB_STREAMS; k++) begin
-      logic [  2:0] bits_axis;
       pam_t [K-1:0] gray_i;
       pam_t [K-1:0] gray_q;
-      bits_axis = bb_bits_per_axis(ctx_q[PATH_STAGE].mods[k]);
       for (int i = 0; i < K; i++) begin
         gray_i[i] = path[i][2*k] ^ (path[i][2*k] >> 1);
         gray_q[i] = path[i][2*k+1] ^ (path[i][2*k+1] >> 1);
@@ -204,7 +217,7 @@ module bb_llr_unit
         logic [K-1:0] differ;
         logic         earlier;
         for (int i = 0; i < K; i++) begin
-          bit_value[i] = label_bit(gray_i[i], gray_q[i], bits_axis, b);
+          bit_value[i] = label_bit(gray_i[i], gray_q[i], width_q[k], b);
         end
         differ  = entry_valid_q[PATH_STAGE] & (bit_value ^ {K{bit_value[0]}});
         earlier = 1'b0;
