@@ -879,7 +879,9 @@ module bb_lane_tb #(
         r_off[i][BB_R_W-1:0]        = BB_R_W'(rng.range(-3 * R_ONE, 3 * R_ONE));
         r_off[i][2*BB_R_W-1:BB_R_W] = BB_R_W'(rng.range(-3 * R_ONE, 3 * R_ONE));
       end
-      for (int rho = 0; rho < BB_ROWS; rho++) ytil[rho] = BB_RES_W'(rng.range(-80 * R_ONE, 80 * R_ONE));
+      for (int rho = 0; rho < BB_ROWS; rho++) begin
+        ytil[rho] = BB_RES_W'(rng.range(-80 * R_ONE, 80 * R_ONE));
+      end
       prior = rng.chance(50) ? {BB_SLOTS{8'sd60}} : '0;
       meta  = random_meta(rng);
       send_req(
@@ -907,7 +909,6 @@ module bb_lane_tb #(
       vec.n_streams = 3'(n_streams);
       vec.g = channel.g;
       vec.g_exp = channel.g_exp;
-    vec.g_exp = channel.g_exp;
       vec.read_en = 1'b1;
       send_req("zero_column_qr", rotate(vec, sorted_qr(channel.qr_req(1'b1, 12'd7))));
     end
@@ -942,8 +943,9 @@ module bb_lane_tb #(
         logic [BB_R_W-1:0] im = rng.chance(50) ? BB_R_W'(R_MAX) : BB_R_W'(-R_MAX - 1);
         r_off[i] = {im, re};
       end
-      for (int rho = 0; rho < BB_ROWS; rho++)
+      for (int rho = 0; rho < BB_ROWS; rho++) begin
         ytil[rho] = rng.chance(50) ? BB_RES_W'(RES_MAX) : BB_RES_W'(-RES_MAX - 1);
+      end
       shift = rng.range(0, 15);
       scale = rng.range(0, 7);
       prior = rng.chance(50) ? {BB_SLOTS{8'sh81}} : '0;
