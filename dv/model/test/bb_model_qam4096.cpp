@@ -152,21 +152,25 @@ void scaling_exponent() {
     unsigned g, e, mod;
     int64_t a;  // by hand
   };
-  // 4096-QAM, g = 0x1234: gc = (4660 * 1254 + 2^15) >> 16 = 89
-  //   h = 20000, e = 0: (1780000 + 2^12) >> 13 = 217
-  //   h = 20000, e = 5: (1780000 + 2^7) >> 8 = 6953
-  //   h = 20000, e = 7: (1780000 + 2^5) >> 6 = 27813
-  //   h = -20000, e = 7: (-1780000 + 2^5) >> 6 = -27812 (exact, no floor step)
-  //   h = -20001, e = 7: (-1780089 + 2^5) >> 6 = floor(-27813.39) = -27814
-  // QPSK at full scale, g = 0xFFFF: gc = 46340
+  // 4096-QAM keeps five more fraction bits in gc, so gc = (g * 1254 + 2^10) >> 11
+  // and a = round(h * gc, 18 - e). With g = 0x1234, gc = 5844664 >> 11 = 2853:
+  //   h = 20000, e = 0: 57060000 / 2^18 = 217.67 -> 218
+  //   h = 20000, e = 5: 57060000 / 2^13 = 6965.33 -> 6965
+  //   h = 20000, e = 7: 57060000 / 2^11 = 27861.33 -> 27861
+  //   h = -20000, e = 7: -27861.33 -> floor(-27860.83) = -27861
+  //   h = -20001, e = 7: -57062853 / 2^11 = -27862.72 -> floor(-27862.22) = -27863
+  // With g = 0xFFFF, gc = 40127 still fits 16 bits, and h = 32767 gives
+  // 1314841409 / 2^18 = 5015.7 -> 5016 at e = 0, 642012.4, saturating, at e = 7.
+  // QPSK at full scale, g = 0xFFFF: gc = (65535 * 46341 + 2^15) >> 16 = 46340
   //   h = 32767, e = 7: 1518422780 >> 6 = 23725355, saturates at 2^19 - 1
   //   h = -32768, e = 7: -1518469120 >> 6, saturates at -2^19
   //   h = 32767, e = 0: (1518422780 + 2^12) >> 13 = 185354
   // 1024-QAM, g = 100, e = 3: gc = (251000 + 2^15) >> 16 = 4, h = 1001: (4004 + 2^9) >> 10 = 4
   const Case cases[] = {
-      {20000, 0x1234, 0, 5, 217},        {20000, 0x1234, 5, 5, 6953},     {20000, 0x1234, 7, 5, 27813},
-      {-20000, 0x1234, 7, 5, -27812},    {-20001, 0x1234, 7, 5, -27814},  {32767, 0xFFFF, 7, 0, 524287},
-      {-32768, 0xFFFF, 7, 0, -524288},   {32767, 0xFFFF, 0, 0, 185354},   {1001, 100, 3, 4, 4},
+      {20000, 0x1234, 0, 5, 218},        {20000, 0x1234, 5, 5, 6965},     {20000, 0x1234, 7, 5, 27861},
+      {-20000, 0x1234, 7, 5, -27861},    {-20001, 0x1234, 7, 5, -27863},  {32767, 0xFFFF, 0, 5, 5016},
+      {32767, 0xFFFF, 7, 5, 524287},     {32767, 0xFFFF, 7, 0, 524287},   {-32768, 0xFFFF, 7, 0, -524288},
+      {32767, 0xFFFF, 0, 0, 185354},     {1001, 100, 3, 4, 4},
   };
   for (const Case& c : cases) {
     std::string name = "scaling h " + std::to_string(c.h) + " e " + std::to_string(c.e);
@@ -242,6 +246,31 @@ void rotation_exponent() {
   req = bb::rotate(vec, row);
   check_eq(req.ytil[0], (int64_t{1} << 21) - 1, "rotation y~ saturates high");
   check_eq(req.ytil[1], -(int64_t{1} << 21), "rotation y~ saturates low");
+}
+
+// A-priori slots of a 4096-QAM stream reach its two rows: sorted stream 1 is
+// user column 3, so its I bits come from slots 36..41 and its Q bits from 42..47.
+void level_priors() {
+  bb::ChanRow row;
+  row.perm[0] = 2;
+  row.perm[1] = 3;
+  row.mods[0] = 1;
+  row.mods[1] = 5;
+  bb::Vec vec;
+  vec.read_en = true;
+  vec.n_streams = 4;
+  for (int s = 0; s < bb::kSlots; ++s) vec.prior[s] = static_cast<int8_t>(100 - s);
+  bb::LaneReq req = bb::rotate(vec, row);
+  for (int i = 0; i < 6; ++i) {
+    check_eq(req.level_prior[2][i], 100 - (36 + i), "level prior 4096 I");
+    check_eq(req.level_prior[3][i], 100 - (42 + i), "level prior 4096 Q");
+  }
+  // 16-QAM at user column 2: slots 24, 25 and 26, 27
+  check_eq(req.level_prior[0][0], 100 - 24, "level prior 16-QAM I");
+  check_eq(req.level_prior[0][1], 100 - 25, "level prior 16-QAM I second");
+  check_eq(req.level_prior[1][0], 100 - 26, "level prior 16-QAM Q");
+  for (int i = 2; i < 6; ++i) check_eq(req.level_prior[0][i], 0, "level prior 16-QAM above m");
+  for (int s = 0; s < bb::kSlots; ++s) check_eq(req.prior[s], 100 - s, "level prior slots pass through");
 }
 
 // The CORDIC stays inside its words for any 20-bit column, full scale included.
@@ -644,6 +673,7 @@ int main() {
   gray_labels();
   scaling_exponent();
   rotation_exponent();
+  level_priors();
   cordic_full_scale();
   apriori_window();
   search_against_rules();
