@@ -8,71 +8,26 @@ import numpy as np
 
 import bb_model_lib
 from bb_corner_cases import (FULL_NEGATIVE, FULL_POSITIVE, G_MAX, Packet, channel_parts,
-                             format_entries, full_scale, rayleigh_columns, settings_word)
-from bb_gen import NORM, bits_per_axis
+                             full_scale, full_scale_priors, rayleigh_columns, rotate,
+                             settings_word)
+from bb_gen import bits_per_axis
 
 SEEDS = {
     "qam4096_saturation": 4111,
     "qam4096_ties": 4133,
 }
 
-QAM4096 = 5
-SLOTS = 48
 T_MAX = (1 << 15) - 1
-YT_MAX = (1 << 21) - 1
 
 # Mantissa and exponent pairs whose rounding is exact, so y~ equals t
 G_EXACT = [(0x1000, 0), (0x0200, 3)]
-
-
-class ScaledPacket(Packet):
-    """A packet whose noise scale has an exponent."""
-
-    def __init__(self, name, n_s, mods, g, g_exp, settings, n_sym):
-        super().__init__(name, n_s, mods, g, settings, n_sym)
-        self.g_exp = g_exp
-
-    def row(self, sc):
-        return bb_model_lib.qr(channel_parts(self.channels[sc]), self.n_s, self.mods[:self.n_s],
-                               self.g, self.g_exp)
-
-    def received(self, rng, sc, points=None):
-        """y = H x + noise at the packet's scale, x random unless given."""
-        if points is None:
-            points = []
-            for mod in self.mods[:self.n_s]:
-                top = (1 << bits_per_axis(mod)) - 1
-                points.append(complex(2 * rng.integers(0, top + 1) - top,
-                                      2 * rng.integers(0, top + 1) - top))
-        x = np.array([p * NORM[mod] / 65536.0 for p, mod in zip(points, self.mods)])
-        y = (self.channels[sc] / 32768.0).T @ x
-        sigma = 256.0 / (self.g * 2 ** self.g_exp)
-        y = y + sigma * (rng.standard_normal(4) + 1j * rng.standard_normal(4)) / np.sqrt(2)
-        return np.clip(np.round(y.real * 32768.0), -32768, 32767) + 1j * np.clip(
-            np.round(y.imag * 32768.0), -32768, 32767)
-
-    def write(self, out):
-        out.write(f"packet {self.name} {len(self.channels)} {self.n_sym} {self.n_s} "
-                  + " ".join(str(m) for m in self.mods)
-                  + f" {self.g} {self.g_exp} {self.settings:05x}\n")
-        for sc, columns in enumerate(self.channels):
-            out.write(f"# sc {sc}: {self.notes[sc]}\n")
-            for col in range(self.n_s):
-                out.write(f"h {sc} {col} {format_entries(columns[col])}\n")
-        for sym in range(self.n_sym):
-            for sc in range(len(self.channels)):
-                out.write(f"y {sym} {sc} {format_entries(self.vectors[(sym, sc)])}\n")
-                if (sym, sc) in self.priors:
-                    out.write(f"a {sym} {sc} " + " ".join(str(v) for v in self.priors[(sym, sc)])
-                              + "\n")
-        out.write("end\n")
 
 
 # ---------------------------------------------------------------------------
 # full-scale saturated inputs
 
 def saturation_packet(rng, name, n_s, mods, g_exp, settings):
-    packet = ScaledPacket(name, n_s, mods, G_MAX, g_exp, settings, 2)
+    packet = Packet(name, n_s, mods, (G_MAX[0], g_exp), settings, 2)
     hadamard = np.array([[1, 1, 1, 1], [1, -1, 1, -1], [1, 1, -1, -1], [1, -1, -1, 1]])
     high = FULL_POSITIVE + 1j * FULL_POSITIVE
     low = FULL_NEGATIVE + 1j * FULL_NEGATIVE
@@ -116,23 +71,6 @@ def saturation_packet(rng, name, n_s, mods, g_exp, settings):
     return packet
 
 
-def full_scale_priors(rng, packet):
-    """A-priori LLRs at +127 and -128 in all 48 slots, unused ones included."""
-    patterns = ["random", "all -128", "all +127", "alternating"]
-    for sym in range(packet.n_sym):
-        for sc in range(len(packet.channels)):
-            pattern = patterns[(sc + sym) % len(patterns)]
-            if pattern == "random":
-                values = np.where(rng.integers(0, 2, SLOTS) == 1, 127, -128)
-            elif pattern == "all -128":
-                values = np.full(SLOTS, -128)
-            elif pattern == "all +127":
-                values = np.full(SLOTS, 127)
-            else:
-                values = np.where(np.arange(SLOTS) % 2 == 0, 127, -128)
-            packet.priors[(sym, sc)] = [int(v) for v in values]
-
-
 def saturation(rng):
     packets = [
         saturation_packet(rng, "sat_4096_4x4_e7", 4, [5, 5, 5, 5], 7, settings_word()),
@@ -154,24 +92,7 @@ def saturation(rng):
 # ---------------------------------------------------------------------------
 # exact distance ties
 
-def rotate(row, y, g, g_exp):
-    """y~ per row rho = 2k + axis, as the rotation computes it."""
-    ytil = np.zeros(8, dtype=np.int64)
-    for k in range(4):
-        z_re = z_im = 0
-        for i in range(4):
-            q_re, q_im = int(row["qh"][k][i].real), int(row["qh"][k][i].imag)
-            y_re, y_im = int(y[i].real), int(y[i].imag)
-            z_re += q_re * y_re - q_im * y_im
-            z_im += q_re * y_im + q_im * y_re
-        for axis, z in enumerate((z_re, z_im)):
-            t = min(T_MAX, max(-T_MAX - 1, (z + (1 << 14)) >> 15))
-            shift = 12 - g_exp
-            ytil[2 * k + axis] = min(YT_MAX, max(-YT_MAX - 1, (t * g + (1 << (shift - 1))) >> shift))
-    return ytil
-
-
-def aligned_channel(rng, n_s, mods, g, g_exp):
+def aligned_channel(rng, n_s, mods, g):
     """Columns on distinct antennas whose R has no off-diagonal part.
 
     The entries keep r * 63 inside the 16-bit t, which is y~ here, with y
@@ -183,7 +104,7 @@ def aligned_channel(rng, n_s, mods, g, g_exp):
         for j in range(n_s):
             scale = 4000 if mods[j] < 3 else 24000
             columns[j, antennas[j]] = rng.integers(scale // 2, scale)
-        row = bb_model_lib.qr(channel_parts(columns), n_s, mods, g, g_exp)
+        row = bb_model_lib.qr(channel_parts(columns), n_s, mods, *g)
         top = max(int(row["r_diag"][k]) * ((1 << bits_per_axis(row["mods"][k])) - 1)
                   for k in range(n_s))
         if np.all(row["r_off"] == 0) and min(row["r_diag"][:n_s]) > 0 and top < T_MAX // 2:
@@ -210,7 +131,7 @@ def tie_targets(rng, row, n_s, kind):
     return targets
 
 
-def solve_vector(row, targets, n_s, g, g_exp):
+def solve_vector(row, targets, n_s, g):
     """A vector whose y~ hits the targets exactly, by a local search from the solved y."""
     y = np.zeros(4, dtype=complex)
     antenna_of = {k: int(np.argmax(np.abs(row["qh"][k]))) for k in range(n_s)}
@@ -219,7 +140,7 @@ def solve_vector(row, targets, n_s, g, g_exp):
     start = np.linalg.solve(row["qh"][:n_s][:, antennas], 32768.0 * wanted)
     y[antennas] = np.round(start.real) + 1j * np.round(start.imag)
     for sweep in range(60):
-        ytil = rotate(row, y, g, g_exp)
+        ytil = rotate(row, y, g)
         wrong = [rho for rho in range(2 * n_s) if ytil[rho] != targets[rho]]
         if not wrong:
             if np.abs(y.real).max() > 32767 or np.abs(y.imag).max() > 32767:
@@ -235,13 +156,12 @@ def solve_vector(row, targets, n_s, g, g_exp):
     return None
 
 
-def ties_packet(rng, name, n_s, mods, scale, settings, n_sc=8):
-    g, g_exp = scale
-    packet = ScaledPacket(name, n_s, mods, g, g_exp, settings, 2)
+def ties_packet(rng, name, n_s, mods, g, settings, n_sc=8):
+    packet = Packet(name, n_s, mods, g, settings, 2)
     kinds = ["outer", "centre", "mixed", "point"]
     rows = []
     for sc in range(n_sc):
-        columns, row = aligned_channel(rng, n_s, mods, g, g_exp)
+        columns, row = aligned_channel(rng, n_s, mods, g)
         kind = kinds[sc % len(kinds)]
         packet.add_channel(columns, f"diagonal R, vectors on {kind} ties")
         rows.append((row, kind))
@@ -249,7 +169,7 @@ def ties_packet(rng, name, n_s, mods, scale, settings, n_sc=8):
         for sc, (row, kind) in enumerate(rows):
             for attempt in range(50):
                 targets = tie_targets(rng, row, n_s, kind)
-                y = solve_vector(row, targets, n_s, g, g_exp)
+                y = solve_vector(row, targets, n_s, g)
                 if y is not None:
                     break
             else:
