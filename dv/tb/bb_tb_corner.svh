@@ -556,15 +556,18 @@ task automatic test_ties();
 endtask
 
 // 4x2 packet, then a multi-user 4x4 packet whose channel goes in during the
-// first packet's data and whose data follows it without a gap
+// first packet's data and whose data follows it without a gap, then a 4x4
+// packet of QPSK and 4096-QAM users whose channel waits for a free bank
 task automatic test_shape_switch();
   longint ready_first;
   longint ready_second;
+  longint ready_third;
   int first_symbol;
   int last_symbol;
   corner_start("shape_switch");
-  require(corner_packets.size() == 2 && corner_packets[0].desc.n_streams == 2 &&
-              corner_packets[1].desc.n_streams == 4, "shape_switch: expected a 4x2 and a 4x4 packet");
+  require(corner_packets.size() == 3 && corner_packets[0].desc.n_streams == 2 &&
+              corner_packets[1].desc.n_streams == 4 && corner_packets[2].desc.n_streams == 4,
+          "shape_switch: expected a 4x2 and two 4x4 packets");
   if (errors != 0) return;
   first_symbol = first_vector_cycle.size();
   last_symbol  = first_symbol + int'(corner_packets[0].desc.n_sym) - 1;
@@ -573,6 +576,8 @@ task automatic test_shape_switch();
   corner_send_vectors(0, full_rate(), ready_first);
   corner_send_channel(1, full_rate(), ready_second, ready_first);
   corner_send_vectors(1, full_rate(), ready_second);
+  corner_send_channel(2, full_rate(), ready_third, ready_second);
+  corner_send_vectors(2, full_rate(), ready_third);
   drain();
 
   $display("4x2 data from %0d to %0d, 4x4 channel from %0d to %0d, 4x4 data from %0d",
