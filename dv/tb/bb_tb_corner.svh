@@ -231,12 +231,14 @@ task automatic corner_load(input string path);
            corner_packets.size(), corner_chan.size(), corner_vectors.size(), corner_priors.size());
 endtask
 
+// The separators are byte codes, because the simulator reads the literal
+// "\r" as the letter r and would split a name at it.
 function automatic void corner_split(input string line, output string tokens[$]);
   string token;
   token = "";
   tokens.delete();
   for (int n = 0; n < line.len(); n++) begin
-    if (line[n] == " " || line[n] == "\t" || line[n] == "\n" || line[n] == "\r") begin
+    if (line[n] == 8'h20 || line[n] == 8'h09 || line[n] == 8'h0A || line[n] == 8'h0D) begin
       if (token.len() > 0) tokens.push_back(token);
       token = "";
     end else begin
