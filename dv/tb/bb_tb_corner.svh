@@ -566,6 +566,7 @@ task automatic test_shape_switch();
   longint ready_third;
   int first_symbol;
   int last_symbol;
+  int second_channel;
   corner_start("shape_switch");
   require(corner_packets.size() == 3 && corner_packets[0].desc.n_streams == 2 &&
               corner_packets[1].desc.n_streams == 4 && corner_packets[2].desc.n_streams == 4,
@@ -574,6 +575,7 @@ task automatic test_shape_switch();
   first_symbol = first_vector_cycle.size();
   last_symbol  = first_symbol + int'(corner_packets[0].desc.n_sym) - 1;
   require(rx_tlast_cycles.size() == first_symbol, "shape_switch: symbols counted before the test");
+  second_channel = chan_tlast_cycles.size() + 1;
   corner_send_channel(0, chan_pace(), ready_first);
   corner_send_vectors(0, full_rate(), ready_first);
   corner_send_channel(1, full_rate(), ready_second, ready_first);
@@ -584,9 +586,9 @@ task automatic test_shape_switch();
 
   $display("4x2 data from %0d to %0d, 4x4 channel from %0d to %0d, 4x4 data from %0d",
            first_vector_cycle[first_symbol], rx_tlast_cycles[last_symbol], ready_first,
-           chan_tlast_cycles[$], first_vector_cycle[last_symbol+1]);
+           chan_tlast_cycles[second_channel], first_vector_cycle[last_symbol+1]);
   corner_finish("shape_switch");
-  require(chan_tlast_cycles[$] < rx_tlast_cycles[last_symbol],
+  require(chan_tlast_cycles[second_channel] < rx_tlast_cycles[last_symbol],
           "shape_switch: the 4x4 channel did not go in during the 4x2 data");
   require(first_vector_cycle[last_symbol+1] == rx_tlast_cycles[last_symbol] + 1,
           "shape_switch: the 4x4 data did not follow the 4x2 data directly");
