@@ -144,28 +144,35 @@ function automatic int r_headroom(input bb_packet p, output int largest);
   return saturated;
 endfunction
 
-// Multi-user 4x4 packet of QPSK and 4096-QAM users at 1/sigma = 1000, the
-// top of the 4096-QAM accuracy range. 1000 needs the exponent: mantissa
-// 250.0 (64000) with exponent 2.
+// Multi-user 4x4 packets of QPSK and 4096-QAM users at the top of the
+// 4096-QAM accuracy range: 1/sigma = 1000, coded as 250.0 (64000) x 2^2, and
+// the 50 dB point, a received SNR over the four streams at the bench's
+// channel level, which needs exponent 3.
 task automatic test_qam4096_multiuser();
   bb_packet packets[2];
   int unsigned mods[2][BB_STREAMS] = '{'{5, 0, 5, 0}, '{0, 5, 5, 0}};
+  real scales[2];
   int unsigned n_sc;
   longint vectors;
-  n_sc    = arg("NSC", 48);
-  vectors = 0;
+  n_sc      = arg("NSC", 48);
+  vectors   = 0;
+  scales[0] = 1000.0;
+  scales[1] = 1.0 / (2.0 * 0.12 * $pow(10.0, -50.0 / 20.0));
   layout_start();
   foreach (packets[n]) begin
     int largest;
     int saturated;
     packets[n] = new_packet(n_sc, 2, 4, mods[n]);
-    packets[n].set_noise(1000.0, 2);
-    require(packets[n].desc.g == 16'd64000 && packets[n].desc.g_exp == 3'd2,
-            "qam4096_multiuser: noise scale not coded as 64000 x 2^2");
+    packets[n].set_noise(scales[n]);
+    if (n == 0)
+      require(packets[n].desc.g == 16'd64000 && packets[n].desc.g_exp == 3'd2,
+              "qam4096_multiuser: 1/sigma = 1000 not coded as 64000 x 2^2");
+    else
+      require(packets[n].desc.g_exp == 3'd3, "qam4096_multiuser: the 50 dB point not at exponent 3");
     saturated = r_headroom(packets[n], largest);
-    $display("packet %0d: modulations%s, 1/sigma %0.1f, largest R part %0d of %0d, %0d saturated",
-             packets[n].id(), mods_text(packets[n]), 1.0 / packets[n].sigma, largest,
-             (1 << (BB_R_W - 1)) - 1, saturated);
+    $display("packet %0d: modulations%s, g %0d x 2^%0d (1/sigma %0.1f), largest R part %0d of %0d, %0d saturated",
+             packets[n].id(), mods_text(packets[n]), packets[n].desc.g, packets[n].desc.g_exp,
+             1.0 / packets[n].sigma, largest, (1 << (BB_R_W - 1)) - 1, saturated);
     require(saturated == 0 && largest > 0, $sformatf(
             "qam4096_multiuser: packet %0d has %0d saturated R entries, the largest part %0d",
             packets[n].id(), saturated, largest));
