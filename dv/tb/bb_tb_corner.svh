@@ -18,9 +18,19 @@ bb_beat         corner_priors  [$];
 // channel and vectors by packet id, for the best-path check
 logic [BB_STREAMS*BB_ANTENNAS*32-1:0] corner_h       [int];
 logic [127:0]                         corner_y       [longint];
-logic [319:0]                         corner_prior   [longint];
+logic [BB_LLR_BITS-1:0]               corner_prior   [longint];
 logic [31:0]                          corner_setting [int];
 bb_desc_t                             corner_desc    [int];
+
+localparam int unsigned STREAM_BITS = BB_SLOTS_PER_STREAM * BB_LLR_W;
+
+function automatic longint clamp_ytil(input longint value);
+  longint high;
+  high = (longint'(1) <<< (BB_RES_W - 1)) - 1;
+  if (value > high) return high;
+  if (value < -high - 1) return -high - 1;
+  return value;
+endfunction
 
 // figures of the best-path check
 longint corner_checked;
@@ -28,6 +38,8 @@ longint corner_llrs;
 longint corner_extrinsic;
 longint corner_ties[2];
 longint corner_midpoints;
+longint corner_outer_midpoints;
+longint corner_centres;
 longint corner_points;
 longint corner_zero_diag[BB_STREAMS];
 longint corner_saturated_ytil;
@@ -47,9 +59,10 @@ function automatic logic [31:0] corner_entry(input int re, input int im);
   return {16'(im), 16'(re)};
 endfunction
 
-// Case file: "packet name n_sc n_sym n_s mod0..mod3 g settings", the h lines
-// by subcarrier and column, the y lines by symbol and subcarrier, then "end".
-// An "a" line after a y line flags that vector and gives its a-priori beat.
+// Case file: "packet name n_sc n_sym n_s mod0..mod3 g g_exp settings", the h
+// lines by subcarrier and column, the y lines by symbol and subcarrier, then
+// "end". Files from before the exponent leave g_exp out, which reads as 0. An
+// "a" line after a y line flags that vector and gives its a-priori beat.
 task automatic corner_load(input string path);
   int fd;
   string line;
@@ -60,6 +73,7 @@ task automatic corner_load(input string path);
   int n_s;
   int mods[BB_STREAMS];
   int g;
+  int g_exp;
   int h_lines;
   int y_lines;
   bit open;
@@ -82,9 +96,19 @@ task automatic corner_load(input string path);
     void'($sscanf(line, "%s", kind));
 
     if (kind == "packet") begin
+      string tokens[$];
       if (open) fail($sformatf("%s:%0d: packet inside packet %s", path, line_number, p.name));
-      if ($sscanf(line, "packet %s %d %d %d %d %d %d %d %d %h", p.name, n_sc, n_sym, n_s,
-                  mods[0], mods[1], mods[2], mods[3], g, p.settings) != 10) begin
+      corner_split(line, tokens);
+      g_exp = 0;
+      if (tokens.size() == 12) begin
+        if ($sscanf(line, "packet %s %d %d %d %d %d %d %d %d %d %h", p.name, n_sc, n_sym, n_s,
+                    mods[0], mods[1], mods[2], mods[3], g, g_exp, p.settings) != 11) begin
+          fail($sformatf("%s:%0d: bad packet line", path, line_number));
+          break;
+        end
+      end else if (tokens.size() != 11 ||
+                   $sscanf(line, "packet %s %d %d %d %d %d %d %d %d %h", p.name, n_sc, n_sym, n_s,
+                           mods[0], mods[1], mods[2], mods[3], g, p.settings) != 10) begin
         fail($sformatf("%s:%0d: bad packet line", path, line_number));
         break;
       end
@@ -95,6 +119,7 @@ task automatic corner_load(input string path);
       p.desc.n_streams = n_s[2:0];
       for (int j = 0; j < BB_STREAMS; j++) p.desc.mods[j] = mods[j][BB_MOD_W-1:0];
       p.desc.g        = g[BB_G_W-1:0];
+      p.desc.g_exp    = g_exp[BB_G_EXP_W-1:0];
       p.desc.deadline = '1;
       p.first_chan    = corner_chan.size();
       p.first_vector  = corner_vectors.size();
@@ -206,12 +231,14 @@ task automatic corner_load(input string path);
            corner_packets.size(), corner_chan.size(), corner_vectors.size(), corner_priors.size());
 endtask
 
+// The separators are byte codes, because the simulator reads the literal
+// "\r" as the letter r and would split a name at it.
 function automatic void corner_split(input string line, output string tokens[$]);
   string token;
   token = "";
   tokens.delete();
   for (int n = 0; n < line.len(); n++) begin
-    if (line[n] == " " || line[n] == "\t" || line[n] == "\n" || line[n] == "\r") begin
+    if (line[n] == 8'h20 || line[n] == 8'h09 || line[n] == 8'h0A || line[n] == 8'h0D) begin
       if (token.len() > 0) tokens.push_back(token);
       token = "";
     end else begin
@@ -287,7 +314,7 @@ endtask
 // Each LLR must carry the sign of entry 0's bit, and an exact key tie with
 // the counter-hypothesis must give magnitude 1. An extrinsic LLR has La taken
 // off, so with an a-priori beat it is left to the bit-exact comparison.
-task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t user);
+task automatic corner_check_beat(input logic [BB_LLR_BITS-1:0] data, input bb_llr_user_t user);
   bb_qr_req_t request;
   bb_chan_row_t row;
   bit [$bits(bb_chan_row_t)-1:0] row_bits;
@@ -296,7 +323,7 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
   bb_lane_req_t lane_request;
   bit [$bits(bb_lane_rsp_t)-1:0] response_bits;
   bb_lane_rsp_t response;
-  bit [16*9-1:0] records[1:BB_ROWS];
+  bit [16*$bits(bb_surv_rec_t)-1:0] records[1:BB_ROWS];
   bit [16*41-1:0] metrics[1:BB_ROWS];
   int count;
   int unsigned path[16][BB_ROWS];
@@ -326,6 +353,7 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
   request.n_streams = desc.n_streams;
   request.mods      = desc.mods;
   request.g         = desc.g;
+  request.g_exp     = desc.g_exp;
   bb_model_qr(request, row_bits);
   row                          = bb_chan_row_t'(row_bits);
   vector                       = '0;
@@ -342,6 +370,7 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
   vector.settings.apriori_scale = settings[18:16];
   vector.n_streams             = desc.n_streams;
   vector.g                     = desc.g;
+  vector.g_exp                 = desc.g_exp;
   vector.read_en               = 1'b1;
   bb_model_rotate(vector, row_bits, lane_bits);
   bb_model_lane(lane_bits, response_bits);
@@ -360,15 +389,19 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
     if (key[e] > 20'hFFFFF) key[e] = 20'hFFFFF;
     if (key[e] == 20'hFFFFF) corner_saturated_keys++;
     for (int t = BB_ROWS; t >= 1; t--) begin
-      path[e][BB_ROWS-t] = records[t][9*index+4+:5];
-      index              = int'(records[t][9*index+:4]);
+      bb_surv_rec_t record;
+      record             = bb_surv_rec_t'(records[t][$bits(bb_surv_rec_t)*index+:$bits(bb_surv_rec_t)]);
+      path[e][BB_ROWS-t] = record.symbol;
+      index              = int'(record.parent);
     end
   end
 
-  // Sorted order and saturated residuals. The 18-bit clamp of y~ is never
-  // reached, because t is clamped to 16 bits first, so we count clamped t.
-  t_high = (longint'(32767) * longint'(desc.g) + 8192) >>> 14;
-  t_low  = (longint'(-32768) * longint'(desc.g) + 8192) >>> 14;
+  // Sorted order and saturated residuals. y~ counts as clamped where t was
+  // clamped to 16 bits or y~ itself to 22 bits, which only a large exponent reaches.
+  t_high = clamp_ytil((longint'(32767) * longint'(desc.g) + (64'sd1 <<< (11 - desc.g_exp)))
+                      >>> (12 - desc.g_exp));
+  t_low  = clamp_ytil((longint'(-32768) * longint'(desc.g) + (64'sd1 <<< (11 - desc.g_exp)))
+                      >>> (12 - desc.g_exp));
   order  = 0;
   for (int k = 0; k < BB_STREAMS; k++) order = order * 4 + int'(row.perm[k]);
   if (!corner_orders.exists(order)) corner_orders[order] = 0;
@@ -380,8 +413,14 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
     r    = int'($signed(row.r_diag[rho/2]));
     if (ytil >= t_high || ytil <= t_low) corner_saturated_ytil++;
     if (r > 0 && ytil % r == 0) begin
-      if ((ytil / r) % 2 == 0) corner_midpoints++;
+      int multiple;
+      int unsigned m;
+      multiple = ytil / r;
+      m        = bb_bits_per_axis(row.mods[rho/2]);
+      if (multiple % 2 == 0) corner_midpoints++;
       else corner_points++;
+      if (multiple == (1 << m) - 2 || multiple == 2 - (1 << m)) corner_outer_midpoints++;
+      if (multiple == 0) corner_centres++;
     end
   end
 
@@ -394,9 +433,10 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
     u = int'(row.perm[k]);
     if (row.zero_diag[k]) begin
       corner_zero_diag[k]++;
-      if (data[80*u+:80] !== '0)
+      if (data[STREAM_BITS*u+:STREAM_BITS] !== '0)
         fail($sformatf("pkt %0d sym %0d sc %0d: user %0d has a zero diagonal but LLRs %h",
-                       user.pkt_id, user.symbol, user.subcarrier, u, data[80*u+:80]));
+                       user.pkt_id, user.symbol, user.subcarrier, u,
+                       data[STREAM_BITS*u+:STREAM_BITS]));
       continue;
     end
     for (int unsigned b = 0; b < 2 * m; b++) begin
@@ -408,7 +448,7 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
       rho     = 2 * k + ((b >= m) ? 1 : 0);
       label   = b % m;
       own     = label_bit(2 * int'(path[0][rho]) - int'((1 << m) - 1), m, label);
-      llr     = int'($signed(data[8*(10*u+int'(b))+:8]));
+      llr     = int'($signed(data[8*(BB_SLOTS_PER_STREAM*u+int'(b))+:8]));
       counter = -1;
       for (int e = 1; e < count && counter < 0; e++)
         if (label_bit(2 * int'(path[e][rho]) - int'((1 << m) - 1), m, label) != own) counter = e;
@@ -419,12 +459,12 @@ task automatic corner_check_beat(input logic [319:0] data, input bb_llr_user_t u
       corner_llrs++;
       if (own ? (llr >= 0) : (llr <= 0))
         fail($sformatf("pkt %0d sym %0d sc %0d slot %0d: LLR %0d, best path bit %0b",
-                       user.pkt_id, user.symbol, user.subcarrier, 10 * u + int'(b), llr, own));
+                       user.pkt_id, user.symbol, user.subcarrier, BB_SLOTS_PER_STREAM * u + int'(b), llr, own));
       if (counter > 0 && key[counter] == key[0]) begin
         corner_ties[settings[0]]++;
         if (llr != 1 && llr != -1)
           fail($sformatf("pkt %0d sym %0d sc %0d slot %0d: exact tie gives LLR %0d",
-                         user.pkt_id, user.symbol, user.subcarrier, 10 * u + int'(b), llr));
+                         user.pkt_id, user.symbol, user.subcarrier, BB_SLOTS_PER_STREAM * u + int'(b), llr));
       end
     end
   end
@@ -449,6 +489,8 @@ task automatic corner_start(input string name);
   corner_extrinsic      = 0;
   corner_ties           = '{0, 0};
   corner_midpoints      = 0;
+  corner_outer_midpoints = 0;
+  corner_centres        = 0;
   corner_points         = 0;
   corner_zero_diag      = '{0, 0, 0, 0};
   corner_saturated_ytil = 0;
@@ -473,6 +515,8 @@ task automatic corner_finish(input string name);
            corner_zero_diag[0], corner_zero_diag[1], corner_zero_diag[2], corner_zero_diag[3]);
   $display("figures: y~ on a midpoint %0d, on a point %0d, clamped %0d, saturated final keys %0d",
            corner_midpoints, corner_points, corner_saturated_ytil, corner_saturated_keys);
+  $display("figures: y~ on the midpoint next to an outer point %0d, at the centre %0d",
+           corner_outer_midpoints, corner_centres);
   $display("figures: %0d sorted orders", corner_orders.num());
   expect_no_not_ready(name);
   require(sb.ready_out == vectors && corner_checked == vectors, $sformatf(
@@ -514,30 +558,37 @@ task automatic test_ties();
 endtask
 
 // 4x2 packet, then a multi-user 4x4 packet whose channel goes in during the
-// first packet's data and whose data follows it without a gap
+// first packet's data and whose data follows it without a gap, then a 4x4
+// packet of QPSK and 4096-QAM users whose channel waits for a free bank
 task automatic test_shape_switch();
   longint ready_first;
   longint ready_second;
+  longint ready_third;
   int first_symbol;
   int last_symbol;
+  int second_channel;
   corner_start("shape_switch");
-  require(corner_packets.size() == 2 && corner_packets[0].desc.n_streams == 2 &&
-              corner_packets[1].desc.n_streams == 4, "shape_switch: expected a 4x2 and a 4x4 packet");
+  require(corner_packets.size() == 3 && corner_packets[0].desc.n_streams == 2 &&
+              corner_packets[1].desc.n_streams == 4 && corner_packets[2].desc.n_streams == 4,
+          "shape_switch: expected a 4x2 and two 4x4 packets");
   if (errors != 0) return;
   first_symbol = first_vector_cycle.size();
   last_symbol  = first_symbol + int'(corner_packets[0].desc.n_sym) - 1;
   require(rx_tlast_cycles.size() == first_symbol, "shape_switch: symbols counted before the test");
+  second_channel = chan_tlast_cycles.size() + 1;
   corner_send_channel(0, chan_pace(), ready_first);
   corner_send_vectors(0, full_rate(), ready_first);
   corner_send_channel(1, full_rate(), ready_second, ready_first);
   corner_send_vectors(1, full_rate(), ready_second);
+  corner_send_channel(2, full_rate(), ready_third, ready_second);
+  corner_send_vectors(2, full_rate(), ready_third);
   drain();
 
   $display("4x2 data from %0d to %0d, 4x4 channel from %0d to %0d, 4x4 data from %0d",
            first_vector_cycle[first_symbol], rx_tlast_cycles[last_symbol], ready_first,
-           chan_tlast_cycles[$], first_vector_cycle[last_symbol+1]);
+           chan_tlast_cycles[second_channel], first_vector_cycle[last_symbol+1]);
   corner_finish("shape_switch");
-  require(chan_tlast_cycles[$] < rx_tlast_cycles[last_symbol],
+  require(chan_tlast_cycles[second_channel] < rx_tlast_cycles[last_symbol],
           "shape_switch: the 4x4 channel did not go in during the 4x2 data");
   require(first_vector_cycle[last_symbol+1] == rx_tlast_cycles[last_symbol] + 1,
           "shape_switch: the 4x4 data did not follow the 4x2 data directly");
