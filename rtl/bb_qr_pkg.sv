@@ -12,6 +12,8 @@ package bb_qr_pkg;
   // 4096-QAM keeps extra fraction bits in its gain, because its NORM is small
   localparam int unsigned QR_GC_EXTRA = 5;
   localparam int unsigned QR_SQ_W = 2 * QR_A_W - 1;  // a^2 <= 2^(2 QR_A_W - 2)
+  localparam int unsigned QR_A_LO_W = QR_A_W / 2;  // a = a_hi * 2^QR_A_LO_W + a_lo
+  localparam int unsigned QR_A_HI_W = QR_A_W - QR_A_LO_W;
   localparam int unsigned QR_SQ_LO_W = QR_A_W;
   localparam int unsigned QR_SQ_HI_W = QR_SQ_W - QR_SQ_LO_W;
   localparam int unsigned QR_QUAD_LO_W = QR_SQ_LO_W + 2;
@@ -30,7 +32,7 @@ package bb_qr_pkg;
   localparam int unsigned QR_GAIN_SUM_W = QR_W + 7;
 
   // pipeline depths
-  localparam int unsigned QR_SCALE_LAT = 7;
+  localparam int unsigned QR_SCALE_LAT = 8;
   localparam int unsigned QR_SORT_LAT = 2;
   localparam int unsigned QR_STAGES = 9;  // pre-rotation and 16 iterations
   localparam int unsigned QR_GAIN_LAT = 2;

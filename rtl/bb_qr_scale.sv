@@ -3,9 +3,9 @@
 // Each column is multiplied by its gain gc_j = g * NORM[m_j], and the product
 // is rounded at a point that the exponent of g and the gain's own extra
 // fraction bits move, then saturated to QR_A_W bits. The norm is the exact
-// sum of eight squares. We keep every square as a low and a high field of
-// about half its width and add the fields separately, so no adder of the
-// norm spans the whole sum.
+// sum of eight squares. Each square is built from the three products of
+// the halves of its word, one stage before they are added, and kept as a low
+// and a high field that are summed separately, so no adder spans the norm.
 module bb_qr_scale
   import bb_pkg::*;
   import bb_qr_pkg::*;
@@ -28,6 +28,15 @@ module bb_qr_scale
   typedef logic [QR_SQ_W-1:0] square_t;
   typedef logic [QR_QUAD_LO_W-1:0] quad_lo_t;
   typedef logic [QR_QUAD_HI_W-1:0] quad_hi_t;
+  typedef logic signed [QR_A_HI_W-1:0] a_hi_t;
+  typedef logic [QR_A_LO_W-1:0] a_lo_t;
+
+  // partial products of a^2
+  typedef struct packed {
+    logic [2*QR_A_HI_W-2:0]   hh;  // a_hi^2 <= 2^(2 QR_A_HI_W - 2)
+    logic signed [QR_A_W-1:0] hl;  // a_hi * a_lo
+    logic [2*QR_A_LO_W-1:0]   ll;  // a_lo^2
+  } partial_t;
 
   logic      [QR_SCALE_LAT:1]                                     valid_q;
 
@@ -43,10 +52,12 @@ module bb_qr_scale
   qr_a_mat_t                                                      a5_q;
   qr_a_mat_t                                                      a6_q;
   qr_a_mat_t                                                      a7_q;
-  square_t                                                        sq5_q     [QR_ROWS][QR_COLS] [2];
-  quad_lo_t                                                       quad_lo6_q[QR_COLS][      2];
-  quad_hi_t                                                       quad_hi6_q[QR_COLS][      2];
-  qr_norm_t  [   QR_COLS-1:0]                                     norm7_q;
+  qr_a_mat_t                                                      a8_q;
+  partial_t                                                       pp5_q     [QR_ROWS][QR_COLS] [2];
+  square_t                                                        sq6_q     [QR_ROWS][QR_COLS] [2];
+  quad_lo_t                                                       quad_lo7_q[QR_COLS][      2];
+  quad_hi_t                                                       quad_hi7_q[QR_COLS][      2];
+  qr_norm_t  [   QR_COLS-1:0]                                     norm8_q;
   qr_meta_t  [QR_SCALE_LAT:1]                                     meta_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -150,32 +161,68 @@ module bb_qr_scale
     if (valid_q[3]) a4_q <= a_scaled;
   end
 
-  // stage 5: squares
-  logic signed [2*QR_A_W-1:0] square[QR_ROWS][QR_COLS][2];
+  // stage 5: partial products of the squares
+  function automatic partial_t split_square(input qr_a_word_t value);
+    partial_t                  result;
+    a_hi_t                     high;
+    a_lo_t                     low;
+    logic signed [QR_A_LO_W:0] low_signed;
+    high       = value[QR_A_W-1:QR_A_LO_W];
+    low        = value[QR_A_LO_W-1:0];
+    // The low half is widened through a variable, because Verilator 5.052
+    // drops the pad bit of $signed({1'b0, low}) in this product.
+    low_signed = {1'b0, low};
+    result.hh  = high * high;
+    result.hl  = high * low_signed;
+    result.ll  = low * low;
+    return result;
+  endfunction
+
+  partial_t partial[QR_ROWS][QR_COLS][2];
 
   always_comb begin
     for (int i = 0; i < QR_ROWS; i++) begin
       for (int j = 0; j < QR_COLS; j++) begin
-        square[i][j][0] = a4_q[i][j].re * a4_q[i][j].re;
-        square[i][j][1] = a4_q[i][j].im * a4_q[i][j].im;
+        partial[i][j][0] = split_square(a4_q[i][j].re);
+        partial[i][j][1] = split_square(a4_q[i][j].im);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
-      a5_q <= a4_q;
-      for (int i = 0; i < QR_ROWS; i++) begin
-        for (int j = 0; j < QR_COLS; j++) begin
-          for (int part = 0; part < 2; part++) begin
-            sq5_q[i][j][part] <= square[i][j][part][QR_SQ_W-1:0];
-          end
+      a5_q  <= a4_q;
+      pp5_q <= partial;
+    end
+  end
+
+  // stage 6: squares
+  // The outer products do not overlap and are concatenated, so the one add
+  // is of the mixed term, and the low QR_A_LO_W + 1 bits pass through.
+  square_t square[QR_ROWS][QR_COLS][2];
+
+  always_comb begin
+    for (int i = 0; i < QR_ROWS; i++) begin
+      for (int j = 0; j < QR_COLS; j++) begin
+        for (int part = 0; part < 2; part++) begin
+          partial_t pp;
+          logic signed [QR_SQ_W-1:0] mixed;
+          pp = pp5_q[i][j][part];
+          mixed = QR_SQ_W'(pp.hl);
+          square[i][j][part] = {pp.hh, pp.ll} + square_t'(mixed <<< (QR_A_LO_W + 1));
         end
       end
     end
   end
 
-  // stage 6: sums over two antennas, low and high fields apart
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      a6_q  <= a5_q;
+      sq6_q <= square;
+    end
+  end
+
+  // stage 7: sums over two antennas, low and high fields apart
   quad_lo_t quad_lo[QR_COLS][2];
   quad_hi_t quad_hi[QR_COLS][2];
 
@@ -186,9 +233,9 @@ module bb_qr_scale
         quad_hi[j][half] = '0;
         for (int i = 2 * half; i < 2 * half + 2; i++) begin
           for (int part = 0; part < 2; part++) begin
-            quad_lo[j][half] = quad_lo[j][half] + quad_lo_t'(sq5_q[i][j][part][QR_SQ_LO_W-1:0]);
+            quad_lo[j][half] = quad_lo[j][half] + quad_lo_t'(sq6_q[i][j][part][QR_SQ_LO_W-1:0]);
             quad_hi[j][half] = quad_hi[j][half]
-                             + quad_hi_t'(sq5_q[i][j][part][QR_SQ_W-1:QR_SQ_LO_W]);
+                             + quad_hi_t'(sq6_q[i][j][part][QR_SQ_W-1:QR_SQ_LO_W]);
           end
         end
       end
@@ -196,37 +243,37 @@ module bb_qr_scale
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
-      a6_q       <= a5_q;
-      quad_lo6_q <= quad_lo;
-      quad_hi6_q <= quad_hi;
+    if (valid_q[6]) begin
+      a7_q       <= a6_q;
+      quad_lo7_q <= quad_lo;
+      quad_hi7_q <= quad_hi;
     end
   end
 
-  // stage 7: norms
+  // stage 8: norms
   qr_norm_t [QR_COLS-1:0] norm;
 
   always_comb begin
     logic [QR_QUAD_LO_W:0] lo_sum;
     logic [QR_QUAD_HI_W:0] hi_sum;
     for (int j = 0; j < QR_COLS; j++) begin
-      lo_sum     = (QR_QUAD_LO_W + 1)'(quad_lo6_q[j][0]) + (QR_QUAD_LO_W + 1)'(quad_lo6_q[j][1]);
-      hi_sum     = (QR_QUAD_HI_W + 1)'(quad_hi6_q[j][0]) + (QR_QUAD_HI_W + 1)'(quad_hi6_q[j][1]);
+      lo_sum     = (QR_QUAD_LO_W + 1)'(quad_lo7_q[j][0]) + (QR_QUAD_LO_W + 1)'(quad_lo7_q[j][1]);
+      hi_sum     = (QR_QUAD_HI_W + 1)'(quad_hi7_q[j][0]) + (QR_QUAD_HI_W + 1)'(quad_hi7_q[j][1]);
       norm[j].lo = lo_sum[QR_NORM_LO_W-1:0];
       norm[j].hi = QR_NORM_HI_W'(hi_sum) + QR_NORM_HI_W'(lo_sum[QR_QUAD_LO_W:QR_NORM_LO_W]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[6]) begin
-      a7_q    <= a6_q;
-      norm7_q <= norm;
+    if (valid_q[7]) begin
+      a8_q    <= a7_q;
+      norm8_q <= norm;
     end
   end
 
   assign out_valid = valid_q[QR_SCALE_LAT];
-  assign out_a     = a7_q;
-  assign out_norm  = norm7_q;
+  assign out_a     = a8_q;
+  assign out_norm  = norm8_q;
   assign out_meta  = meta_q[QR_SCALE_LAT];
 
 `ifndef SYNTHESIS
@@ -238,7 +285,7 @@ module bb_qr_scale
   for (genvar j = 0; j < QR_COLS; j++) begin : g_assert
     a_norm_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> norm7_q[j].hi <= QR_NORM_HI_W'(QR_NORM_HI_MAX));
+      out_valid |-> norm8_q[j].hi <= QR_NORM_HI_W'(QR_NORM_HI_MAX));
   end
 `endif
 
