@@ -184,26 +184,32 @@ late release matches nothing.
 
 The channel side (``bb_ingest_chan``) claims a free bank at the start beat and
 copies the shadowed settings into the bank's context in that cycle. It gathers
-the N_s column beats of a subcarrier into one QR request. The request is a
+the N_s column beats of a subcarrier into one QR request, which also carries
+the packet's g, its exponent and the modulations. The request is a
 single register, and the beat that completes a subcarrier waits until the
 register is empty. That paces a one-stream channel to the QR's rate of one
 matrix every second cycle.
 
-The channel memory (``bb_chan_mem``) has two banks of 4096 rows of 792 bits,
-each a ``bb_ram_1p`` that the wrapper tiles from 2048x39 macros (42 per
-bank). A bank is FREE, FILL, READY or ACTIVE. The QR writes only a bank in
-FILL and the rotation reads only a bank in READY or ACTIVE, so one port is
-enough. A bank returns to FREE when all its rows are written and the data side
+The channel memory (``bb_chan_mem``) has two banks of 4096 rows of 856 bits.
+A row holds the ten R entries (20 bits, 10 fraction bits), the 16 entries of
+Q^H (16 bits per part), and the sorted modulations, order and zero-diagonal
+bits. Each bank is a ``bb_ram_1p`` that the wrapper tiles from
+fakeram7_2048x39 macros, 22 columns of two, so the product has 88 macros. The
+reduced build's banks of 16 rows map to four fakeram7_64x256 macros each.
+
+A bank is FREE, FILL, READY or ACTIVE. The QR writes only a bank in FILL and
+the rotation reads only a bank in READY or ACTIVE, so one port is enough. A bank returns to FREE when all its rows are written and the data side
 has finished its packet, which covers a packet whose channel came late: its
 vectors are all not ready, and its channel is dropped when it finally comes.
 
-The 84 macros cover half of the channel memory's floorplan, and the clock
+The 88 macros cover half of the channel memory's floorplan, and the clock
 tree that reaches them all is deep (0.6 to 0.7 ns at the slow corner in
-the last run of ``make pnr-bb_chan_mem``, and up to 0.9 ns in earlier ones). So no input of the unit drives a macro pin
+the last run of ``make pnr-bb_chan_mem`` with the 84 macros of the earlier
+792-bit row, and up to 0.9 ns in earlier ones). So no input of the unit drives a macro pin
 directly. ``bb_ram_1p`` is built with ``COLUMN_REGS``, which gives every
 macro column its own copy of the enable, write enable and address registers.
 The copies have the same inputs, and they carry a keep attribute so that
-synthesis does not merge them back into one register with a fan-out of 42
+synthesis does not merge them back into one register with a fan-out of 44
 macros. The write data comes from
 one register in front of both banks (``wdata_q``), because each of its bits
 feeds the same column in all four macro rows, and the placer keeps a column's
@@ -221,7 +227,7 @@ cycle.
 Each column also registers which of its macros was read and gives zeros after
 a cycle without a read. A vector that was not ready or had an index error
 therefore gets a row of zeros, and the rows of the two banks are simply ORed
-into ``out_row``. No select signal has to reach all 792 bits.
+into ``out_row``. No select signal has to reach all 856 bits.
 
 The release (``bank_release``) leaves from a register too, so no path runs
 from an input of the unit to an output. The bank computes it from
@@ -236,23 +242,72 @@ bank and lane.
 Sorted QR
 ---------
 
-``bb_qr`` scales the columns (one 16x16 product per stage), sums the exact
-norms as separate low and high fields so that no adder is wider than 19
-bits, and ranks the present columns with six pairwise compares. The working
-matrix then goes through the nine steps of the fixed Givens schedule: four
-phase steps and five Givens steps, each a CORDIC vectoring of 16 iterations
-with rotation cells that apply the same directions along the row, followed by
-a shift-add gain correction.
+``bb_qr`` scales the columns, computes their exact norms and ranks the
+present columns with six pairwise compares. The working matrix then goes
+through the nine steps of the fixed Givens schedule: four phase steps and five
+Givens steps, each a CORDIC vectoring of 16 iterations with rotation cells
+that apply the same directions along the row, followed by a shift-add gain
+correction. A matrix takes 111 cycles from its request to its row (8 for the
+scaling, 2 for the sort, 11 for each step and 2 for the row), within the
+150-cycle limit.
+
+The scaling front end (``bb_qr_scale``) has eight stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - input register
+   * - 2
+     - column gains gc_j = g x NORM[m_j], rounded to 16 bits
+   * - 3
+     - h x gc_j, one 16x16 product per real part
+   * - 4
+     - round at 13 + s_j - e places, saturate to 20 bits
+   * - 5
+     - three partial products of every square
+   * - 6
+     - squares
+   * - 7
+     - sums over two antennas, low and high fields apart
+   * - 8
+     - norms
+
+The scaled columns and R have 20 bits with 10 fraction bits. The exponent e
+of the noise scale and the five extra gain bits s_j of 4096-QAM only move the
+rounding point of stage 4. We shift the product by all but the last place
+first and round on the narrower word, so e and s_j just select a shift and no
+adder spans the whole product. For example, a 16-QAM column at e = 2 rounds
+at 11 places, and a 4096-QAM column at e = 0 at 18.
+
+A 20-bit square in one stage would be a 20x20 multiply. Each word is
+therefore split as a = a_hi x 2^10 + a_lo, with a signed 10-bit high half and
+an unsigned 10-bit low half. Stage 5 forms a_hi^2, a_hi x a_lo and a_lo^2,
+each about a 10x10 multiply, and stage 6 adds them. The two outer products do
+not overlap and are simply concatenated, so the only add is that of the
+mixed term at bit 11, 28 bits wide. A norm takes 42 bits. It is kept as a
+20-bit low field and a 22-bit high field that are summed apart, so no adder
+of the norm is wider than 23 bits, and the sort compares the two fields in
+parallel.
 
 We run two CORDIC iterations per pipeline stage. One iteration per stage would
-make each of the nine steps 18 stages long and the QR latency about 173 cycles,
-over the 150-cycle limit. With two, a step is 11 stages and the latency 110.
+make each of the nine steps 18 stages long and the QR latency about 174 cycles,
+over the 150-cycle limit. With two, a step is 11 stages.
 The vectoring cell runs one iteration ahead of the rotation cells, so each
 rotation stage takes its two direction bits from its own registers, and its
-critical path is two chained 24-bit add-subtracts. Synthesis meets 480 MHz on
-it at the slow corner even with the adders built for area (``make synth``).
-Note that it merges the per-cell copies of the direction registers, which
-are equal, so layout has to buffer those nets again.
+critical path is two chained 28-bit add-subtracts. After layout the rotation
+cell has 134 ps to spare at the slow corner (``make pnr-bb_cordic_rot``).
+Note that synthesis merges the per-cell copies of the direction registers,
+which are equal, so layout has to buffer those nets again.
+
+The gain correction multiplies by 39797 / 2^16 with shifts and adds in two
+stages. Its low sum is 36 bits wide with 28-bit words, wider than the 32-bit
+add we otherwise allow in a stage. It is a carry-save sum of four terms that
+ends in one carry-propagate add, and after layout its path has 146 ps to
+spare at the slow corner (``make pnr-bb_cordic_rot``), so we left it in one
+stage.
 
 Because the QR only needs one matrix every second cycle, a matrix travels as
 two half-matrices on consecutive cycles, the H columns first and the Q^H
@@ -260,8 +315,10 @@ columns second. Every rotation cell serves both halves with directions that
 the vectoring cell holds for the two cycles. That halves the rotation cells
 (88 instead of 176) and the pipeline registers.
 
-The working words are 24 bits with four guard bits below the output words.
-With 20-bit words, every flooring shift lost up to one LSB, small R entries
+The working words are 28 bits. They carry four guard bits below the 20-bit
+scaled entries, and the rest is headroom for the CORDIC gain of 1.65 and a
+column norm of up to sqrt(8) times the largest entry. In an earlier version
+without guard bits, every flooring shift lost up to one LSB, small R entries
 came out biased high, and the reference model's bit error rate on 4x4 16-QAM
 was 12 percent above the floating-point K-best at 18 dB (5,000 vectors per
 point, ``dv/py/bb_accuracy.py``). With the guard bits the gap is within 3
@@ -273,12 +330,15 @@ Rotation
 ``bb_rotation`` forms z = Q^H y with 64 products per clock summed in a tree of
 two-input adds, rounds and saturates, and multiplies by g. The rounding
 constant rides on the last add, and the saturation of t shares a stage with
-the multiply by g. It also gathers the 40 a-priori bits of every tree row in
+the multiply by g. The product t x g is rounded at 12 - e places to the
+22-bit y~ with 10 fraction bits, and as in the QR's scaling the word is
+shifted by all but the last place first, so the exponent only selects the
+shift. It also gathers the 40 a-priori bits of every tree row in
 sorted order, so each level receives exactly its own a-priori LLRs.
 Each sorted stream has a datapath of its own (``bb_rotation_stream``, 16
 products), and the lane request with its a-priori bits travels beside them in
-``bb_rotation_side``, which also delays g and N_s to the stages that use
-them. The four streams are identical, so layout takes one of them.
+``bb_rotation_side``, which also delays g, its exponent and N_s to the
+stages that use them. The four streams are identical, so layout takes one of them.
 
 K-best lanes
 ------------
@@ -436,7 +496,12 @@ one per cycle and code, so each gets its own count and packet id, and a miss
 and a skip can be issued in the same cycle. OVERRUN is
 registered in the output, because its drop decision depends on TREADY of the
 same cycle. The specification lists the delay of each code. The time load
-leaves as a registered pulse. The descriptor push is decoded in the access cycle, so the queue holds the new
+leaves as a registered pulse. The noise scale is written as one word (DESC_G), the mantissa g in bits 15:0
+and the exponent e in bits 18:16, and both are held with the other descriptor
+fields until the push. In the queue e stays beside g. The channel side copies
+it into the QR request, where ``bb_qr_scale`` delays it to its rounding stage,
+and the data side into every vector, where ``bb_rotation_side`` delays it to
+the last stage of the rotation. The descriptor push is decoded in the access cycle, so the queue holds the new
 descriptor from the end of that cycle and an opening vector that waits for it
 is joined at the next edge. PRIOR_WAIT goes straight to the data side without a shadow copy, so
 a new value applies to the vector that is waiting from the edge after the
@@ -454,8 +519,8 @@ Memories
      - Size
      - Mapping
    * - channel memory
-     - 2 x 4096 x 792
-     - ``bb_ram_1p`` with column registers, 42 macros fakeram7_2048x39 per
+     - 2 x 4096 x 856
+     - ``bb_ram_1p`` with column registers, 44 macros fakeram7_2048x39 per
        bank
    * - survivor records, levels 1 to 3
      - 50, 43, 36 x 144 per lane
