@@ -1,0 +1,492 @@
+Butterbur-MIMO implementation
+=============================
+
+We implement the block on ASAP7 at 480 MHz. The whole block is about ten
+million cells, because one K-best level alone synthesizes to about 626,000
+and the two lanes hold eight levels each. No single synthesis or layout run
+on our 24 GB machines takes that much, so synthesis runs unit by unit with
+the top taking the K-best levels as black boxes, and layout runs unit by unit,
+some units at the reduced size. The routed netlists are proved equal to
+their RTL, and the netlist of the reduced build is simulated. None of these
+targets is part of CI. ``tools/README.rst`` names the tool behind each step.
+
+Constraints
+-----------
+
+Synthesis and layout share ``syn/bb_mimo_top.sdc``: one clock of 480 MHz
+with 50 ps of uncertainty, and on every port a minimum delay of 50 ps and a
+maximum of 600 ps. A unit
+run alone sees these delays on its own ports. That is stricter than the
+register-to-register paths that most units have inside the top.
+
+The port delays count from a virtual clock that layout keeps aligned with
+the arrival of the clock tree at the registers, because inside the top
+every port of a unit faces registers of the same tree at the same corner.
+
+Synthesis
+---------
+
+``make synth`` synthesizes every distinct unit alone at full size and the
+top with the sixteen K-best levels as black boxes, at the ASAP7 slow corner
+(RVT cells, fakeram macros). ``make synth-level`` synthesizes one K-best
+level, which stands for all sixteen, and ``make synth-top`` the top alone.
+``make synth-table`` prints the figures of the last runs.
+
+The slack in the table is the synthesis estimate of the layout, which counts
+wires, the clock tree and port buffers. Synthesis trades spare time for area,
+so a met clock shows only a few picoseconds of slack whatever the logic
+depth. The plain timing report of the same netlists, with ideal clocks and
+no buffers, is negative on the area-built CORDIC adders of the QR (-0.4 ns,
+alone and in the top), on the products of the rotation (-0.2 ns) and in the
+K-best level on the paths from the row settings (``hold_ctx``) into the
+a-priori costs (``res_pi``) and the first expansion stage (up to -258 ps).
+Layout has to buffer and resize these paths, and only a layout can settle
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Run
+     - Cells
+     - Registers
+     - Area (um2)
+     - Worst setup slack (ps)
+   * - ``bb_mimo_top``, K-best levels as black boxes
+     - ``make synth``
+     - 787,780
+     - 154,716
+     - 415,426
+     - 1
+   * - ``bb_kbest_level``, one of sixteen
+     - ``make synth-level``
+     - 626,429
+     - 81,838
+     - 88,384
+     - 22
+   * - ``bb_qr``
+     - ``make synth``, alone
+     - 526,366
+     - 94,428
+     - 77,939
+     - 8
+   * - ``bb_chan_mem``, 84 macros
+     - ``make synth``, alone
+     - 8,872
+     - 3,404
+     - 283,131
+     - 771
+   * - ``bb_rotation``
+     - ``make synth``, alone
+     - 54,568
+     - 10,060
+     - 8,275
+     - 1
+   * - ``bb_survivor_mem``, one lane
+     - ``make synth``, alone
+     - 57,905
+     - 14,234
+     - 12,933
+     - 91
+   * - ``bb_llr_unit``, one lane
+     - ``make synth``, alone
+     - 18,570
+     - 2,679
+     - 2,484
+     - 138
+   * - ``bb_output``
+     - ``make synth``, alone
+     - 8,910
+     - 2,290
+     - 3,251
+     - 30
+   * - ``bb_ingest``, with the input slices and the queue
+     - ``make synth``, alone
+     - 14,179
+     - 4,137
+     - 2,161
+     - 8
+   * - ``bb_desc_queue``
+     - ``make synth``, alone
+     - 3,973
+     - 660
+     - 602
+     - 16
+   * - ``bb_regs``
+     - ``make synth``, alone
+     - 3,244
+     - 682
+     - 493
+     - 8
+   * - ``bb_timebase``
+     - ``make synth``, alone
+     - 350
+     - 64
+     - 49
+     - 28
+
+Every row is from the RTL of this version. The units and the top ran in one
+``make synth``, and the ingest, the channel memory, the descriptor queue and
+the top ran again after their last changes (the top through
+``make synth-top``). The K-best level ran in ``make synth-level``. The top's
+run stands for the current level, because the level's ports are the same.
+
+The estimate of the top moves by some 15 ps between runs of nearly the same
+RTL, so its 1 ps of slack is a pass but not a margin.
+
+In the K-best level the ``phase`` input feeds only two registers, which
+hold the next cycle's phase for the enables and for the parent selection
+(see ``doc/design.rst``). A level run alone sees ``phase`` 600 ps after the
+clock edge, and in the top it comes from the register ``cycle_parity``, so
+the path is short in both.
+
+``make synth`` also lists every combinational path from an input port of the
+top to an output port, and fails if it finds one or if the list is missing.
+It finds none.
+
+Not run in synthesis: the whole block in one run, which ran out of memory on
+a 24 GB machine, hold timing and the fast corner.
+
+Layout
+------
+
+``make pnr`` lays out every unit of ``pnr/units.txt`` on ASAP7 at 480 MHz
+with the stock OpenROAD flow scripts (``$FLOW_HOME``), from one
+``pnr/config.mk`` and the synthesis constraints. Each unit is synthesized at
+the slow corner first. The flow optimizes at the slow corner (WC, 0.63 V,
+100 C) and also repairs hold at the fast corner (BC, 0.77 V, 25 C). Hold is
+repaired after the clock tree with a larger buffer budget than the flow's
+default (``pnr/repair_hold.tcl``), because the clock uncertainty holds at
+the fast corner too and the wide pipelines need several thousand hold
+buffers.
+
+The routed unit is then timed at both corners from the extracted parasitics
+(``pnr/signoff.tcl``), each corner in a timing mode of its own with its own
+port-clock latency. A single mode would give the virtual clock one latency,
+from the first arrival of the tree at BC to the last at WC, and read the
+ports worse than the top sees them. ``pnr/check_reports.py`` reads this
+final timing and the router's DRC report. It fails on an unrouted net, a DRC
+violation, a pin over its slew or capacitance limit, negative setup or hold
+slack at either corner, or a missing report or figure. ``make equivalence``
+proves every routed netlist equal to its RTL, with the memory macros
+compared at their pins, and fails unless every unit passed.
+``make pnr-UNIT`` and ``make equivalence-UNIT`` run one unit.
+
+Units and sizes
+~~~~~~~~~~~~~~~
+
+One layout run takes about 40,000 cells here, so units under that size in
+synthesis run whole. The others are handled as follows:
+
+* The K-best level and the survivor memory run in the reduced configuration
+  (K = 2, 10 cycles per level) through the wrappers in ``pnr/``, which set
+  ``BB_CFG_REDUCED``. The level at K = 2 synthesizes to 39,919 cells.
+* The channel memory runs whole with its 84 fakeram7_2048x39 macros, and
+  also at 16 subcarriers with eight fakeram7_64x256 macros.
+* The sorted QR (526,366 cells) is laid out by its submodules. The scaling
+  front end (``bb_qr_scale``), the sort (``bb_qr_sort``) and the row
+  assembly (``bb_qr_row``) run whole. The scaling front end synthesizes to
+  40,162 cells, just over the limit, and runs whole because it has neither
+  submodules nor a width parameter. The row assembly has 1,614 ports, which
+  do not fit around its core at 45% utilization, so it runs at 25%.
+* Of the nine Givens steps of the QR (``bb_qr_op``) only the last fits one
+  run. It is a phase step at column 3 with one vectoring unit, four rotation
+  cells and three row delays (33,189 cells), and runs through
+  ``pnr/bb_qr_op_last.sv``. Every other step holds eight to sixteen rotation
+  cells and is over the limit (a trial synthesis of step 7 gave 45,098
+  cells). The steps are built from the same two CORDIC modules, which have
+  no parameters, so the rotation cell (``bb_cordic_rot``) and the vectoring
+  unit (``bb_cordic_vec``) run on their own and stand for every step. The
+  steps differ only in how rows reach the cells.
+* The rotation (54,568 cells) is laid out by its submodules. Its four sorted
+  streams are the same module, so ``bb_rotation_stream`` runs once, and
+  ``bb_rotation_side`` carries the lane request beside them. ``bb_rotation``
+  only wires these five instances.
+
+Macros get a 2 um halo, and the platform's power grid straps their M4 rails
+to M5 inside it.
+
+Unit settings
+~~~~~~~~~~~~~
+
+A unit can have settings of its own in ``pnr/UNIT.mk``, which
+``pnr/config.mk`` includes.
+
+The output unit places its seven register files with
+``pnr/bb_output_macros.tcl`` in two back-to-back pairs of columns, so that
+every pin edge faces open rows. The pins of these macros are short M4 stubs
+24 nm from the ends of the macro's M4 supply rails, and the router reaches
+them by a via from M5. An M5 track on the pins, or between them and the
+rails, puts the via's M4 pad against the rails and gives spacing faults and
+shorts. Each macro therefore stands where an M5 track runs 12 nm outside its
+pin edge, and its pins lie on M4 tracks.
+
+The full channel memory has the deepest clock tree, so it is the one unit
+laid out with a timing mode for each corner at every step
+(``pnr/corner_modes.tcl``). Its hold is repaired once more on the extracted
+routes, keeping 10 ps in hand (``pnr/repair_hold_routed.tcl``). That script
+repairs slew and capacitance on the global routes first and then routes the
+nets of the new, moved and resized cells again, because hold buffers on the
+wires to the macro pins can otherwise exceed the slew limit at WC. Both
+channel memories run with a placement density of 0.35 and the largest hold
+budget that the repair accepts (100% of the instances), the full one at 50%
+utilization and the reduced one at 40%.
+
+Results
+~~~~~~~
+
+Every row is from the final timing with a mode for each corner, checked
+against the slew and capacitance limits. WNS and TNS are the setup slack at
+WC and the hold column is the worst hold slack at BC, all in ps. Hold at WC
+and setup at BC are met in every unit too. Cells and area are those of the
+routed unit with its clock, port and hold buffers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup WNS / TNS at WC
+     - Hold WNS at BC
+     - DRC
+     - Nets routed
+     - Equivalence
+     - Make target
+   * - ``bb_timebase``
+     - 501
+     - 64
+     - 280 / 0
+     - 9.7
+     - 0
+     - 568 of 568
+     - pass
+     - ``pnr-bb_timebase``
+   * - ``bb_regs``
+     - 4,526
+     - 602
+     - 214 / 0
+     - 7.3
+     - 0
+     - 4,741 of 4,741
+     - pass
+     - ``pnr-bb_regs``
+   * - ``bb_desc_queue``
+     - 5,216
+     - 710
+     - 262 / 0
+     - 9.6
+     - 0
+     - 5,447 of 5,447
+     - pass
+     - ``pnr-bb_desc_queue``
+   * - ``bb_ingest``, with the input slices
+     - 27,005
+     - 3,294
+     - 250 / 0
+     - 4.0
+     - 0
+     - 27,964 of 27,964
+     - pass
+     - ``pnr-bb_ingest``
+   * - ``bb_output``, 7 fakeregfile_128x64
+     - 16,780
+     - 4,006
+     - 101 / 0
+     - 3.5
+     - 0
+     - 18,008 of 18,008
+     - pass
+     - ``pnr-bb_output``
+   * - ``bb_rotation_stream``, one of four
+     - 12,205
+     - 1,686
+     - 93 / 0
+     - 8.6
+     - 0
+     - 14,825 of 14,825
+     - pass
+     - ``pnr-bb_rotation_stream``
+   * - ``bb_rotation_side``
+     - 31,569
+     - 3,772
+     - 912 / 0
+     - 3.4
+     - 0
+     - 32,249 of 32,249
+     - pass
+     - ``pnr-bb_rotation_side``
+   * - ``bb_llr_unit``, one lane
+     - 24,244
+     - 2,996
+     - 237 / 0
+     - 1.2
+     - 0
+     - 26,755 of 26,755
+     - pass
+     - ``pnr-bb_llr_unit``
+   * - ``bb_chan_mem``, 84 fakeram7_2048x39
+     - 46,262
+     - 290,747
+     - 534 / 0
+     - 10.6
+     - 0
+     - 50,731 of 50,731
+     - pass
+     - ``pnr-bb_chan_mem``
+   * - ``bb_chan_mem`` at 16 subcarriers, 8 fakeram7_64x256
+     - 30,714
+     - 15,758
+     - 840 / 0
+     - 0.2
+     - 0
+     - 33,659 of 33,659
+     - pass
+     - ``pnr-bb_chan_mem_reduced``
+   * - ``bb_kbest_level`` at K = 2
+     - 57,341
+     - 7,456
+     - 168 / 0
+     - 3.2
+     - 0
+     - 60,846 of 60,846
+     - pass
+     - ``pnr-bb_kbest_level_reduced``
+   * - ``bb_survivor_mem`` at K = 2, one lane
+     - 11,176
+     - 1,459
+     - 789 / 0
+     - 7.1
+     - 0
+     - 11,280 of 11,280
+     - pass
+     - ``pnr-bb_survivor_mem_reduced``
+   * - ``bb_qr_scale``
+     - 51,446
+     - 6,673
+     - 153 / 0
+     - 5.4
+     - 0
+     - 58,860 of 58,860
+     - pass
+     - ``pnr-bb_qr_scale``
+   * - ``bb_qr_sort``
+     - 8,715
+     - 986
+     - 703 / 0
+     - 7.2
+     - 0
+     - 9,398 of 9,398
+     - pass
+     - ``pnr-bb_qr_sort``
+   * - ``bb_qr_row``
+     - 7,343
+     - 784
+     - 501 / 0
+     - 7.5
+     - 0
+     - 8,023 of 8,023
+     - pass
+     - ``pnr-bb_qr_row``
+   * - ``bb_qr_op``, last step of the QR
+     - 57,023
+     - 7,232
+     - 98 / 0
+     - 3.8
+     - 0
+     - 61,042 of 61,042
+     - pass
+     - ``pnr-bb_qr_op_last``
+   * - ``bb_cordic_rot``, QR rotation cell
+     - 4,226
+     - 625
+     - 102 / 0
+     - 9.7
+     - 0
+     - 5,028 of 5,028
+     - pass
+     - ``pnr-bb_cordic_rot``
+   * - ``bb_cordic_vec``, QR vectoring unit
+     - 4,708
+     - 584
+     - 53 / 0
+     - 7.6
+     - 0
+     - 5,063 of 5,063
+     - pass
+     - ``pnr-bb_cordic_vec``
+
+The units ran on two versions of the RTL:
+
+* ``bb_ingest``, ``bb_desc_queue``, ``bb_qr_op_last``, and the K-best level
+  and survivor memory at K = 2 ran on this version. The ingest and the
+  queue ran with the queue's list of departed descriptors
+  (``rtl/bb_desc_queue.sv``). The other three ran just before that change,
+  which does not touch them.
+* The other units ran on the RTL before the reduced configuration's level
+  latency changed in ``rtl/bb_pkg.sv``. That change leaves the product's
+  configuration as it was. The routed netlists of ``bb_timebase``,
+  ``bb_regs``, ``bb_output``, ``bb_llr_unit``, both rotation units, both
+  CORDIC units, ``bb_qr_sort``, ``bb_qr_scale`` and ``bb_qr_row`` were
+  proved equal to the RTL after it as well. The channel memories use no
+  latency of the configuration, and their files have not changed since
+  their runs.
+
+Not run: the K-best level and the survivor memory at K = 16, the QR's Givens
+steps other than the last, ``bb_qr`` as a whole, the wiring between the QR's
+submodules and between the rotation's five instances, the lane, the engine
+and the top. ``bb_qr``'s own logic is its input handshake, 17 cells with one
+register, and is not laid out, because the flow has no abstracts of its
+submodules to place them with. KLayout's DRC of the merged GDS with the
+platform's deck and LVS were not run either. Every unit but the full channel
+memory is laid out in one timing mode, so its repairs see the port paths
+worse than the final timing does.
+
+Gate-level simulation
+---------------------
+
+``make gls`` synthesizes ``bb_mimo_top_reduced`` (K = 2, window 2, eight
+levels, 16 subcarriers) with the command of ``make synth`` at the ASAP7 slow
+corner, and runs the netlist in the simulator with the PDK's cell models.
+Every flop of the netlist starts at X, with no random start state, and the
+cells have no timing. The testbench takes the netlist in place of the RTL
+when ``BB_NETLIST`` names its top module.
+
+On this version the reduced netlist has 1,068,488 cells and 206,809
+registers, and misses 480 MHz by 1 ps by the synthesis estimate of the
+layout (see Known issues in ``README.rst``). All five tests passed, the
+three below on the netlist and two of them on the RTL, and the simulations,
+two at a time, took 56 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Test
+     - What it checks
+     - Netlist result
+   * - ``gls_qpsk_4x2``
+     - ``qpsk_4x2`` on ``bb_tb_reduced`` with N_sc = 16: one 4x2 QPSK packet
+       of two symbols, every LLR beat bit-exact against the model at K = 2,
+       window 2
+     - passes, 32 of 32 vectors, latency 102
+   * - ``gls_reduced``
+     - ``top_reduced`` on the netlist
+     - passes
+   * - ``gls_reset_x``
+     - reset from X with every input unknown until reset is released, then
+       idle inputs and two APB reads. In reset, TREADY, PREADY, TVALID and
+       IRQ must be low. From the first cycle after reset every control
+       output (TREADYs, PREADY, PSLVERR, IRQ, TVALID, TLAST) and PRDATA must
+       be 0 or 1, and TDATA and TUSER of the LLR output whenever TVALID is
+       high
+     - passes
+
+The qpsk and reset benches also run on the RTL (``gls_rtl_qpsk_4x2``,
+``gls_rtl_reset_x``) with the same results. TDATA and TUSER of the LLR
+output are X after a reset from X until the first beat, while TVALID is low,
+because the output buffer has no reset.
+
+Not run: the full-size netlist, which needs the whole block in one synthesis
+run, the routed netlist, the simulation with cell timing, and the other
+top-level tests on the netlist.
