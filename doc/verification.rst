@@ -415,44 +415,453 @@ Features against tests
 Formal proofs
 -------------
 
-``make formal`` proves what a bench would reach only by chance. Each
-property is a checker bound into the design, so every top-level test checks
-it too. README.rst (Formal proofs) gives the depth, the cuts, the assumptions
-and the time of every task.
+``make formal`` proves what a bench would reach only by chance. It runs
+SymbiYosys on four files side by side, and a task that fails, times out or
+ends undecided fails the target. The properties are written in checkers that
+are bound into the design, so every top-level test checks them too. Each is a
+clocked assertion of one expression over shadow state, with the synchronized
+reset in ``disable iff``. ``make formal-output``, ``make formal-top``,
+``make formal-queue`` and ``make formal-qr-bank`` run one file each.
 
-* ``dv/formal/bb_output.sby`` proves the output unit alone: order, marker
-  accounting, latency and progress.
-* ``dv/formal/bb_mimo.sby`` proves the reduced top: the latency and tags of
-  the vector path (bounded), the claim and release of the banks and the
-  descriptor queue.
-* ``dv/formal/bb_queue.sby`` proves the product's descriptor queue.
-* ``dv/formal/bb_qr_bank.sby`` proves the QR's latency and row counts on the
-  QR alone, and then that the QR writes a bank only while it fills, so never
-  once a vector has read it. ``unit_qr`` checks the QR's properties in its
-  bench as well.
+The times below are wall times on the 8-core development machine, most of
+them while it ran other jobs.
+
+Output unit
+~~~~~~~~~~~
+
+``dv/formal/bb_output.sby`` proves the output unit alone at skid depths 4
+and 2: order, accounting by markers, latency and progress by bounded model
+checking, and the stability of a beat while TREADY is low unbounded. The
+bounded tasks run ABC's ``bmc3`` on the CaDiCaL solver (``-c``), because the
+default solver takes about four times longer on ``latency2``. Times of the
+bounded tasks, run one at a time at a load average of about 30:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Depth
+     - Result
+     - Time
+   * - ``order4``
+     - 19
+     - pass
+     - 291 s
+   * - ``latency4``
+     - 19
+     - pass
+     - 76 s
+   * - ``progress4``
+     - 24
+     - pass
+     - 179 s
+   * - ``order2``
+     - 17
+     - pass
+     - 107 s
+   * - ``progress2``
+     - 21
+     - pass
+     - 322 s
+   * - ``latency2``
+     - 19
+     - pass
+     - 217 s
+
+Reduced top
+~~~~~~~~~~~
+
+``dv/formal/bb_mimo.sby`` proves the reduced top (``bb_mimo_top_reduced``)
+with every input free and a reset allowed in any cycle after the first. Its
+checkers are in ``dv/formal/bb_props_bind.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Checker, bound into
+     - Property
+     - Proof
+   * - ``bb_top_props``, ``bb_mimo_top``
+     - Every vector joined at the data side reaches the output's arrival
+       stage exactly L - 1 cycles after its join cycle (L after its input
+       cycle), and nothing else arrives. It arrives with the subcarrier,
+       symbol, packet id and TLAST of its TUSER. With the buffer empty (no
+       beat held or presented) and no drop earlier in its symbol, it is on
+       ``m_axis_llr`` in that cycle.
+     - bounded, depth 122 (``vector``)
+   * - ``bb_bank_props``, ``bb_chan_mem``
+     - A bank is claimed only when free and is released once per claim. It
+       is held from its claim to its release, and vectors read it only in
+       READY or ACTIVE.
+     - unbounded, PDR (``bank_prove``)
+   * - ``bb_bank_props``, ``bb_chan_mem``
+     - The QR writes only a claimed bank, and never again once a vector has
+       read it in that claim.
+     - unbounded, k-induction (``fill_prove`` of ``bb_qr_bank.sby``)
+   * - ``bb_queue_props``, ``bb_desc_queue``
+     - A push into a queue that is not full is taken behind the older
+       entries, and entries keep their descriptors. Each side reaches a
+       descriptor once, by a take or a skip. An entry leaves only when both
+       sides are done with it. A data release names at most one entry, and
+       it lands on the entry the data side finished two cycles before, if
+       that entry is still queued, and on no other.
+     - unbounded, PDR (``queue_prove``, and ``bb_queue.sby`` at the
+       product's size)
+   * - ``bb_desc_queue`` (own assertions)
+     - The tags of the queued entries are distinct. The count matches the
+       valid entries, which are packed at the bottom, at most one entry is
+       open on the data side and every bank has at most one holder. The
+       list of departed descriptors is packed, and each of its records has
+       an event still to raise.
+     - unbounded, PDR (``bb_queue.sby``), and every simulation
+
+The reduced build's L is 102, so a vector joined in cycle c arrives in cycle
+c + 101. With reset in cycle 0 the synchronized reset is released in cycle 4,
+and the earliest join is in cycle 5 (a cover run of the task reached it
+there and no earlier). At depth 122 ``vector`` checks every arrival up to
+cycle 121, which covers the vectors joined in cycles 5 to 20. That is a
+whole reduced packet of 16 vectors when it opens without a descriptor, which
+the task allows because it leaves the queue's answers free.
+
+A packet whose descriptor is pushed over APB first needs about 136. The seven
+staging registers and PUSH take eight writes of two cycles from cycle 4, so
+the push is in cycle 18, the 16 joins run from cycle 19 to 34 and the last
+one arrives in cycle 135. The solver's cost grows with the cycles after the
+first arrival, because it has to relate each lane's buffer pointers over the
+vectors in flight. About four minutes of ``vector`` go to reading and
+preparing the design, the steps are easy up to step 105 and cost 22 to 64 s
+each from step 106 to 121. Depth 136 would take at least 15 minutes more.
+Two ways to go deeper were tried and are not used. CaDiCaL
+(``abc bmc3 -c``) took 178 s on step 106 against 50 s with the default
+solver. Lemmas on the lanes' buffer addressing (a vector is read from the
+slot it was written to, and no write lands on a held slot), taken as
+assumptions, gained only four to seven steps in the same time, and their own
+proof on the lane alone did not finish with k-induction, PDR or a bounded
+run.
+
+The proof follows one vector, picked freely among the joins, which stands for
+every vector. Simulation checks every vector against a delay line of its
+TUSER fields. Order and exactly-once delivery at the port follow from the
+arrival property together with the output unit's own proofs, which take
+every arrival from there: a kept beat leaves in order or is counted by
+exactly one marker, and leaves within a bounded time while TREADY is high.
+
+The datapath is cut with Yosys ``cutpoint``, which turns a net into a free
+input in every cycle. The cuts are the QR's working matrices and output
+row, the channel-memory read data, the rotation's y~ and the LLRs of both
+lanes. No property reads arithmetic. Valid bits, lane choice, banks, row
+addresses and TUSER fields travel beside the datapath in pipeline registers,
+the lanes' metadata buffers and the output buffer, and all of those are kept.
+What only fed the cut nets then drops out: the K-best engines, survivor
+memories, LLR units, context buffers and channel rows. Some tasks cut more,
+and a proof with a net left free holds for every value the real logic could
+give it:
+
+* ``vector`` leaves the queue's answers to the data side and the bank status
+  free, so packets may open in any cycle.
+* ``bank_prove`` and ``queue_prove`` leave the register block's outputs free
+  (pushes, settings, enable, time base) and the QR's outputs (valid, row,
+  bank and ready). The QR write properties need what the QR guarantees of
+  its rows and are proved in ``bb_qr_bank.sby`` instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+     - Time
+   * - ``vector``
+     - abc bmc3, depth 122
+     - pass
+     - 871 s and 1,014 s in the last two clean-clone runs of ``.ci/run``,
+       on this version
+   * - ``bank_prove``
+     - abc pdr
+     - pass, unbounded
+     - 80 s, run alone, with ``a_held_busy`` and ``a_read_ready``
+   * - ``queue_prove``
+     - abc pdr
+     - pass, unbounded
+     - 164 s with the queue's list of departed descriptors, beside other
+       jobs at a load average of about 23
+
+The timeout of ``vector`` is 30 minutes (``timeout 1800``), because on a
+loaded machine it has run past 15. Its peak memory is 2.0 GB.
+
+Descriptor queue
+~~~~~~~~~~~~~~~~
+
+``dv/formal/bb_queue.sby`` proves the product's descriptor queue alone, with
+four entries and eight tags, every input free and a reset allowed in any
+cycle after the first. The reduced top has a two-entry queue, so this is
+where the product's size is proved. The ingest's own guarantees are assumed:
+
+* the data side opens a packet only on a hit and while no packet is open,
+  and finishes only the packet it has open or opens in that cycle,
+* the release of a finished packet comes exactly two cycles after the
+  finish, with the tag the queue gave for it,
+* the channel side takes an entry only on a hit, and claims a bank only
+  when no entry holds it or its holder releases it in that cycle.
+
+Each assumption is an assertion in ``bb_desc_queue`` or ``bb_queue_props``,
+so every top-level simulation and ``queue_prove`` check it against the real
+ingest. Against a tag counter in place of the lowest free tag, the ``prove``
+task fails ``a_tags_distinct`` at step 17.
+
+Two more tasks, ``room`` at the product's size and ``room_reduced`` at the
+reduced build's, add one assumption, that pushes come at least two cycles
+apart as an APB write makes them. They prove ``a_gone_room``: the list of
+departed descriptors always has room for a finished entry with an event
+still to raise, so none is held in the queue. The ``prove`` task leaves that
+assertion out, because with a push in every cycle the list can fill (a run
+without the assumption failed it at step 51). The spacing is an assertion of
+``bb_regs`` (``desc_push |=> !desc_push``), checked in every simulation but
+not proved, since it rests on the host keeping to the APB protocol.
+
+In one ``make formal-queue`` with the list of departed descriptors, beside
+other jobs, ``prove`` took 112 s, ``room`` 137 s and ``room_reduced`` 35 s.
+
+QR bank writes
+~~~~~~~~~~~~~~
+
+``dv/formal/bb_qr_bank.sby`` proves that the QR writes a bank only while
+it fills. It proves the QR alone first and then the reduced top with the QR
+replaced by what was proved of it. Its checkers are bound as the others are,
+``bb_qr_props`` into ``bb_qr`` in the QR's bench (``unit_qr``) and
+``bb_fill_props`` into ``bb_mimo_top`` in every top-level simulation
+(``dv/formal/bb_fill_bind.sv``). ``bb_fill_props`` holds its own instance of
+``bb_qr_props`` on the QR's ports, so the top-level simulations check the
+QR's properties too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Checker, bound into
+     - Property
+     - Proof
+   * - ``bb_qr_props``, ``bb_qr``
+     - Every row leaves exactly QR_LATENCY (110) cycles after its request was
+       accepted, with the bank and address of that request, and no other row
+       leaves.
+     - unbounded, PDR (``qr_prove``)
+   * - ``bb_qr_props``, ``bb_qr``
+     - The QR holds at most QR_LATENCY rows of a bank, and a row of a bank
+       leaves only while the QR holds one of that bank (``a_out_counted``,
+       ``a_occupancy_bound``).
+     - unbounded, k-induction at depth 2 (``qr_count``)
+   * - ``bb_fill_props``, ``bb_mimo_top``
+     - The channel side sends rows only to the bank it claimed, which fills
+       until the channel ends. A filling bank has written every row sent to
+       it except those in the request register and inside the QR, and no
+       other bank has a row on its way.
+     - unbounded, k-induction at depth 2 (``fill_prove``)
+
+``qr_prove`` cuts the QR's datapath as ``bb_mimo.sby`` does (scaled matrix,
+norms, working matrices and output row). The valid bits, bank and address
+travel beside it in their own registers, so the cut leaves them exact.
+``qr_count`` assumes the latency and tags of ``qr_prove`` and leaves the
+QR's outputs free. It keeps, for each bank, the number of its requests taken
+in each window of the last i + 1 cycles, which relates each stage only to
+the one before it. A single count over the whole delay line does not close
+(it timed out after 15 minutes).
+
+``fill_prove`` runs on the reduced top with the QR's outputs and ready free
+and only ``a_out_counted`` and ``a_occupancy_bound`` assumed, so the rows may
+leave in any order and after any time. The properties that ``bank_prove``
+proved with the QR's outputs wholly free are assumed too (claim, release,
+held and read in READY or ACTIVE), because asserted they need the state of
+the queue and the induction fails on ``a_read_ready``. The cuts are those of
+``bank_prove``. Neither the row data nor its address decides a bank's
+state, so the proof holds for every value the cut logic could give. The
+assumptions chain as follows, and none rests on the proof that uses it:
+
+* ``qr_prove`` assumes nothing of the QR's inputs.
+* ``qr_count`` assumes ``a_out_valid`` and ``a_out_bank`` from ``qr_prove``.
+* ``fill_prove`` assumes ``a_out_counted`` and ``a_occupancy_bound`` from
+  ``qr_count``, and ``a_claim_free``, ``a_release_held``, ``a_read_held``,
+  ``a_held_busy`` and ``a_read_ready`` from ``bank_prove``.
+
+With the RTL changed so that a bank leaves FILL one row early, the induction
+of ``fill_prove`` fails on ``a_fill_only``.
+
+``make formal-qr-bank`` took 2 minutes 29 seconds of wall time and 612 s of
+CPU over its three tasks, at a load average of about 23:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+     - Time
+   * - ``qr_prove``
+     - abc pdr
+     - pass, unbounded
+     - 135 s (175 s of CPU)
+   * - ``qr_count``
+     - smtbmc yices, k-induction depth 2
+     - pass, unbounded
+     - 147 s (253 s of CPU)
+   * - ``fill_prove``
+     - smtbmc yices, k-induction depth 2
+     - pass, unbounded
+     - 144 s (184 s of CPU)
+
+``make formal`` starts all of these together: the output unit's tasks, the
+three tasks of the reduced top, the three queue tasks and the three QR bank
+tasks.
+
+Mutation check
+--------------
+
+``make mutants`` applies the planted faults of ``dv/mutants/mutants.tsv``,
+each a one-line change in a copy of the repository, and runs each against
+the test that must catch it, for the units listed in
+``dv/mutants/ci_units.txt``. The mutants of a test start as soon as that
+test's own baseline has passed, those of the longest tests first.
+``make mutants-prove`` first runs the eqy proofs that the check counts for
+the survivors listed in ``dv/mutants/proved.txt``, two at once, each with a
+partition job on every core.
+
+Of the 30 faults, 26 are killed by their tests, M10, M20 and M24 are proved
+equivalent, and M32 is waived as equivalent on reading, with its reason in
+``dv/mutants/waivers.txt``. M02 left the table
+with the tag counter it faulted, and a later draw of ``dv/mutants/draw.py``
+added M34 in the same unit.
 
 Running the suite
 -----------------
 
-``make test`` runs every unit bench and top-level test in the simulator and
-prints a summary. ``make test ONLY='top_random_s'`` runs the five seeds alone.
-Tests listed in ``dv/known_failures.txt`` are reported but do not fail the
-run. A new seed is a new line in ``dv/tb/bb_tests.txt``, for example
-``random_s6 +SEED=6``. ``SEED=n`` changes the simulator's seed, not the
-bench's.
+``make test`` runs every unit bench and top-level test in the simulator, in
+parallel, and prints a summary. Every unit bench starts from a random state
+of the units it tests, and ``top_random_init`` from a random state of the
+block. The design's assertions are on in every test from its first cycle.
+``make test ONLY='top_random_s'`` runs the five seeds alone, ``JOBS=n`` runs
+n tests at once (one per core by default), and ``SEED=n`` changes the
+simulator's seed, not the bench's. Tests listed in ``dv/known_failures.txt``
+are reported but do not fail the run (the list is empty today). A new seed
+is a new line in ``dv/tb/bb_tests.txt``, for example ``random_s6 +SEED=6``.
+
+``make lint`` runs Verilator ``-Wall`` and slang on the shipped build
+(``rtl/bb_mimo_top.f`` with the macro models of ``rtl/macros``) and on the
+reduced build, and checks the register header, all at once. Verilator skips its statement
+split and reorder there (``-fno-split -fno-reorder``), which only arrange
+the C++ that lint does not write. ``make elab`` has synthesis read the whole
+design and refuse latches, combinational loops and undriven or multiply
+driven nets. It also fails on any warning that ``tools/elab_accepted.txt``
+does not accept with its reason (the list is empty today).
+
+Verilator builds
+~~~~~~~~~~~~~~~~
+
+``make coverage`` and ``make test-verilator`` build every unit bench and
+the top-level benches in Verilator, the first with coverage and the second
+without, and hand their builds and tests to ``dv/run_suite.py``. It starts
+each test as soon as its bench is built and keeps ``VLT_CORES`` cores busy
+(8). A test counts as one core and a build as ``VLT_BUILD_SLOTS`` (2),
+although a build compiles with ``VLT_JOBS`` jobs (4), because it first
+spends minutes in Verilator on one thread. The top-level bench is built
+first and its long tests start first, ``top_prior_wait`` ahead of them with
+its two waits of 65,535 cycles.
+
+The build is hierarchical, so the product's K-best level
+(``rtl/bb_kbest_level_product.sv``) is compiled once in each bench as a
+library for its sixteen instances. In the two top-level benches
+``dv/vlt_compile.sh`` compiles that library at ``VLT_BLOCK_OPT`` (-O2), the
+rest of the design at ``VLT_OPT`` (-O1) and the bench's processes at
+``VLT_BENCH_OPT`` (-O0). The unit tests and the three tests of the reduced
+bench run for far less time than their builds take, so those benches
+compile at ``VLT_QUICK_OPT`` (-O0) throughout, the product's K-best level of
+``unit_kbest`` and ``unit_lane`` included. ``VLT_OPT_<bench>`` and
+``VLT_BLOCK_OPT_<bench>`` set the levels of one bench.
+
+Every top-level test runs in a process of its own (the ``fork`` of each test
+in ``run_test``). Verilator then writes each test as a coroutine of its own,
+the longest about 46,000 lines of C++, and they compile side by side in
+about twenty files. Called directly, the tests are inlined into one
+coroutine of about 280,000 lines, which keeps one compiler job busy for
+about four minutes at -O0.
+
+The longest items of ``make coverage`` in the last clean-clone run of
+``.ci/run``, on this version:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Step
+     - CPU
+     - Wall
+   * - build of the top-level bench
+     - 1,658 s
+     - 1,063 s
+   * - build of the reduced top-level bench
+     - 1,190 s
+     - 967 s
+   * - build of ``unit_lane``
+     - 718 s
+     - 237 s
+   * - ``top_prior_wait`` (132,162 cycles), after the top-level build
+     - 506 s
+     - 520 s
+   * - ``top_qr_time`` (50,366 cycles)
+     - 161 s
+     - 169 s
+   * - ``top_full_rate_4096`` and ``top_stall_tolerance``
+     - 99 and 82 s
+     - 105 and 87 s
+
+Code coverage
+~~~~~~~~~~~~~
+
+``make coverage`` collects line, branch and covergroup coverage (no toggle
+coverage), runs every test of ``make test`` under coverage, merges the data
+with ``verilator_coverage`` and checks the lines and branches of ``rtl/``
+against 90% each. Verilator counts procedural statements only, so the line
+figure leaves out every ``assign``. The cover points must meet the rule of
+Cover points above. Lines that no test can reach are left out in
+``dv/coverage/exclusions.txt``, each with its reason. The annotated sources
+are written to ``build/coverage/report/annotated``.
+
+Continuous integration
+~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` runs the test command of ``README.rst`` with its targets side by
+side. ``make coverage`` and ``make formal`` start at once in the background,
+each into its own log (``build/ci_coverage.log`` and
+``build/ci_formal.log``), which is printed whole when the target ends.
+``make lint``, ``make elab``, ``make test``, ``make mutants-prove`` and
+``make mutants`` run one after another in the foreground at the lowest
+priority (nice 19), on the cores that the coverage run leaves idle. The
+proofs keep the normal priority because their timeouts count wall time.
+Every target runs to its end, the run fails when any of them fails, and a
+signal to ``.ci/run`` stops all of them. The script prints the time of
+each target.
+
+In the last clean-clone run, on the 8-core development machine with no other
+job running, the foreground took 915 s for ``make lint``, 12 s for
+``make elab``, 591 s for ``make test``, 156 s for ``make mutants-prove`` and
+119 s for ``make mutants``, one after another. ``make formal`` ended after
+873 s and ``make coverage`` after 1,587 s. The whole run took 1,793 s, with
+the foreground targets as its critical path.
 
 What is run and what is not
 ---------------------------
 
-In the simulator every test of ``make test`` runs, the five random seeds
-included. ``make coverage`` runs the same tests in Verilator and reads the
-``COVER`` lines of the tests that passed. Both run in CI, and in the last
-run every test passed in both. The tests of the section on edges of the
-event and queue rules joined later. They have run in the simulator
-(``make test ONLY=...``) and in Verilator without coverage
-(``make test-verilator ONLY=...``), not yet under ``make coverage``. Since
-the queue let a finished descriptor leave with its events still pending,
-these tests, ``top_index_not_ready`` and the other event, queue, register,
-framing and random tests (31 in one ``make test ONLY=...`` run, and the five
-random seeds) pass in the simulator. They have not run in Verilator on this
-version.
+In the last clean-clone run of ``.ci/run``, on this version, every target of
+the test command passed. ``make test`` ran all 63 tests in the simulator and
+``make coverage`` ran them again in Verilator, and every test passed in both
+and every bin of the cover points was hit.
+
+``make test-verilator``, which runs the same builds without coverage, has
+not run the whole suite on this version. Its one whole run, of the 49 tests
+of the time, passed. It came before the reduced build's shorter level
+latency, the queue's list of departed descriptors and the 14 top-level tests
+of ``dv/tb/bb_tb_spec.svh``.
+
+In Verilator the unit benches start from zero, and ``top_random_init`` from
+a random state of the whole bench, so the random start state of the units
+alone is checked in the simulator only.
