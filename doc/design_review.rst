@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work, by working concrete cases through
 it and keeping only the faults that could be shown. A second reading of the
 plan against the requirements added the cases S1 to S5. A review of the
-landed RTL and benches added the cases C1 to C20. The cases C3 to C5 were
+landed RTL and benches added the cases C1 to C20, and the code review of
+release 1.0 the cases C21 and C22. The cases C3 to C5 were
 found by the tests written for C2 and the first-cycle accesses, C13 by the
 constrained-random test, C14 by the gate-level reset check, C17 by a
 proof, C18 by the event timing test, C19 by the synthesis of one K-best
@@ -263,8 +264,8 @@ Runs that have not been made are said so in their row.
        the 24 GB machine in one run. Every unit meets 480 MHz by the
        synthesis estimate of the layout. The output bypass no longer reads
        TREADY, so no input-to-output path remains.
-     - ``make synth`` (per-unit table in the README, input-to-output path
-       list empty); ``make synth-level``.
+     - ``make synth`` (Synthesis in ``doc/implementation.rst``,
+       input-to-output path list empty); ``make synth-level``.
    * - C10
      - The K-best level refused any configuration but K = 16, so the reduced
        build did not elaborate, and no proof or reduced-size layout could
@@ -404,3 +405,18 @@ Runs that have not been made are said so in their row.
        ``top_queue_leave`` (now against the model), ``top_index_not_ready``,
        ``top_event_order``, ``make formal`` (``queue_prove``, and
        ``bb_queue.sby`` with its tasks ``room`` and ``room_reduced``).
+   * - C21
+     - The README had grown to about 1,230 lines with the history of the
+       builds, so a reader could not find the results.
+     - low
+     - A short README with the block diagram, features, results, known issues
+       and repository, and the synthesis, layout and netlist figures moved
+       to ``doc/implementation.rst``.
+     - The README's Results and Known issues, and ``doc/implementation.rst``.
+   * - C22
+     - CI needed about 216 minutes of CPU, so on a two-core machine it could
+       not finish within 120 minutes.
+     - medium
+     - CI cut in CPU and in idle waiting, without dropping any check.
+     - A clean-clone ``.ci/run`` on two cores (figures in Continuous
+       integration, ``doc/verification.rst``).
