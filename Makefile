@@ -3,6 +3,12 @@ SHELL  := /bin/bash
 BUILD  ?= build
 SEED   ?= 1
 PYTHON ?= python3
+# cores that taskset and the container leave us
+ifndef CORES
+CORES  := $(shell nproc)
+endif
+# set in recipes that run under a make job server, whose tokens then bound every job
+JOB_SERVER = $(findstring --jobserver-auth=,$(MAKEFLAGS))
 
 include tools/tools.mk
 
@@ -27,7 +33,7 @@ LINT_PARTS := $(LINT_VLT) $(LINT_SLANG) lint-header
 .PHONY: $(LINT_PARTS)
 
 lint:
-	$(MAKE) --no-print-directory -k -j $(words $(LINT_PARTS)) -O $(LINT_PARTS)
+	$(MAKE) --no-print-directory -k $(if $(JOB_SERVER),,-j $(words $(LINT_PARTS))) -O $(LINT_PARTS)
 
 # Verilator's lint runs its whole optimizer on the flattened design. Statement
 # splitting and reordering only arrange code for the C++ and warn of nothing,
@@ -103,10 +109,12 @@ COV_DIR   := $(BUILD)/coverage
 VLT_OPT   ?= -O1
 VLT_BLOCK_OPT ?= -O2
 VLT_BENCH_OPT ?= -O0
-VLT_JOBS  ?= 4
-VLT_BUILD_SLOTS ?= 2
-VLT_CORES ?= 8
+VLT_JOBS  ?= $(if $(filter 1 2 3,$(CORES)),$(CORES),4)
+VLT_BUILD_SLOTS ?= $(if $(filter 1,$(CORES)),1,2)
+VLT_CORES ?= $(CORES)
 VLT_LIMIT ?= 7200
+# compiler cache for Verilator's run-time files, shared by every bench of a build folder
+VLT_OBJCACHE ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
 VLT_FLAGS := --cc --exe --timing --assert --hierarchical -Wno-lint -Wno-style \
   --x-assign fast --x-initial unique dv/bb_sim.vlt
 # The coverage counters inside combinational blocks make Verilator see loops
@@ -124,7 +132,7 @@ VLT_SOURCES := dv/bb_sim.vlt dv/vlt_compile.sh $(shell find rtl dv -name '*.sv' 
 vlt_build = mkdir -p $(1) && verilator $(VLT_FLAGS) $(5) --top-module $(3) -o $(3) --Mdir $(1) \
   $(foreach list,$(2),-f $(list)) $(4) dv/bb_vlt_main.cpp -CFLAGS -I$(CURDIR)/dv/model \
   -CFLAGS -DBB_VLT_TOP=V$(3) && \
-  dv/vlt_compile.sh $(1) $(3) $(VLT_JOBS) $(or $(VLT_OPT_$(6)),$(VLT_OPT)) \
+  VLT_OBJCACHE=$(VLT_OBJCACHE) CCACHE_DIR=$(abspath $(BUILD))/ccache dv/vlt_compile.sh $(1) $(3) $(VLT_JOBS) $(or $(VLT_OPT_$(6)),$(VLT_OPT)) \
   $(or $(VLT_BLOCK_OPT_$(6)),$(VLT_BLOCK_OPT)) $(VLT_BENCH_OPT)
 
 # $(call vlt_bench,bench,file lists,top,C++ sources,top parameters)

@@ -8,6 +8,9 @@ import sys
 import threading
 import time
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from jobserver import Slots, cores  # noqa: E402
+
 
 def load_known(path):
     known = {}
@@ -79,12 +82,16 @@ def schedule(jobs, slots):
 
     A job needing more slots than are free waits, and so do the jobs behind
     it, unless nothing runs at all, so that the long tests at the head of the
-    list are not pushed back by a stream of short ones."""
+    list are not pushed back by a stream of short ones. Under a make job
+    server every job also takes one of its tokens, a build too, because the
+    compiler's make draws further tokens for its own jobs."""
     lock = threading.Condition()
     free = [slots]
+    server = Slots(slots)
 
-    def worker(job):
+    def worker(job, tokens):
         code = execute(job)
+        server.give(tokens)
         with lock:
             job.code = code
             job.state = "done"
@@ -100,6 +107,7 @@ def schedule(jobs, slots):
                 lock.wait()
                 continue
             started = False
+            short_of_tokens = False
             running = any(j.state == "running" for j in jobs)
             for job in pending:
                 if job.needs is not None:
@@ -112,17 +120,21 @@ def schedule(jobs, slots):
                             log.write(f"not run: build {job.needs.name} failed, see {job.needs.log}\n")
                         started = True
                         break
-                need = min(job.slots, slots)
+                need = 1 if server.shared else min(job.slots, slots)
                 if need > free[0] and running:
+                    break
+                tokens = server.take(1) if server.shared else []
+                if tokens is None:
+                    short_of_tokens = True
                     break
                 job.slots = need
                 free[0] -= need
                 job.state = "running"
-                threading.Thread(target=worker, args=(job,), daemon=True).start()
+                threading.Thread(target=worker, args=(job, tokens), daemon=True).start()
                 started = True
                 break
             if not started:
-                lock.wait()
+                lock.wait(0.2 if short_of_tokens else None)
 
 
 def main():
@@ -133,7 +145,7 @@ def main():
     parser.add_argument("--known", help="known failures: name reason per line")
     parser.add_argument("--logs", required=True)
     parser.add_argument("--only", default="")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+    parser.add_argument("--jobs", type=int, default=cores(),
                         help="slots: tests run at once, or cores with --builds")
     args = parser.parse_args()
 

@@ -22,6 +22,12 @@ long=$(awk '/^VlCoroutine .*\) \{$/ { start = FNR } /^}$/ && start { if (FNR - s
   echo "OPT_FAST := ${design_opt}"
   echo "OPT_SLOW := -O0"
   echo "OPT_GLOBAL := -O2"
+  # Verilator's own run-time files are the same in every bench, so they go
+  # through the compiler cache when one is given. The bench's files differ
+  # from bench to bench and would only pay the cache's extra preprocessing.
+  if [ -n "${VLT_OBJCACHE:-}" ]; then
+    echo "\$(VK_GLOBAL_OBJS): OBJCACHE := ${VLT_OBJCACHE}"
+  fi
   for file in $long; do
     echo "${file%.cpp}.o: OPT_FAST := ${bench_opt}"
     echo "${file%.cpp}.o: VK_PCH_I_FAST := -include V${top}__pch.h"
@@ -37,5 +43,10 @@ long=$(awk '/^VlCoroutine .*\) \{$/ { start = FNR } /^}$/ && start { if (FNR - s
 for file in $long; do
   echo "vlt_compile.sh: $file at ${bench_opt}"
 done
-make -f V"${top}"_levels.mk -j "$jobs" vlt_all
+# Under a make job server the compile jobs take its tokens instead of a count of their own.
+parallel=(-j "$jobs")
+case " ${MAKEFLAGS:-} " in
+  *" --jobserver-auth="*) parallel=() ;;
+esac
+make -f V"${top}"_levels.mk "${parallel[@]}" vlt_all
 make -f V"${top}"_levels.mk "$top"
