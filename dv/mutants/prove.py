@@ -10,12 +10,20 @@ from concurrent.futures import ThreadPoolExecutor
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from run import HERE, PROVED, ROOT, apply, read_rows, run_group  # noqa: E402
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+from jobserver import Slots, cores  # noqa: E402
+
 WORK = "build/eqy"
 LIMIT = 600
 # Two eqy runs at once, each with a partition job per core. The long runs
-# then share the machine, and the last one left still uses all of it.
+# then share the machine, and the last one left still uses all of it. Under a
+# make job server each run holds a token, and its partitions take further
+# tokens from the same server instead of a count of their own.
 RUNS = 2
-JOBS = os.cpu_count() or 4
+JOBS = cores()
+
+
+SLOTS = Slots(RUNS)  # replaced in main() by one of --jobs slots
 
 
 def read_jobs(path):
@@ -49,7 +57,7 @@ def prove(row, job, jobs=JOBS):
 
     # eqy reads the product files and the copy by their repository paths
     log_path = os.path.join(base, stem + ".log")
-    command = ["eqy", "-f", "-j", str(jobs), "-d", work, job]
+    command = ["eqy", "-f"] + ([] if SLOTS.shared else ["-j", str(jobs)]) + ["-d", work, job]
     code = run_group(command, ROOT, log_path, LIMIT)
     if code is None:
         return "undecided"
@@ -69,6 +77,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=RUNS, help="eqy runs at once")
     parser.add_argument("--eqy-jobs", type=int, default=JOBS, help="partition jobs of each eqy run")
     args = parser.parse_args()
+    global SLOTS
+    SLOTS = Slots(max(1, args.jobs))
 
     rows = {r["id"]: r for r in read_rows(os.path.join(ROOT, HERE, "mutants.tsv"))}
     jobs = read_jobs(os.path.join(ROOT, HERE, "proved.txt"))
@@ -96,8 +106,12 @@ def main():
 
     def timed(task):
         ident, job = task
-        start = time.time()
-        return prove(rows[ident], job, args.eqy_jobs), time.time() - start
+        tokens = SLOTS.acquire()
+        try:
+            start = time.time()
+            return prove(rows[ident], job, args.eqy_jobs), time.time() - start
+        finally:
+            SLOTS.give(tokens)
 
     tasks = [(ident, job) for ident, own in ready for job in own]
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:

@@ -12,6 +12,9 @@ import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+from jobserver import Slots, cores  # noqa: E402
+
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 HERE = "dv/mutants"
 COLUMNS = ["id", "unit", "control", "file", "line", "old", "new", "test"]
@@ -84,11 +87,11 @@ def apply(row, target):
     return True
 
 
-def run_group(command, cwd, log_path, limit):
+def run_group(command, cwd, log_path, limit, env=None):
     """Run a command in its own process group; the exit code, or None after the limit."""
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   start_new_session=True, env=env)
         try:
             return process.wait(timeout=limit)
         except subprocess.TimeoutExpired:
@@ -100,8 +103,10 @@ def run_group(command, cwd, log_path, limit):
 def run_test(test, copy, log_path, limit, python):
     """passed, failed or timeout for one test of the Makefile in a copy."""
     command = ["make", "test", f"ONLY=^{test}$", "BUILD=build", f"PYTHON={python}"]
+    # The caller holds a job server token for this test, so its make runs without one.
+    env = {name: value for name, value in os.environ.items() if name not in ("MAKEFLAGS", "MFLAGS")}
     start = time.time()
-    code = run_group(command, copy, log_path, limit)
+    code = run_group(command, copy, log_path, limit, env)
     seconds = time.time() - start
     if code is None:
         return "timeout", seconds
@@ -122,7 +127,7 @@ def main():
     parser.add_argument("--ids", default="", help="comma-separated row ids")
     parser.add_argument("--check", action="store_true",
                         help="apply every fault to its copy and run no test")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=cores())
     parser.add_argument("--limit", type=float, default=0,
                         help="wall-clock limit per test in seconds (default from the baseline)")
     parser.add_argument("--work", default="build/mutants")
@@ -222,6 +227,7 @@ def main():
     heapq.heapify(queue)
     lock = threading.Condition()
     running = [0]
+    slots = Slots(max(1, args.jobs))
 
     def worker():
         while True:
@@ -233,12 +239,14 @@ def main():
                     return
                 _, _, _, kind, item = heapq.heappop(queue)
                 running[0] += 1
+            tokens = slots.acquire()
             try:
                 if kind == "base":
                     baseline(item)
                 else:
                     results[item["id"]] = mutant(item)
             finally:
+                slots.give(tokens)
                 with lock:
                     running[0] -= 1
                     if kind == "base":
