@@ -4,7 +4,9 @@
 TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 
 # simulation: $(call sim_cmd,file lists,C++ sources,top,seed,plusargs)
-sim_cmd = poppy sim $(foreach list,$(1),-f $(list)) $(2) --top $(3) --seed $(4) $(5)
+# One thread for the build and the run, so that a test takes the one core
+# that the suite runner counts for it.
+sim_cmd = poppy sim --threads 1 --build-threads 1 $(foreach list,$(1),-f $(list)) $(2) --top $(3) --seed $(4) $(5)
 
 # parameters of the simulation top: $(call sim_param,NAME=VALUE ...)
 sim_param = $(foreach assignment,$(1),-G $(assignment))
