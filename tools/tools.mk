@@ -8,6 +8,9 @@ TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 # that the suite runner counts for it.
 sim_cmd = poppy sim --threads 1 --build-threads 1 $(foreach list,$(1),-f $(list)) $(2) --top $(3) --seed $(4) $(5)
 
+# a DPI library that the run loads instead of compiling C++ sources: $(call sim_lib,library.so)
+sim_lib = -sv_lib $(basename $(1))
+
 # parameters of the simulation top: $(call sim_param,NAME=VALUE ...)
 sim_param = $(foreach assignment,$(1),-G $(assignment))
 
