@@ -150,10 +150,13 @@ define vlt_bench
 VLT_BENCHES += $(1)
 VLT_TOP_$(1) := $(3)
 $$(VLT_DIR)/$(1)/$(3): $$(VLT_SOURCES)
-	$$(call vlt_build,$$(VLT_DIR)/$(1),$(2),$(3),$(4),$(addprefix -G,$(5)),$(1))
+	$$(call vlt_build,$$(VLT_DIR)/$(1),$(2),$(3),$(4),$(addprefix -G,$(5)) $$(VLT_DEFINES_$(1)),$(1))
 $$(COV_DIR)/$(1)/$(3): $$(VLT_SOURCES)
-	$$(call vlt_build,$$(COV_DIR)/$(1),$(2),$(3),$(4),$(addprefix -G,$(5)) $$(COV_FLAGS),$(1))
+	$$(call vlt_build,$$(COV_DIR)/$(1),$(2),$(3),$(4),$(addprefix -G,$(5)) $$(VLT_DEFINES_$(1)) $$(COV_FLAGS),$(1))
 endef
+
+# The reduced bench is built with its own tests only, see run_test in dv/tb/bb_tb_tests.svh.
+VLT_DEFINES_top_reduced := +define+BB_TB_REDUCED_TESTS
 
 VLT_BENCHES :=
 $(eval $(call vlt_bench,top,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,bb_tb,$(MODEL)))

@@ -1229,6 +1229,16 @@ endtask
 // coroutine of its own. Called directly, all the tests and their tasks are
 // inlined into one C++ function that the compiler takes many minutes for.
 task automatic run_test(input string name);
+`ifdef BB_TB_REDUCED_TESTS
+  // The reduced bench in Verilator holds only the tests that bb_tests.txt marks
+  // reduced. The others would make most of its C++ and never run on it.
+  case (name)
+    "reduced":                  fork test_reduced(); join
+    "reduced_reset_mid_packet": fork test_reset_mid_packet(); join
+    "coverage_holes_reduced":   fork test_coverage_holes(); join
+    default: $fatal(1, "FAIL: test %s is not built into this bench", name);
+  endcase
+`else
   case (name)
     "qpsk_4x2":         fork test_qpsk_4x2(); join
     "back_to_back":     fork test_back_to_back(); join
@@ -1268,4 +1278,5 @@ task automatic run_test(input string name);
     if (name.len() > 7 && name.substr(0, 6) == "random_") fork test_random(); join
     else $fatal(1, "FAIL: unknown test %s", name);
   endcase
+`endif
 endtask
