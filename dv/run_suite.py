@@ -90,8 +90,13 @@ def schedule(jobs, slots):
     server = Slots(slots)
 
     def worker(job, tokens):
-        code = execute(job)
-        server.give(tokens)
+        try:
+            code = execute(job)
+        except OSError as error:
+            print(f"run_suite: {job.name} did not start: {error}", file=sys.stderr)
+            code = 127
+        finally:
+            server.give(tokens)
         with lock:
             job.code = code
             job.state = "done"
