@@ -9,6 +9,10 @@ CORES  := $(shell nproc)
 endif
 # set in recipes that run under a make job server, whose tokens then bound every job
 JOB_SERVER = $(findstring --jobserver-auth=,$(MAKEFLAGS))
+# Under CI the targets start without a token, so a command that is a job of
+# its own, or a make that runs its first job on the token it was given, holds
+# one for its run.
+JOB_TOKEN  = $(if $(JOB_SERVER),$(PYTHON) dv/jobserver.py)
 
 include tools/tools.mk
 
@@ -33,7 +37,7 @@ LINT_PARTS := $(LINT_VLT) $(LINT_SLANG) lint-header
 .PHONY: $(LINT_PARTS)
 
 lint:
-	$(MAKE) --no-print-directory -k $(if $(JOB_SERVER),,-j $(words $(LINT_PARTS))) -O $(LINT_PARTS)
+	$(JOB_TOKEN) $(MAKE) --no-print-directory -k $(if $(JOB_SERVER),,-j $(words $(LINT_PARTS))) -O $(LINT_PARTS)
 
 # Verilator's lint runs its whole optimizer on the flattened design. Statement
 # splitting and reordering only arrange code for the C++ and warn of nothing,
@@ -312,8 +316,8 @@ formal-qr-bank:
 # elab: synthesis reads the whole design in both builds, no latch, loop or
 # driver fault, and no warning that tools/ does not accept with its reason
 elab: tools-check
-	$(elab_check) $(call elab_cmd,$(TOP),$(MACROS),$(RTL_F))
-	$(elab_check) $(call elab_cmd,$(REDUCED),$(MACROS),$(RTL_F))
+	$(JOB_TOKEN) $(elab_check) $(call elab_cmd,$(TOP),$(MACROS),$(RTL_F))
+	$(JOB_TOKEN) $(elab_check) $(call elab_cmd,$(REDUCED),$(MACROS),$(RTL_F))
 
 # ---------------------------------------------------------------------------
 # synthesis at 480 MHz, ASAP7 slow corner (outside CI)

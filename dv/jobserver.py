@@ -1,8 +1,15 @@
 """Job slots of the make job server that a script runs under, or its own count without one."""
 import os
 import shlex
+import subprocess
+import sys
 import threading
 import time
+
+# A script that hands a token back waits this long before it takes one again,
+# so that the other scripts, which look for tokens five times a second, get
+# their turn instead of the one that just finished a job.
+PAUSE = 0.5
 
 
 def cores():
@@ -44,6 +51,7 @@ class Slots:
         self.fd = server_fd()
         self.free = count
         self.lock = threading.Lock()
+        self.given = 0.0
 
     @property
     def shared(self):
@@ -57,6 +65,8 @@ class Slots:
                     return None
                 self.free -= count
                 return [b"+"] * count
+            if time.monotonic() - self.given < PAUSE:
+                return None
             tokens = []
             while len(tokens) < count:
                 try:
@@ -78,6 +88,7 @@ class Slots:
                 self.free += len(tokens)
             elif tokens:
                 os.write(self.fd, b"".join(tokens))
+                self.given = time.monotonic()
 
     def acquire(self, count=1):
         while True:
@@ -85,3 +96,17 @@ class Slots:
             if tokens is not None:
                 return tokens
             time.sleep(0.2)
+
+
+def main():
+    """Run a command while holding one token, which a make it starts uses as its own."""
+    slots = Slots(1)
+    tokens = slots.acquire() if slots.shared else []
+    try:
+        return subprocess.call(sys.argv[1:])
+    finally:
+        slots.give(tokens)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
