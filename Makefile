@@ -3,6 +3,16 @@ SHELL  := /bin/bash
 BUILD  ?= build
 SEED   ?= 1
 PYTHON ?= python3
+# cores that taskset and the container leave us
+ifndef CORES
+CORES  := $(shell nproc)
+endif
+# set in recipes that run under a make job server, whose tokens then bound every job
+JOB_SERVER = $(findstring --jobserver-auth=,$(MAKEFLAGS))
+# Under CI the targets start without a token, so a command that is a job of
+# its own, or a make that runs its first job on the token it was given, holds
+# one for its run.
+JOB_TOKEN  = $(if $(JOB_SERVER),$(PYTHON) dv/jobserver.py)
 
 include tools/tools.mk
 
@@ -27,7 +37,7 @@ LINT_PARTS := $(LINT_VLT) $(LINT_SLANG) lint-header
 .PHONY: $(LINT_PARTS)
 
 lint:
-	$(MAKE) --no-print-directory -k -j $(words $(LINT_PARTS)) -O $(LINT_PARTS)
+	$(JOB_TOKEN) $(MAKE) --no-print-directory -k $(if $(JOB_SERVER),,-j $(words $(LINT_PARTS))) -O $(LINT_PARTS)
 
 # Verilator's lint runs its whole optimizer on the flattened design. Statement
 # splitting and reordering only arrange code for the C++ and warn of nothing,
@@ -47,6 +57,16 @@ TAB := $(shell printf '\t')
 
 TEST_NAMES :=
 
+# The C++ model is compiled once into a DPI library, which every run that
+# calls it loads, instead of being compiled again in each run.
+MODEL_LIB := $(BUILD)/model/bb_model.so
+SVDPI_DIR := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+SIM_MODEL  = $(call sim_lib,$(MODEL_LIB))
+
+$(MODEL_LIB): $(MODEL) dv/model/bb_model.h
+	mkdir -p $(dir $@)
+	$(CXX) -O1 -w -fPIC -shared -I$(SVDPI_DIR) -Idv/model $(MODEL) -o $@
+
 # unit benches, each from a random start state of the units it tests
 TEST_NAMES += unit_ram unit_slice unit_output unit_output_props unit_regs unit_front unit_qr unit_qr_exact unit_kbest unit_kbest_k2 unit_kbest_k4_w3 unit_kbest_k8_w5 unit_kbest_k8_w3 unit_lane_units unit_lane unit_lane_k2
 unit_init = $(call sim_random_init,$(SEED),$(1))
@@ -57,7 +77,7 @@ TEST_CMD_unit_output_props = $(call sim_cmd,dv/formal/bb_output_formal_tb.f,,bb_
 TEST_CMD_unit_regs     = $(call sim_cmd,dv/back/bb_regs_tb.f,,bb_regs_tb,$(SEED),$(call unit_init,bb_regs bb_timebase))
 TEST_CMD_unit_front    = $(call sim_cmd,dv/front/front.f,,bb_front_tb,$(SEED),$(call unit_init,bb_ingest bb_chan_mem bb_rotation))
 TEST_CMD_unit_qr       = $(PYTHON) dv/qr/qr_ref.py --out $(BUILD)/test/qr && $(call sim_cmd,dv/qr/bb_qr_tb.f,,bb_qr_tb,$(SEED),+CASES=$(BUILD)/test/qr $(call unit_init,bb_qr))
-TEST_CMD_unit_qr_exact = $(call sim_cmd,dv/qr_exact/bb_qr_exact_tb.f,$(MODEL),bb_qr_exact_tb,$(SEED),$(call unit_init,bb_qr))
+TEST_CMD_unit_qr_exact = $(call sim_cmd,dv/qr_exact/bb_qr_exact_tb.f,$(SIM_MODEL),bb_qr_exact_tb,$(SEED),$(call unit_init,bb_qr))
 TEST_CMD_unit_kbest    = mkdir -p $(BUILD)/test/kbest && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cases/kbest_engine.json $(BUILD)/test/kbest/cases.txt && $(call sim_cmd,dv/kbest/bb_kbest_engine_tb.f,,bb_kbest_engine_tb,$(SEED),+cases=$(BUILD)/test/kbest/cases.txt $(call unit_init,bb_kbest_engine))
 # the engine at other sizes: $(call kbest_cmd,name,K,window[,level latency])
 kbest_cmd = mkdir -p $(BUILD)/test/$(1) && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cases/kbest_engine.json $(BUILD)/test/$(1)/cases.txt --k $(2) --window $(3) && $(call sim_cmd,dv/kbest/bb_kbest_engine_tb.f,,bb_kbest_engine_tb,$(SEED),+cases=$(BUILD)/test/$(1)/cases.txt $(call sim_param,K_BEST=$(2) WINDOW=$(3) $(if $(4),LEVEL_LATENCY=$(4))) $(call unit_init,bb_kbest_engine))
@@ -67,14 +87,14 @@ TEST_CMD_unit_kbest_k4_w3 = $(call kbest_cmd,kbest_k4_w3,4,3)
 TEST_CMD_unit_kbest_k8_w5 = $(call kbest_cmd,kbest_k8_w5,8,5)
 TEST_CMD_unit_kbest_k8_w3 = $(call kbest_cmd,kbest_k8_w3,8,3)
 TEST_CMD_unit_lane_units = $(call sim_cmd,dv/lane_units/lane_units.f,,bb_lane_units_tb,$(SEED),+cases=dv/tests/cases/lane_llr_traceback.hex $(call unit_init,bb_lane))
-TEST_CMD_unit_lane     = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb,$(SEED),$(call unit_init,bb_lane))
-TEST_CMD_unit_lane_k2  = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(MODEL),bb_lane_tb,$(SEED),$(call sim_param,K_BEST=2 WINDOW=2 LEVEL_LATENCY=10) $(call unit_init,bb_lane))
+TEST_CMD_unit_lane     = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(SIM_MODEL),bb_lane_tb,$(SEED),$(call unit_init,bb_lane))
+TEST_CMD_unit_lane_k2  = $(call sim_cmd,dv/lane/bb_lane_tb.f,$(SIM_MODEL),bb_lane_tb,$(SEED),$(call sim_param,K_BEST=2 WINDOW=2 LEVEL_LATENCY=10) $(call unit_init,bb_lane))
 
 # top-level tests
 TOP_TESTS := $(shell sed -n 's/^\([a-z_0-9]\+\).*/\1/p' dv/tb/bb_tests.txt)
 TEST_NAMES += $(addprefix top_,$(TOP_TESTS))
 top_marks = $(shell sed -n 's/^$(1)[[:space:]]\+//p' dv/tb/bb_tests.txt)
-top_cmd = $(call sim_cmd,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,$(MODEL),$(if $(filter reduced,$(call top_marks,$(1))),bb_tb_reduced,bb_tb),$(SEED),+TEST=$(1) $(filter +%,$(call top_marks,$(1))) $(if $(filter random-init,$(call top_marks,$(1))),$(call sim_random_init,$(SEED),$(TOP))))
+top_cmd = $(call sim_cmd,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,$(SIM_MODEL),$(if $(filter reduced,$(call top_marks,$(1))),bb_tb_reduced,bb_tb),$(SEED),+TEST=$(1) $(filter +%,$(call top_marks,$(1))) $(if $(filter random-init,$(call top_marks,$(1))),$(call sim_random_init,$(SEED),$(TOP))))
 $(foreach test,$(TOP_TESTS),$(eval TEST_CMD_top_$(test) = $$(call top_cmd,$(test))))
 
 # The whole recipe is expanded before it runs, so the folder is made during
@@ -84,7 +104,7 @@ $(BUILD)/tests.list: FORCE
 	$(file > $@,# generated by the Makefile)
 	$(foreach name,$(TEST_NAMES),$(file >> $@,$(name)$(TAB)$(TEST_CMD_$(name))))
 
-test: tools-check $(BUILD)/tests.list
+test: tools-check $(BUILD)/tests.list $(MODEL_LIB)
 	$(PYTHON) dv/run_suite.py --list $(BUILD)/tests.list --known dv/known_failures.txt \
 	  --logs $(BUILD)/test $(if $(ONLY),--only '$(ONLY)') $(if $(JOBS),--jobs $(JOBS))
 
@@ -103,10 +123,12 @@ COV_DIR   := $(BUILD)/coverage
 VLT_OPT   ?= -O1
 VLT_BLOCK_OPT ?= -O2
 VLT_BENCH_OPT ?= -O0
-VLT_JOBS  ?= 4
-VLT_BUILD_SLOTS ?= 2
-VLT_CORES ?= 8
+VLT_JOBS  ?= $(if $(filter 1 2 3,$(CORES)),$(CORES),4)
+VLT_BUILD_SLOTS ?= $(if $(filter 1,$(CORES)),1,2)
+VLT_CORES ?= $(CORES)
 VLT_LIMIT ?= 7200
+# compiler cache for Verilator's run-time files, shared by every bench of a build folder
+VLT_OBJCACHE ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
 VLT_FLAGS := --cc --exe --timing --assert --hierarchical -Wno-lint -Wno-style \
   --x-assign fast --x-initial unique dv/bb_sim.vlt
 # The coverage counters inside combinational blocks make Verilator see loops
@@ -124,7 +146,7 @@ VLT_SOURCES := dv/bb_sim.vlt dv/vlt_compile.sh $(shell find rtl dv -name '*.sv' 
 vlt_build = mkdir -p $(1) && verilator $(VLT_FLAGS) $(5) --top-module $(3) -o $(3) --Mdir $(1) \
   $(foreach list,$(2),-f $(list)) $(4) dv/bb_vlt_main.cpp -CFLAGS -I$(CURDIR)/dv/model \
   -CFLAGS -DBB_VLT_TOP=V$(3) && \
-  dv/vlt_compile.sh $(1) $(3) $(VLT_JOBS) $(or $(VLT_OPT_$(6)),$(VLT_OPT)) \
+  VLT_OBJCACHE=$(VLT_OBJCACHE) CCACHE_DIR=$(abspath $(BUILD))/ccache dv/vlt_compile.sh $(1) $(3) $(VLT_JOBS) $(or $(VLT_OPT_$(6)),$(VLT_OPT)) \
   $(or $(VLT_BLOCK_OPT_$(6)),$(VLT_BLOCK_OPT)) $(VLT_BENCH_OPT)
 
 # $(call vlt_bench,bench,file lists,top,C++ sources,top parameters)
@@ -132,10 +154,13 @@ define vlt_bench
 VLT_BENCHES += $(1)
 VLT_TOP_$(1) := $(3)
 $$(VLT_DIR)/$(1)/$(3): $$(VLT_SOURCES)
-	$$(call vlt_build,$$(VLT_DIR)/$(1),$(2),$(3),$(4),$(addprefix -G,$(5)),$(1))
+	$$(call vlt_build,$$(VLT_DIR)/$(1),$(2),$(3),$(4),$(addprefix -G,$(5)) $$(VLT_DEFINES_$(1)),$(1))
 $$(COV_DIR)/$(1)/$(3): $$(VLT_SOURCES)
-	$$(call vlt_build,$$(COV_DIR)/$(1),$(2),$(3),$(4),$(addprefix -G,$(5)) $$(COV_FLAGS),$(1))
+	$$(call vlt_build,$$(COV_DIR)/$(1),$(2),$(3),$(4),$(addprefix -G,$(5)) $$(VLT_DEFINES_$(1)) $$(COV_FLAGS),$(1))
 endef
+
+# The reduced bench is built with its own tests only, see run_test in dv/tb/bb_tb_tests.svh.
+VLT_DEFINES_top_reduced := +define+BB_TB_REDUCED_TESTS
 
 VLT_BENCHES :=
 $(eval $(call vlt_bench,top,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,bb_tb,$(MODEL)))
@@ -201,7 +226,9 @@ vlt_bench_of = $(if $(filter unit_%,$(1)),$(1),$(if $(filter reduced,$(call vlt_
 # run_suite.py starts each bench's build ahead of its tests and each test as
 # soon as its build is done, on VLT_CORES cores. A test takes one and a build
 # VLT_BUILD_SLOTS, fewer than its VLT_JOBS compile jobs, because it spends
-# minutes in Verilator on one thread first.
+# minutes in Verilator on one thread first. Under a make job server (CI) a
+# build takes one token like a test, and its compile jobs take more tokens
+# from the same server.
 define vlt_list
 $(shell mkdir -p $(1))
 $(file > $(1)/tests.list,# generated by the Makefile)
@@ -241,26 +268,37 @@ mutants:
 mutants-prove:
 	$(PYTHON) dv/mutants/prove.py
 
-# proofs: the LLR output at skid depths 4 and 2, and the reduced top with its
-# datapath cut, and the product's descriptor queue alone; every task must
-# pass, and the three files run side by side
-# The output file's timeout covers the whole run, so all eight of its tasks
-# must start at once. Under make -j the solver runner takes its job slots
-# from make, which queued tasks behind the long ones until the timeout, so
-# the runs start from one shell without the jobserver.
+# proofs: the LLR output at skid depths 4 and 2, the reduced top with its
+# datapath cut, the product's descriptor queue alone, and the QR with the
+# banks it fills; every task must pass
+# Every task is a run of its own on one core, taken from the job server under
+# CI, so that its timeout counts from its own start and it has a core to
+# itself for the whole of it. A timeout shared by the tasks of a file, or a
+# task sharing its core, would let the solver spend less CPU than the timeout
+# allows. The longest tasks start first.
+FORMAL_DIR   := $(BUILD)/formal
+FORMAL_TASKS := bb_mimo:vector bb_qr_bank:qr_prove bb_qr_bank:fill_prove \
+  bb_output:latency2 bb_output:progress2 bb_output:progress4 bb_output:order2 bb_output:order4 \
+  bb_mimo:queue_prove bb_mimo:bank_prove bb_queue:room bb_queue:prove bb_output:latency4 \
+  bb_qr_bank:qr_count bb_output:hold4 bb_output:hold2 bb_queue:room_reduced
+formal_file = $(word 1,$(subst :, ,$(1)))
+formal_task = $(word 2,$(subst :, ,$(1)))
+
 .PHONY: formal formal-output formal-top formal-queue formal-qr-bank
 formal:
-	mkdir -p $(BUILD)/formal
-	MAKEFLAGS= $(MAKE) --no-print-directory formal-output & output=$$!; \
-	MAKEFLAGS= $(MAKE) --no-print-directory formal-top & top=$$!; \
-	MAKEFLAGS= $(MAKE) --no-print-directory formal-queue & queue=$$!; \
-	MAKEFLAGS= $(MAKE) --no-print-directory formal-qr-bank & qr_bank=$$!; \
-	status=0; wait $$output || status=1; wait $$top || status=1; wait $$queue || status=1; \
-	wait $$qr_bank || status=1; exit $$status
+	@for file in dv/formal/*.sby; do name=$$(basename $$file .sby); \
+	  for task in $$(sed -n '/^\[tasks\]/,/^\[/s/^\([a-z][a-z_0-9]*\).*/\1/p' $$file); do \
+	    case " $(FORMAL_TASKS) " in *" $$name:$$task "*) ;; \
+	      *) echo "formal: task $$task of $$file is missing from FORMAL_TASKS"; exit 1 ;; esac; \
+	  done; done
+	$(shell mkdir -p $(FORMAL_DIR))
+	$(file > $(FORMAL_DIR)/tasks.list,# generated by the Makefile)
+	$(foreach task,$(FORMAL_TASKS),$(file >> $(FORMAL_DIR)/tasks.list,$(call formal_file,$(task))_$(call formal_task,$(task))$(TAB)MAKEFLAGS= sby -f -j 1 --prefix $(FORMAL_DIR)/$(call formal_file,$(task)) dv/formal/$(call formal_file,$(task)).sby $(call formal_task,$(task))))
+	$(PYTHON) dv/run_suite.py --list $(FORMAL_DIR)/tasks.list --logs $(FORMAL_DIR)/logs --jobs $(CORES)
 
 formal-output:
 	mkdir -p $(BUILD)/formal
-	MAKEFLAGS= sby -f -j 8 --prefix $(BUILD)/formal/bb_output dv/formal/bb_output.sby
+	MAKEFLAGS= sby -f -j $(CORES) --prefix $(BUILD)/formal/bb_output dv/formal/bb_output.sby
 
 formal-top:
 	mkdir -p $(BUILD)/formal
@@ -278,8 +316,8 @@ formal-qr-bank:
 # elab: synthesis reads the whole design in both builds, no latch, loop or
 # driver fault, and no warning that tools/ does not accept with its reason
 elab: tools-check
-	$(elab_check) $(call elab_cmd,$(TOP),$(MACROS),$(RTL_F))
-	$(elab_check) $(call elab_cmd,$(REDUCED),$(MACROS),$(RTL_F))
+	$(JOB_TOKEN) $(elab_check) $(call elab_cmd,$(TOP),$(MACROS),$(RTL_F))
+	$(JOB_TOKEN) $(elab_check) $(call elab_cmd,$(REDUCED),$(MACROS),$(RTL_F))
 
 # ---------------------------------------------------------------------------
 # synthesis at 480 MHz, ASAP7 slow corner (outside CI)
@@ -422,7 +460,7 @@ accuracy:
 	$(PYTHON) dv/py/bb_accuracy_rtl.py --build $(BUILD)/accuracy --seed $(SEED)
 
 # one simulator run of the accuracy test on a stimulus file
-accuracy-run:
+accuracy-run: $(MODEL_LIB)
 	$(call top_cmd,accuracy) +STIM=$(STIM) +HARD=$(HARD)
 
 # the float K-best alone at SNRS for modulation code MOD, to place the accuracy points
