@@ -1267,6 +1267,7 @@ task automatic run_test(input string name);
     "qam4096_multiuser": fork test_qam4096_multiuser(); join
     "full_rate_qam4096": fork test_full_rate_qam4096(); join
     "qam4096_apriori":  fork test_qam4096_apriori(); join
+    "qam4096_reduced":  fork test_qam4096_apriori(); join
     "qam4096_saturation": fork test_qam4096_saturation(); join
     "qam4096_ties":     fork test_qam4096_ties(); join
     "g_max":            fork test_g_max(); join
