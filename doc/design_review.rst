@@ -5,7 +5,8 @@ The plan was reviewed before design work, by working concrete cases through
 it and keeping only the faults that could be shown. A second reading of the
 plan against the requirements added the cases S1 to S5. A review of the
 landed RTL and benches added the cases C1 to C20, and the code review of
-release 1.0 the cases C21 and C22. The cases C3 to C5 were
+release 1.0 the cases C21 and C22. The review of the 4096-QAM change added
+R12. The cases C3 to C5 were
 found by the tests written for C2 and the first-cycle accesses, C13 by the
 constrained-random test, C14 by the gate-level reset check, C17 by a
 proof, C18 by the event timing test, C19 by the synthesis of one K-best
@@ -130,6 +131,26 @@ Runs that have not been made are said so in their row.
      - The output subtracts the fixed delay from input to buffer write.
      - Every top-level test checks every timestamp against the cycle its
        vector was accepted.
+   * - R12
+     - 4x4 4096-QAM needs about 44 dB for a BER of 1e-2 and 50 dB for 1e-3,
+       where 1/sigma is about 1,000 to 2,000 at the test inputs' level, but
+       the UQ8.8 noise scale stops at 256. A clamped g shrinks every metric
+       and LLR, over-weights the a-priori part, and R's 8 fraction bits add
+       up to half the noise variance. At such g a QPSK column of the same
+       packet is about 37 times larger than a 4096-QAM column and saturates
+       R's range of +-128.
+     - high
+     - g gains a three-bit power-of-two exponent (DESC_G bits 18:16),
+       applied as a shift after the 16x16 products of the column scaling and
+       the rotation. Scaled columns and R are 20 bits, y~ and residuals 22
+       bits, all with 10 fraction bits, the CORDIC words 28 bits, and the
+       4096-QAM column gain keeps five more bits. The stimulus generators
+       refuse a g that the register cannot hold.
+     - ``make fixed-point`` sizes the formats at 50 dB (no saturation, R at
+       most 374 of 512, rounding at most 0.68% of the noise variance);
+       ``top_qam4096_multiuser`` (QPSK and 4096-QAM users at 45 and 50 dB,
+       bit-exact, a bench check that no R entry saturates); ``top_g_max``;
+       ``make accuracy`` at 44 and 50 dB.
    * - S1
      - After a mid-traffic reset, channel 7 is the next channel to start, so
        it takes descriptor 6, and data 6 is detected with channel 7 without
