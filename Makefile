@@ -217,7 +217,7 @@ $(foreach test,$(TOP_TESTS),$(eval vlt_run_top_$(test) = $$(call vlt_bin,$$(1),$
   $$(filter +%,$$(call vlt_top_args,$(test))) $$(if $$(filter random-init,$$(call vlt_top_args,$(test))),+verilator+rand+reset+2) $$(3)))
 # The long top-level tests start first, so that they set the run time, and
 # top_prior_wait (two waits of 65,535 cycles) is the longest.
-VLT_LONG  := top_prior_wait top_qr_time top_full_rate_4096 top_stall_tolerance
+VLT_LONG  := top_prior_wait top_qr_time top_full_rate_4096 top_full_rate_qam4096 top_stall_tolerance
 VLT_TESTS := $(filter $(addprefix top_,$(TOP_TESTS)),$(VLT_LONG)) \
   $(filter-out $(VLT_LONG),$(addprefix top_,$(TOP_TESTS))) $(VLT_UNITS)
 vlt_bench_of = $(if $(filter unit_%,$(1)),$(1),$(if $(filter reduced,$(call vlt_top_args,$(1:top_%=%))),top_reduced,top))
