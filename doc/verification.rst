@@ -411,6 +411,34 @@ Features against tests
    * - beats held in the input slices at a reset
      - ``top_reset_held``
      -
+   * - 4096-QAM at 4x1 to 4x4 in both norms, and beside the other
+       modulations
+     - ``top_qam4096_shapes``, ``top_all_modulations``, ``top_random_s*``;
+       ``unit_kbest``, ``unit_lane``
+     - ``shape_x_modulation``
+   * - a multi-user packet of QPSK and 4096-QAM users at 45 and 50 dB with
+       no R entry saturated (checked on the model's R)
+     - ``top_qam4096_multiuser``, ``top_shape_switch``
+     -
+   * - 4,096 vectors of 4096-QAM at one vector per clock, every one at the
+       L of QPSK
+     - ``top_full_rate_qam4096``
+     -
+   * - full-scale channel and vectors at 4096-QAM, g at its largest
+       mantissa and exponent
+     - ``top_qam4096_saturation``, ``top_g_max``
+     -
+   * - exact ties at 4096-QAM on the midpoints next to the outer points and
+       at the centre, l2 and l-infinity
+     - ``top_qam4096_ties``
+     -
+   * - iterative passes with a-priori LLRs at 4096-QAM, a strong contrary
+       prior, the window rule on the reduced build
+     - ``top_qam4096_apriori``, ``top_qam4096_reduced``
+     -
+   * - modulation codes 6 and 7 refused at the push
+     - ``top_desc_codes``
+     -
 
 Formal proofs
 -------------
