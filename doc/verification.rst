@@ -415,9 +415,11 @@ Features against tests
 Formal proofs
 -------------
 
-``make formal`` proves what a bench would reach only by chance. It runs
-SymbiYosys on four files side by side, and a task that fails, times out or
-ends undecided fails the target. The properties are written in checkers that
+``make formal`` proves what a bench would reach only by chance. It runs the
+17 tasks of four SymbiYosys files, each as a solver run of its own on one
+core, longest first, so every timeout counts from its own task's start. A
+task that fails, times out or ends undecided fails the target, and so does a
+task of the files that is missing from the list. The properties are written in checkers that
 are bound into the design, so every top-level test checks them too. Each is a
 clocked assertion of one expression over shadow state, with the synchronized
 reset in ``disable iff``. ``make formal-output``, ``make formal-top``,
@@ -760,12 +762,17 @@ Verilator builds
 ``make coverage`` and ``make test-verilator`` build every unit bench and
 the top-level benches in Verilator, the first with coverage and the second
 without, and hand their builds and tests to ``dv/run_suite.py``. It starts
-each test as soon as its bench is built and keeps ``VLT_CORES`` cores busy
-(8). A test counts as one core and a build as ``VLT_BUILD_SLOTS`` (2),
-although a build compiles with ``VLT_JOBS`` jobs (4), because it first
-spends minutes in Verilator on one thread. The top-level bench is built
-first and its long tests start first, ``top_prior_wait`` ahead of them with
-its two waits of 65,535 cycles.
+each test as soon as its bench is built and keeps ``VLT_CORES`` cores busy,
+by default the cores present (``nproc``, which honours taskset). Under a make
+job server, as in CI, it takes a token for every job instead. The top-level
+bench is built first and its long tests start first, ``top_prior_wait``
+ahead of them with its two waits of 65,535 cycles. Verilator's run-time
+files, which are the same in every bench, go through ccache when
+``VLT_OBJCACHE`` names it (CI keeps the cache in ``build/ccache``). The
+reduced bench in Verilator holds only the three tests that
+``dv/tb/bb_tests.txt`` marks ``reduced`` (the define ``BB_TB_REDUCED_TESTS``),
+so its build does not compile the product's tests that never run on it. A
+test newly marked ``reduced`` must be added to that list in ``run_test``.
 
 The build is hierarchical, so the product's K-best level
 (``rtl/bb_kbest_level_product.sv``) is compiled once in each bench as a
@@ -785,8 +792,8 @@ about twenty files. Called directly, the tests are inlined into one
 coroutine of about 280,000 lines, which keeps one compiler job busy for
 about four minutes at -O0.
 
-The longest items of ``make coverage`` in the last clean-clone run of
-``.ci/run``, on this version:
+The longest items of ``make coverage`` in the two-core clean-clone run of
+``.ci/run`` (see Continuous integration), before 4096-QAM:
 
 .. list-table::
    :header-rows: 1
@@ -796,23 +803,23 @@ The longest items of ``make coverage`` in the last clean-clone run of
      - CPU
      - Wall
    * - build of the top-level bench
-     - 1,658 s
-     - 1,063 s
+     - 1,021 s
+     - 736 s
    * - build of the reduced top-level bench
-     - 1,190 s
-     - 967 s
+     - 272 s
+     - 278 s
    * - build of ``unit_lane``
-     - 718 s
-     - 237 s
+     - 395 s
+     - 272 s
    * - ``top_prior_wait`` (132,162 cycles), after the top-level build
-     - 506 s
-     - 520 s
+     - 262 s
+     - 264 s
    * - ``top_qr_time`` (50,366 cycles)
-     - 161 s
-     - 169 s
+     - 96 s
+     - 97 s
    * - ``top_full_rate_4096`` and ``top_stall_tolerance``
-     - 99 and 82 s
-     - 105 and 87 s
+     - 57 and 50 s
+     - 57 and 51 s
 
 Code coverage
 ~~~~~~~~~~~~~
@@ -829,24 +836,70 @@ are written to ``build/coverage/report/annotated``.
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` runs the test command of ``README.rst`` with its targets side by
-side. ``make coverage`` and ``make formal`` start at once in the background,
-each into its own log (``build/ci_coverage.log`` and
-``build/ci_formal.log``), which is printed whole when the target ends.
-``make lint``, ``make elab``, ``make test``, ``make mutants-prove`` and
-``make mutants`` run one after another in the foreground at the lowest
-priority (nice 19), on the cores that the coverage run leaves idle. The
-proofs keep the normal priority because their timeouts count wall time.
-Every target runs to its end, the run fails when any of them fails, and a
-signal to ``.ci/run`` stops all of them. The script prints the time of
-each target.
+``.ci/run`` installs what is missing (ccache among it) and starts the seven
+targets of the test command at once: ``make lint``, ``elab``, ``test``,
+``coverage``, ``formal``, ``mutants-prove`` and ``mutants``, where
+``mutants`` waits for ``mutants-prove`` because it reads the markers that
+the proofs leave. The targets share one make job server with a token for
+each core that ``nproc`` reports, so taskset and a container's limits are
+honoured. Every job holds a token for as long as it runs: a Verilator build
+(whose compiler jobs take further tokens), a simulation, a proof task, a
+mutant, an eqy run with its partitions, and each lint and elab command. The
+scripts that hand out the jobs hold none while they wait, so the cores are
+never given more jobs than they have, and a proof task has a core of its
+own, so its timeout acts as a budget of CPU time. Coverage and formal start
+first, and the other targets start once the build of the top-level bench
+and the vector proof hold their tokens. Each target writes its own log
+(``build/ci_<target>.log``), which is printed whole at the end, every target
+runs to its end, and the run fails when any of them fails. The simulator
+runs on one thread and loads the C++ model as a DPI library compiled once
+per build folder.
 
-In the last clean-clone run, on the 8-core development machine with no other
-job running, the foreground took 915 s for ``make lint``, 12 s for
-``make elab``, 591 s for ``make test``, 156 s for ``make mutants-prove`` and
-119 s for ``make mutants``, one after another. ``make formal`` ended after
-873 s and ``make coverage`` after 1,587 s. The whole run took 1,793 s, with
-the foreground targets as its critical path.
+In a clean clone of the version before 4096-QAM,
+``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run``, with ``nproc`` reporting
+2 and no other job on those two cores, passed in 3,607 s with 7,110 s of
+CPU (6,610 s user, 500 s system):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall
+     - CPU
+     - Done after
+   * - ``make lint``
+     - 1,377 s
+     - 198 s
+     - 1,439 s
+   * - ``make elab``
+     - 1,385 s
+     - 4 s
+     - 1,447 s
+   * - ``make test``
+     - 2,700 s
+     - 786 s
+     - 2,762 s
+   * - ``make coverage``
+     - 3,607 s
+     - 3,899 s
+     - 3,607 s
+   * - ``make formal``
+     - 2,013 s
+     - 1,179 s
+     - 2,015 s
+   * - ``make mutants-prove``
+     - 1,657 s
+     - 613 s
+     - 1,719 s
+   * - ``make mutants``
+     - 722 s
+     - 430 s
+     - 2,441 s
+
+A target's wall time includes the time its jobs waited for a token. The
+vector proof took 498 s of one core against its 30-minute timeout, and
+coverage was the last target to end, alone for its last 14 minutes, because
+its unit-bench builds come last.
 
 What is run and what is not
 ---------------------------
