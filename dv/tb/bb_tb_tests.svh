@@ -1240,6 +1240,7 @@ task automatic run_test(input string name);
     "reduced":                  fork test_reduced(); join
     "reduced_reset_mid_packet": fork test_reset_mid_packet(); join
     "coverage_holes_reduced":   fork test_coverage_holes(); join
+    "qam4096_reduced":          fork test_qam4096_apriori(); join
     default: $fatal(1, "FAIL: test %s is not built into this bench", name);
   endcase
 `else
