@@ -797,7 +797,7 @@ bench is built first and its long tests start first, ``top_prior_wait``
 ahead of them with its two waits of 65,535 cycles. Verilator's run-time
 files, which are the same in every bench, go through ccache when
 ``VLT_OBJCACHE`` names it (CI keeps the cache in ``build/ccache``). The
-reduced bench in Verilator holds only the three tests that
+reduced bench in Verilator holds only the four tests that
 ``dv/tb/bb_tests.txt`` marks ``reduced`` (the define ``BB_TB_REDUCED_TESTS``),
 so its build does not compile the product's tests that never run on it. A
 test newly marked ``reduced`` must be added to that list in ``run_test``.
@@ -807,7 +807,7 @@ The build is hierarchical, so the product's K-best level
 library for its sixteen instances. In the two top-level benches
 ``dv/vlt_compile.sh`` compiles that library at ``VLT_BLOCK_OPT`` (-O2), the
 rest of the design at ``VLT_OPT`` (-O1) and the bench's processes at
-``VLT_BENCH_OPT`` (-O0). The unit tests and the three tests of the reduced
+``VLT_BENCH_OPT`` (-O0). The unit tests and the four tests of the reduced
 bench run for far less time than their builds take, so those benches
 compile at ``VLT_QUICK_OPT`` (-O0) throughout, the product's K-best level of
 ``unit_kbest`` and ``unit_lane`` included. ``VLT_OPT_<bench>`` and
