@@ -36,12 +36,10 @@ The slack in the table is the synthesis estimate of the layout, which counts
 wires, the clock tree and port buffers. Synthesis trades spare time for area,
 so a met clock shows only a few picoseconds of slack whatever the logic
 depth. The plain timing report of the same netlists, with ideal clocks and
-no buffers, is negative on the area-built CORDIC adders of the QR (-0.4 ns,
-alone and in the top), on the products of the rotation (-0.2 ns) and in the
-K-best level on the paths from the row settings (``hold_ctx``) into the
-a-priori costs (``res_pi``) and the first expansion stage (up to -258 ps).
-Layout has to buffer and resize these paths, and only a layout can settle
-them.
+no buffers, is negative in most large units (-527 ps in the top, on the
+products of the rotation and the scaling, and -214 ps in the K-best level,
+on its residual stage). Layout has to buffer and resize these paths, and
+only a layout can settle them.
 
 .. list-table::
    :header-rows: 1
@@ -53,86 +51,97 @@ them.
      - Area (um2)
      - Worst setup slack (ps)
    * - ``bb_mimo_top``, K-best levels as black boxes
-     - ``make synth``
-     - 787,780
-     - 154,716
-     - 415,426
-     - 1
+     - ``make synth-top``
+     - 928,789
+     - 174,134
+     - 450,589
+     - -158
    * - ``bb_kbest_level``, one of sixteen
      - ``make synth-level``
-     - 626,429
-     - 81,838
-     - 88,384
-     - 22
-   * - ``bb_qr``
+     - 802,044
+     - 92,218
+     - 111,067
+     - 18
+   * - ``bb_qr``, before the split of the column squares
      - ``make synth``, alone
-     - 526,366
-     - 94,428
-     - 77,939
-     - 8
-   * - ``bb_chan_mem``, 84 macros
+     - 664,288
+     - not kept
+     - 95,690
+     - 12
+   * - ``bb_qr_scale``
      - ``make synth``, alone
-     - 8,872
-     - 3,404
-     - 283,131
-     - 771
+     - 63,475
+     - 9,217
+     - 8,885
+     - 9
+   * - ``bb_chan_mem``, 88 macros
+     - ``make synth``, alone
+     - 9,602
+     - 3,698
+     - 296,663
+     - 697
    * - ``bb_rotation``
      - ``make synth``, alone
-     - 54,568
-     - 10,060
-     - 8,275
-     - 1
+     - 58,181
+     - not kept
+     - not kept
+     - 2
    * - ``bb_survivor_mem``, one lane
      - ``make synth``, alone
-     - 57,905
-     - 14,234
-     - 12,933
-     - 91
+     - 48,310
+     - 11,322
+     - 13,020
+     - 179
    * - ``bb_llr_unit``, one lane
      - ``make synth``, alone
-     - 18,570
-     - 2,679
-     - 2,484
-     - 138
+     - 21,287
+     - 2,971
+     - 2,843
+     - 126
    * - ``bb_output``
      - ``make synth``, alone
-     - 8,910
-     - 2,290
-     - 3,251
-     - 30
+     - 10,146
+     - 2,610
+     - 3,702
+     - 8
    * - ``bb_ingest``, with the input slices and the queue
      - ``make synth``, alone
-     - 14,179
-     - 4,137
-     - 2,161
-     - 8
+     - 15,988
+     - 4,419
+     - 2,374
+     - 4
    * - ``bb_desc_queue``
      - ``make synth``, alone
-     - 3,973
-     - 660
-     - 602
-     - 16
+     - 3,912
+     - 673
+     - 607
+     - 2
    * - ``bb_regs``
      - ``make synth``, alone
-     - 3,244
-     - 682
-     - 493
+     - 3,248
+     - 685
+     - 495
      - 8
-   * - ``bb_timebase``
+   * - ``bb_timebase``, release 1.0
      - ``make synth``, alone
      - 350
      - 64
      - 49
      - 28
 
-Every row is from the RTL of this version. The units and the top ran in one
-``make synth``, and the ingest, the channel memory, the descriptor queue and
-the top ran again after their last changes (the top through
-``make synth-top``). The K-best level ran in ``make synth-level``. The top's
-run stands for the current level, because the level's ports are the same.
+Every row but the time base's is from the RTL of release 2.0, each unit run
+alone with the command of ``make synth``. The time base has not changed
+since release 1.0. ``bb_qr`` as a whole ran before the column squares of its
+scaling front end were split over two stages, and ``bb_qr_scale`` ran again
+after it. The register and area figures marked "not kept" were not recorded
+from those runs.
 
-The estimate of the top moves by some 15 ps between runs of nearly the same
-RTL, so its 1 ps of slack is a pass but not a margin.
+The top with the K-best levels as black boxes misses 480 MHz by 158 ps by
+the estimate, on a CORDIC rotation stage of the QR's third Givens step,
+where two iterations of 28-bit adds follow each other in one cycle (see
+Known issues in ``README.rst``). The same rotation cell meets the clock alone
+(21 ps) and after layout (134 ps at WC), and so does ``bb_qr`` alone. That
+is one run, and no fix has been tried yet.
 
 In the K-best level the ``phase`` input feeds only two registers, which
 hold the next cycle's phase for the enables and for the parent selection
@@ -180,25 +189,26 @@ synthesis run whole. The others are handled as follows:
 
 * The K-best level and the survivor memory run in the reduced configuration
   (K = 2, 10 cycles per level) through the wrappers in ``pnr/``, which set
-  ``BB_CFG_REDUCED``. The level at K = 2 synthesizes to 39,919 cells.
-* The channel memory runs whole with its 84 fakeram7_2048x39 macros, and
+  ``BB_CFG_REDUCED``. The level at K = 2 is past the size of one run
+  (102,913 cells after layout) since 4096-QAM, but still runs whole.
+* The channel memory runs whole with its 88 fakeram7_2048x39 macros, and
   also at 16 subcarriers with eight fakeram7_64x256 macros.
-* The sorted QR (526,366 cells) is laid out by its submodules. The scaling
+* The sorted QR (664,288 cells) is laid out by its submodules. The scaling
   front end (``bb_qr_scale``), the sort (``bb_qr_sort``) and the row
   assembly (``bb_qr_row``) run whole. The scaling front end synthesizes to
-  40,162 cells, just over the limit, and runs whole because it has neither
+  63,475 cells, over the limit, and runs whole at 45% because it has neither
   submodules nor a width parameter. The row assembly has 1,614 ports, which
   do not fit around its core at 45% utilization, so it runs at 25%.
 * Of the nine Givens steps of the QR (``bb_qr_op``) only the last fits one
   run. It is a phase step at column 3 with one vectoring unit, four rotation
-  cells and three row delays (33,189 cells), and runs through
+  cells and three row delays (41,550 cells), and runs through
   ``pnr/bb_qr_op_last.sv``. Every other step holds eight to sixteen rotation
   cells and is over the limit (a trial synthesis of step 7 gave 45,098
   cells). The steps are built from the same two CORDIC modules, which have
   no parameters, so the rotation cell (``bb_cordic_rot``) and the vectoring
   unit (``bb_cordic_vec``) run on their own and stand for every step. The
   steps differ only in how rows reach the cells.
-* The rotation (54,568 cells) is laid out by its submodules. Its four sorted
+* The rotation (58,181 cells) is laid out by its submodules. Its four sorted
   streams are the same module, so ``bb_rotation_stream`` runs once, and
   ``bb_rotation_side`` carries the lane request beside them. ``bb_rotation``
   only wires these five instances.
@@ -212,7 +222,7 @@ Unit settings
 A unit can have settings of its own in ``pnr/UNIT.mk``, which
 ``pnr/config.mk`` includes.
 
-The output unit places its seven register files with
+The output unit places its eight register files with
 ``pnr/bb_output_macros.tcl`` in two back-to-back pairs of columns, so that
 every pin edge faces open rows. The pins of these macros are short M4 stubs
 24 nm from the ends of the macro's M4 supply rails, and the router reaches
@@ -253,7 +263,7 @@ routed unit with its clock, port and hold buffers.
      - Nets routed
      - Equivalence
      - Make target
-   * - ``bb_timebase``
+   * - ``bb_timebase``, release 1.0
      - 501
      - 64
      - 280 / 0
@@ -263,174 +273,164 @@ routed unit with its clock, port and hold buffers.
      - pass
      - ``pnr-bb_timebase``
    * - ``bb_regs``
-     - 4,526
-     - 602
-     - 214 / 0
-     - 7.3
+     - 4,438
+     - 598
+     - 245 / 0
+     - 8.6
      - 0
-     - 4,741 of 4,741
+     - 4,653 of 4,653
      - pass
      - ``pnr-bb_regs``
    * - ``bb_desc_queue``
-     - 5,216
-     - 710
-     - 262 / 0
-     - 9.6
+     - 5,169
+     - 716
+     - 221 / 0
+     - 9.3
      - 0
-     - 5,447 of 5,447
+     - 5,403 of 5,403
      - pass
      - ``pnr-bb_desc_queue``
    * - ``bb_ingest``, with the input slices
-     - 27,005
-     - 3,294
-     - 250 / 0
-     - 4.0
+     - 28,999
+     - 3,502
+     - 267 / 0
+     - 5.5
      - 0
-     - 27,964 of 27,964
+     - 30,027 of 30,027
      - pass
      - ``pnr-bb_ingest``
-   * - ``bb_output``, 7 fakeregfile_128x64
-     - 16,780
-     - 4,006
-     - 101 / 0
-     - 3.5
+   * - ``bb_output``, 8 fakeregfile_128x64
+     - 20,512
+     - 4,624
+     - 160 / 0
+     - 7.2
      - 0
-     - 18,008 of 18,008
+     - 21,925 of 21,925
      - pass
      - ``pnr-bb_output``
    * - ``bb_rotation_stream``, one of four
-     - 12,205
-     - 1,686
-     - 93 / 0
-     - 8.6
+     - 12,387
+     - 1,729
+     - 132 / 0
+     - 8.4
      - 0
-     - 14,825 of 14,825
+     - 15,008 of 15,008
      - pass
      - ``pnr-bb_rotation_stream``
    * - ``bb_rotation_side``
-     - 31,569
-     - 3,772
-     - 912 / 0
-     - 3.4
+     - 38,186
+     - 4,607
+     - 862 / 0
+     - 3.5
      - 0
-     - 32,249 of 32,249
+     - 38,997 of 38,997
      - pass
      - ``pnr-bb_rotation_side``
    * - ``bb_llr_unit``, one lane
-     - 24,244
-     - 2,996
-     - 237 / 0
-     - 1.2
+     - 28,403
+     - 3,472
+     - 233 / 0
+     - 4.6
      - 0
-     - 26,755 of 26,755
+     - 31,162 of 31,162
      - pass
      - ``pnr-bb_llr_unit``
-   * - ``bb_chan_mem``, 84 fakeram7_2048x39
-     - 46,262
-     - 290,747
-     - 534 / 0
-     - 10.6
+   * - ``bb_chan_mem``, 88 fakeram7_2048x39
+     - 48,657
+     - 303,936
+     - 434 / 0
+     - 9.1
      - 0
-     - 50,731 of 50,731
+     - 53,509 of 53,509
      - pass
      - ``pnr-bb_chan_mem``
    * - ``bb_chan_mem`` at 16 subcarriers, 8 fakeram7_64x256
-     - 30,714
-     - 15,758
-     - 840 / 0
-     - 0.2
+     - 36,496
+     - 16,286
+     - 723 / 0
+     - 3.5
      - 0
-     - 33,659 of 33,659
+     - 39,700 of 39,700
      - pass
      - ``pnr-bb_chan_mem_reduced``
    * - ``bb_kbest_level`` at K = 2
-     - 57,341
-     - 7,456
-     - 168 / 0
-     - 3.2
+     - 102,913
+     - 12,830
+     - 40 / 0
+     - 2.8
      - 0
-     - 60,846 of 60,846
+     - 108,363 of 108,363
      - pass
      - ``pnr-bb_kbest_level_reduced``
    * - ``bb_survivor_mem`` at K = 2, one lane
-     - 11,176
-     - 1,459
-     - 789 / 0
-     - 7.1
+     - 13,521
+     - 1,733
+     - 862 / 0
+     - 6.2
      - 0
-     - 11,280 of 11,280
+     - 13,641 of 13,641
      - pass
      - ``pnr-bb_survivor_mem_reduced``
-   * - ``bb_qr_scale``
-     - 51,446
-     - 6,673
-     - 153 / 0
-     - 5.4
+   * - ``bb_qr_scale``, at 45%
+     - 83,308
+     - 10,552
+     - 163 / 0
+     - 3.8
      - 0
-     - 58,860 of 58,860
+     - 93,068 of 93,068
      - pass
      - ``pnr-bb_qr_scale``
    * - ``bb_qr_sort``
-     - 8,715
-     - 986
-     - 703 / 0
-     - 7.2
+     - 10,385
+     - 1,203
+     - 479 / 0
+     - 7.7
      - 0
-     - 9,398 of 9,398
+     - 11,227 of 11,227
      - pass
      - ``pnr-bb_qr_sort``
    * - ``bb_qr_row``
-     - 7,343
-     - 784
-     - 501 / 0
-     - 7.5
+     - 10,004
+     - 1,020
+     - 416 / 0
+     - 7.0
      - 0
-     - 8,023 of 8,023
+     - 10,812 of 10,812
      - pass
      - ``pnr-bb_qr_row``
    * - ``bb_qr_op``, last step of the QR
-     - 57,023
-     - 7,232
-     - 98 / 0
-     - 3.8
+     - 68,292
+     - 8,645
+     - 97 / 0
+     - 3.1
      - 0
-     - 61,042 of 61,042
+     - 72,968 of 72,968
      - pass
      - ``pnr-bb_qr_op_last``
    * - ``bb_cordic_rot``, QR rotation cell
-     - 4,226
-     - 625
-     - 102 / 0
-     - 9.7
+     - 5,325
+     - 773
+     - 134 / 0
+     - 11.4
      - 0
-     - 5,028 of 5,028
+     - 6,176 of 6,176
      - pass
      - ``pnr-bb_cordic_rot``
    * - ``bb_cordic_vec``, QR vectoring unit
-     - 4,708
-     - 584
-     - 53 / 0
-     - 7.6
+     - 6,461
+     - 774
+     - 122 / 0
+     - 6.1
      - 0
-     - 5,063 of 5,063
+     - 6,823 of 6,823
      - pass
      - ``pnr-bb_cordic_vec``
 
-The units ran on two versions of the RTL:
-
-* ``bb_ingest``, ``bb_desc_queue``, ``bb_qr_op_last``, and the K-best level
-  and survivor memory at K = 2 ran on this version. The ingest and the
-  queue ran with the queue's list of departed descriptors
-  (``rtl/bb_desc_queue.sv``). The other three ran just before that change,
-  which does not touch them.
-* The other units ran on the RTL before the reduced configuration's level
-  latency changed in ``rtl/bb_pkg.sv``. That change leaves the product's
-  configuration as it was. The routed netlists of ``bb_timebase``,
-  ``bb_regs``, ``bb_output``, ``bb_llr_unit``, both rotation units, both
-  CORDIC units, ``bb_qr_sort``, ``bb_qr_scale`` and ``bb_qr_row`` were
-  proved equal to the RTL after it as well. The channel memories use no
-  latency of the configuration, and their files have not changed since
-  their runs.
+Every unit but the time base ran on the RTL of release 2.0, with 4096-QAM and
+the noise-scale exponent, and its routed netlist was proved equal to that
+RTL. The time base has not changed since its run on release 1.0. The K-best
+level at K = 2 is now past 40,000 cells (102,913 after layout) and still
+runs whole, and so does the scaling front end of the QR at 45% utilization.
 
 Not run: the K-best level and the survivor memory at K = 16, the QR's Givens
 steps other than the last, ``bb_qr`` as a whole, the wiring between the QR's
@@ -452,11 +452,10 @@ Every flop of the netlist starts at X, with no random start state, and the
 cells have no timing. The testbench takes the netlist in place of the RTL
 when ``BB_NETLIST`` names its top module.
 
-On this version the reduced netlist has 1,068,488 cells and 206,809
-registers, and misses 480 MHz by 1 ps by the synthesis estimate of the
-layout (see Known issues in ``README.rst``). All five tests passed, the
-three below on the netlist and two of them on the RTL, and the simulations,
-two at a time, took 56 s.
+On release 2.0 the reduced netlist has 1,522,995 cells and 272,037
+registers, and meets 480 MHz with 29 ps to spare by the synthesis estimate
+of the layout. All five tests passed, the three below on the netlist and
+two of them on the RTL, and the simulations took 41 s.
 
 .. list-table::
    :header-rows: 1
