@@ -204,9 +204,8 @@ vectors are all not ready, and its channel is dropped when it finally comes.
 
 The 88 macros cover half of the channel memory's floorplan, and the clock
 tree that reaches them all is deep (0.8 to 1.0 ns at the slow corner in
-the last run of ``make pnr-bb_chan_mem``, and 0.6 to 0.9 ns in the runs with
-the 84 macros of the earlier 792-bit row). So no input of the unit drives a macro pin
-directly. ``bb_ram_1p`` is built with ``COLUMN_REGS``, which gives every
+the last run of ``make pnr-bb_chan_mem``). So no input of the unit drives a
+macro pin directly. ``bb_ram_1p`` is built with ``COLUMN_REGS``, which gives every
 macro column its own copy of the enable, write enable and address registers.
 The copies have the same inputs, and they carry a keep attribute so that
 synthesis does not merge them back into one register with a fan-out of 44

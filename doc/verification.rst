@@ -248,7 +248,7 @@ traffic, never from RTL signals. Each is a covergroup in
      - Bins
      - Sampled when
    * - ``shape_x_modulation``
-     - 4x1 to 4x4 crossed with QPSK to 1024-QAM (20)
+     - 4x1 to 4x4 crossed with QPSK to 4096-QAM (24)
      - the first ready beat of a packet leaves, once per present stream
    * - ``norm_x_llr_mode``
      - l2 and l-infinity crossed with a-posteriori and extrinsic (4)
