@@ -929,13 +929,57 @@ vector proof took 498 s of one core against its 30-minute timeout, and
 coverage was the last target to end, alone for its last 14 minutes, because
 its unit-bench builds come last.
 
+On release 2.0, in a clean clone on the eight-core development machine,
+``HOME=$(mktemp -d) bash .ci/run`` with ``nproc`` reporting 8 passed in
+1,271 s with 9,680 s of CPU (9,034 s user, 647 s system). The longest
+items were the coverage build of the top-level bench (1,521 s of CPU, with
+the larger K-best level) and ``top_prior_wait`` under coverage (357 s). The
+two-core run has not been repeated on this version.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall
+     - CPU
+     - Done after
+   * - ``make lint``
+     - 275 s
+     - 217 s
+     - 317 s
+   * - ``make elab``
+     - 271 s
+     - 4 s
+     - 313 s
+   * - ``make test``
+     - 1,094 s
+     - 1,142 s
+     - 1,136 s
+   * - ``make coverage``
+     - 1,271 s
+     - 5,539 s
+     - 1,271 s
+   * - ``make formal``
+     - 691 s
+     - 1,403 s
+     - 692 s
+   * - ``make mutants-prove``
+     - 644 s
+     - 784 s
+     - 686 s
+   * - ``make mutants``
+     - 256 s
+     - 589 s
+     - 942 s
+
 What is run and what is not
 ---------------------------
 
 In the last clean-clone run of ``.ci/run``, on this version, every target of
-the test command passed. ``make test`` ran all 63 tests in the simulator and
+the test command passed. ``make test`` ran all 72 tests in the simulator and
 ``make coverage`` ran them again in Verilator, and every test passed in both
-and every bin of the cover points was hit.
+and every bin of the cover points was hit. All 17 proof tasks passed, and of
+the 30 planted faults 26 were killed, 3 proved equivalent and 1 waived.
 
 ``make test-verilator``, which runs the same builds without coverage, has
 not run the whole suite on this version. Its one whole run, of the 49 tests
