@@ -332,7 +332,7 @@ constant rides on the last add, and the saturation of t shares a stage with
 the multiply by g. The product t x g is rounded at 12 - e places to the
 22-bit y~ with 10 fraction bits, and as in the QR's scaling the word is
 shifted by all but the last place first, so the exponent only selects the
-shift. It also gathers the 40 a-priori bits of every tree row in
+shift. It also gathers the 48 a-priori bits of every tree row in
 sorted order, so each level receives exactly its own a-priori LLRs.
 Each sorted stream has a datapath of its own (``bb_rotation_stream``, 16
 products), and the lane request with its a-priori bits travels beside them in
