@@ -190,7 +190,8 @@ synthesis run whole. The others are handled as follows:
 * The K-best level and the survivor memory run in the reduced configuration
   (K = 2, 10 cycles per level) through the wrappers in ``pnr/``, which set
   ``BB_CFG_REDUCED``. The level at K = 2 is past the size of one run
-  (102,913 cells after layout) since 4096-QAM, but still runs whole.
+  since 4096-QAM (73,875 cells in synthesis, 102,913 after layout), but
+  still runs whole.
 * The channel memory runs whole with its 88 fakeram7_2048x39 macros, and
   also at 16 subcarriers with eight fakeram7_64x256 macros.
 * The sorted QR (664,288 cells) is laid out by its submodules. The scaling
