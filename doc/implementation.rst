@@ -62,12 +62,12 @@ only a layout can settle them.
      - 92,218
      - 111,067
      - 18
-   * - ``bb_qr``, before the split of the column squares
+   * - ``bb_qr``
      - ``make synth``, alone
-     - 664,288
-     - not kept
-     - 95,690
-     - 12
+     - 672,920
+     - 112,919
+     - 96,964
+     - 1
    * - ``bb_qr_scale``
      - ``make synth``, alone
      - 63,475
@@ -131,17 +131,15 @@ only a layout can settle them.
 
 Every row but the time base's is from the RTL of release 2.0, each unit run
 alone with the command of ``make synth``. The time base has not changed
-since release 1.0. ``bb_qr`` as a whole ran before the column squares of its
-scaling front end were split over two stages, and ``bb_qr_scale`` ran again
-after it. The register and area figures marked "not kept" were not recorded
-from those runs.
+since release 1.0. The register and area figures of the rotation marked
+"not kept" were not recorded from its run.
 
 The top with the K-best levels as black boxes misses 480 MHz by 158 ps by
 the estimate, on a CORDIC rotation stage of the QR's third Givens step,
 where two iterations of 28-bit adds follow each other in one cycle (see
 Known issues in ``README.rst``). The same rotation cell meets the clock alone
-(21 ps) and after layout (134 ps at WC), and so does ``bb_qr`` alone. That
-is one run, and no fix has been tried yet.
+(21 ps) and after layout (134 ps at WC), and ``bb_qr`` alone meets it by
+1 ps. That is one run, and no fix has been tried yet.
 
 In the K-best level the ``phase`` input feeds only two registers, which
 hold the next cycle's phase for the enables and for the parent selection
@@ -194,7 +192,7 @@ synthesis run whole. The others are handled as follows:
   still runs whole.
 * The channel memory runs whole with its 88 fakeram7_2048x39 macros, and
   also at 16 subcarriers with eight fakeram7_64x256 macros.
-* The sorted QR (664,288 cells) is laid out by its submodules. The scaling
+* The sorted QR (672,920 cells) is laid out by its submodules. The scaling
   front end (``bb_qr_scale``), the sort (``bb_qr_sort``) and the row
   assembly (``bb_qr_row``) run whole. The scaling front end synthesizes to
   63,475 cells, over the limit, and runs whole at 45% because it has neither
