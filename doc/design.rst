@@ -535,13 +535,13 @@ and each parent's residual of the row is picked as the list arrives.
 The slice compares b with r x t for every integer t from -63 to 63, so one
 count gives both the nearest point and the side of it on which b lies. Each
 multiple keeps the 22 bits of a residual and one flag for its upper bits. A
-flagged multiple lies beyond every residual and leaves |e| far above the limit
+flagged multiple lies beyond every residual and leaves ``|e|`` far above the limit
 of q, so the flag alone settles its comparison and its q. The thresholds at
 and beyond the outer points of
 the row's own modulation are forced, so the count stays on the axis and no
 clamp follows it. The nearest point is kept as its offset u from the centre
 of the axis (-2^(m-1) to 2^(m-1) - 1). Its PAM index is u with bit m - 1
-inverted, and |s| is 2u + 1 or -2u - 1, so the children, their signs and
+inverted, and ``|s|`` is 2u + 1 or -2u - 1, so the children, their signs and
 their odd magnitudes need no adder beyond the zigzag step. Once the short
 side runs out of points, child j is point j counted from the edge. For
 example, a 4096-QAM row with b = 62r has the nearest point +61 and the

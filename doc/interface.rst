@@ -609,7 +609,7 @@ with c = a = 0 and b = yt.
 At a stage for row rho of stream k with r = r_diag[k] and 2^m points per
 axis:
 
-1. Children. The points are the odd integers s with |s| < 2^m. A parent's
+1. Children. The points are the odd integers s with ``|s| < 2^m``. A parent's
    children are the min(2^m, W_se) points nearest to b[rho] / r, nearest
    first.
    Equal distances put the lower point first. With r = 0 (``zero_diag[k]``)
@@ -628,7 +628,7 @@ axis:
        a' = usat20(a + (pi(s) << apriori_scale))    pi = 0 with r = 0
        key = usat20(c' + a')
 
-   pi(s) is the sum of |La_i| over the axis' bits i whose label bit
+   pi(s) is the sum of ``|La_i|`` over the axis' bits i whose label bit
    disagrees with La_i: bit 1 with La_i > 0, or bit 0 with La_i < 0.
    La_i is the a-priori LLR of that bit (zero for a vector without a-priori
    data). An a-priori LLR of -128 counts with magnitude 128.
