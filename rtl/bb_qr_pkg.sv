@@ -183,6 +183,11 @@ package bb_qr_pkg;
     return !(pos && pair.u == least) && !(neg && pair.v == least);
   endfunction
 
+  // word or its complement, so that -x is qr_flip(x, 1) + 1 inside a sum
+  function automatic qr_word_t qr_flip(input qr_word_t word, input logic invert);
+    return invert ? ~word : word;
+  endfunction
+
   // sat16(round(word, shift)) of a working-matrix word, shift >= 1
   function automatic logic signed [BB_QH_W-1:0] qr_round_sat16(input qr_word_t word,
                                                                input int unsigned shift);
