@@ -36,7 +36,10 @@ module bb_cordic_rot
       assign d     = dir0.d[0];
       assign entry = in_pair;
     end else begin : g_plain
-      logic [COUNT-1:0] d_q;
+      // Each cell keeps its own copy. Synthesis would join the equal copies of
+      // all cells of a step into one register, whose fan-out then sets the
+      // stage's path.
+      (* keep *) logic [COUNT-1:0] d_q;
 
       always_ff @(posedge clk) begin
         if (lead[s-1]) d_q <= dir_next[s][COUNT-1:0];
