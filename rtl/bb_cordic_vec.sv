@@ -3,9 +3,12 @@
 // We run the vectoring one iteration ahead of the rotation cells, so the two
 // directions a rotation stage needs are known one cycle before it runs. Each
 // rotation cell registers its own copy from dir_next, which keeps the fanout
-// of these bits off the two-iteration paths. Stage 0 takes its pre-rotation
-// and first direction straight from the input signs on the lead cycle, and
-// from a held copy on the trail cycle.
+// of these bits off the stage paths. Stage 0 takes its pre-rotation and first
+// direction straight from the input signs on the lead cycle, and from a held
+// copy on the trail cycle. To keep one carry-propagate add per path, every
+// later stage forms its second iteration for both second directions as one
+// sum of shifted stage inputs, and the sign of the first iteration only picks
+// one of the two.
 module bb_cordic_vec
   import bb_qr_pkg::*;
 (
@@ -20,23 +23,94 @@ module bb_cordic_vec
 
   localparam int unsigned LAST = QR_STAGES - 1;
 
+  // room for a word scaled up by the second shift
+  typedef logic signed [2*QR_W-1:0] wide_t;
+
+  // Iterations shift and shift + 1 of a stage for a given second direction,
+  // the first being the sign of pair.v. Each word comes out as the top of one
+  // sum, shift + 1 bits wider than a word, in which the other word of the
+  // first iteration enters unshifted, so the carry out of its low bits rounds
+  // the shifted word down as >>> does. A subtracted word enters as its
+  // complement plus one. This equals two calls of qr_iter as long as the
+  // first iteration does not wrap, which a_range asserts.
+  function automatic qr_pair_t two_iterations(input qr_pair_t pair, input int unsigned shift,
+                                              input logic d_second);
+    qr_pair_t result;
+    logic     v_negative;
+    logic     d_first;
+    logic     u_subtract;
+    logic     u_low_bit;
+    logic     v_low_bit;
+    qr_word_t u_addend;
+    qr_word_t v_addend;
+    wide_t    u_mask;
+    wide_t    v_mask;
+    wide_t    u_sum;
+    wide_t    v_sum;
+
+    // first iteration: u + u_addend + v_negative and v + v_addend + d_first
+    v_negative = pair.v[QR_W-1];
+    d_first    = ~v_negative;
+    u_addend   = qr_word_t'(pair.v ^ {QR_W{v_negative}}) >>> shift;
+    v_addend   = qr_word_t'(pair.u ^ {QR_W{d_first}}) >>> shift;
+
+    // second iteration, complemented where it subtracts
+    u_subtract = ~d_second;
+    u_mask     = {(2 * QR_W) {u_subtract}};
+    v_mask     = {(2 * QR_W) {d_second}};
+    u_low_bit  = d_first ^ u_subtract;
+    v_low_bit  = v_negative ^ d_second;
+
+    u_sum = (wide_t'(pair.u) <<< (shift + 1)) + (wide_t'(u_addend) <<< (shift + 1))
+          + (wide_t'(v_negative) <<< (shift + 1)) + (wide_t'(u_subtract) <<< (shift + 1))
+          + (wide_t'(pair.v) ^ u_mask) + (wide_t'(v_addend) ^ u_mask) + wide_t'(u_low_bit);
+    v_sum = (wide_t'(pair.v) <<< (shift + 1)) + (wide_t'(v_addend) <<< (shift + 1))
+          + (wide_t'(d_first) <<< (shift + 1)) + (wide_t'(d_second) <<< (shift + 1))
+          + (wide_t'(pair.u) ^ v_mask) + (wide_t'(u_addend) ^ v_mask) + wide_t'(v_low_bit);
+
+    result.u = qr_word_t'(u_sum >>> (shift + 1));
+    result.v = qr_word_t'(v_sum >>> (shift + 1));
+    return result;
+  endfunction
+
+  // sign of y after two_iterations, for the last stage
+  function automatic logic two_iterations_negative(input qr_pair_t pair, input int unsigned shift,
+                                                   input logic d_second);
+    /* verilator lint_off UNUSEDSIGNAL */  // u has no reader
+    qr_pair_t result;
+    /* verilator lint_on UNUSEDSIGNAL */
+    result = two_iterations(pair, shift, d_second);
+    return result.v[QR_W-1];
+  endfunction
+
   qr_pair_t start;
-  qr_pair_t start_pre;
   qr_pair_t stage0;
   qr_pair_t state_q[1:LAST-1];
   qr_dir_t dir0_live;
   qr_dir_t dir0_q;
+  logic x_negative;
+  logic y_negative;
+  logic y_positive;
 
   // stage 0: pre-rotation and iteration 0
   // After either pre-rotation y keeps its sign test, so d[0] is (y >= 0).
-  assign dir0_live.pos = x[QR_W-1] & ~y[QR_W-1];
-  assign dir0_live.neg = x[QR_W-1] & y[QR_W-1];
-  assign dir0_live.d = {1'b0, ~y[QR_W-1]};
+  assign x_negative = x[QR_W-1];
+  assign y_negative = y[QR_W-1];
+  assign y_positive = ~y_negative;
+
+  assign dir0_live.pos = x_negative & ~y_negative;
+  assign dir0_live.neg = x_negative & y_negative;
+  assign dir0_live.d = {1'b0, ~y_negative};
 
   assign start.u = x;
   assign start.v = y;
-  assign start_pre = qr_pre(start, dir0_live.pos, dir0_live.neg);
-  assign stage0 = qr_iter(start_pre, 0, dir0_live.d[0]);
+
+  // Iteration 0 has no shift, so the pre-rotation folds into the operand
+  // signs: u = |x| + |y| and v = +-x +- y, each one add.
+  assign stage0.u = (x ^ {QR_W{x_negative}}) + (y ^ {QR_W{y_negative}})
+                  + qr_word_t'(x_negative) + qr_word_t'(y_negative);
+  assign stage0.v = (x ^ {QR_W{y_positive}}) + (y ^ {QR_W{x_negative}})
+                  + qr_word_t'(y_positive) + qr_word_t'(x_negative);
 
   always_ff @(posedge clk) begin
     if (lead[0]) begin
@@ -53,13 +127,20 @@ module bb_cordic_vec
     qr_pair_t first;
     logic     d_second;
 
+    // only the sign of the first iteration is used
     assign first    = qr_iter(state_q[s], 2 * s - 1, ~state_q[s].v[QR_W-1]);
     assign d_second = ~first.v[QR_W-1];
 
+    // Both candidates are kept as wires, because synthesis otherwise shares
+    // one adder between them and moves the late choice in front of it.
     if (s < LAST - 1) begin : g_hold
+      (* keep *) qr_pair_t second_pos;
+      (* keep *) qr_pair_t second_neg;
       qr_pair_t second;
 
-      assign second        = qr_iter(first, 2 * s, d_second);
+      assign second_pos    = two_iterations(state_q[s], 2 * s - 1, 1'b1);
+      assign second_neg    = two_iterations(state_q[s], 2 * s - 1, 1'b0);
+      assign second        = d_second ? second_pos : second_neg;
       assign dir_next[s+1] = {~second.v[QR_W-1], d_second};
 
       always_ff @(posedge clk) begin
@@ -67,11 +148,12 @@ module bb_cordic_vec
       end
     end else begin : g_end
       // the last stage needs only the sign of y
-      qr_word_t second_v;
+      (* keep *) logic pos_negative;
+      (* keep *) logic neg_negative;
 
-      assign second_v      = d_second ? first.v - (first.u >>> (2 * s))
-                                      : first.v + (first.u >>> (2 * s));
-      assign dir_next[s+1] = {~second_v[QR_W-1], d_second};
+      assign pos_negative  = two_iterations_negative(state_q[s], 2 * s - 1, 1'b1);
+      assign neg_negative  = two_iterations_negative(state_q[s], 2 * s - 1, 1'b0);
+      assign dir_next[s+1] = {~(d_second ? pos_negative : neg_negative), d_second};
     end
   end
 
@@ -83,9 +165,11 @@ module bb_cordic_vec
   end
 
   // no word leaves the working-word range
+  qr_pair_t start_pre;
   logic pre_fits0;
   logic iter_fits0;
 
+  assign start_pre  = qr_pre(start, dir0_live.pos, dir0_live.neg);
   assign pre_fits0  = qr_pre_fits(start, dir0_live.pos, dir0_live.neg);
   assign iter_fits0 = qr_iter_fits(start_pre, 0, dir0_live.d[0]);
 
@@ -101,6 +185,49 @@ module bb_cordic_vec
 
     a_range :
     assert property (@(posedge clk) disable iff (!rst_n) lead[s] |-> first_fits && second_fits);
+  end
+
+  // the merged sums against the reference iterations
+  function automatic logic iter_negative(input qr_pair_t pair, input int unsigned shift,
+                                         input logic d);
+    /* verilator lint_off UNUSEDSIGNAL */  // u has no reader
+    qr_pair_t result;
+    /* verilator lint_on UNUSEDSIGNAL */
+    result = qr_iter(pair, shift, d);
+    return result.v[QR_W-1];
+  endfunction
+
+  qr_pair_t stage0_ref;
+
+  assign stage0_ref = qr_iter(start_pre, 0, dir0_live.d[0]);
+
+  a_exact_stage0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead[0] |-> stage0 == stage0_ref && dir_next[1] == {1'b0, ~stage0_ref.v[QR_W-1]});
+
+  for (genvar s = 1; s < LAST; s++) begin : g_assert_exact
+    qr_pair_t first_ref;
+    logic     d_second_ref;
+    logic     d_third_ref;
+    logic     result_equal;
+
+    assign first_ref    = qr_iter(state_q[s], 2 * s - 1, ~state_q[s].v[QR_W-1]);
+    assign d_second_ref = ~first_ref.v[QR_W-1];
+
+    if (s < LAST - 1) begin : g_hold
+      qr_pair_t second_ref;
+
+      assign second_ref   = qr_iter(first_ref, 2 * s, d_second_ref);
+      assign d_third_ref  = ~second_ref.v[QR_W-1];
+      assign result_equal = g_stage[s].g_hold.second == second_ref;
+    end else begin : g_end
+      assign d_third_ref  = ~iter_negative(first_ref, 2 * s, d_second_ref);
+      assign result_equal = 1'b1;
+    end
+
+    a_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lead[s] |-> result_equal && dir_next[s+1] == {d_third_ref, d_second_ref});
   end
 `endif
 
