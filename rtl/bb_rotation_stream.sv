@@ -1,9 +1,12 @@
 // One sorted stream of the rotation
 //
-// Computes y~ = g * 2^e * Q^H y for one row of Q^H as its I and Q parts. The
-// products of the row with y are summed in a tree of two-input adds, the
-// rounding constant rides on the last add, and the saturation of t shares a
-// stage with the multiply by g. A stream past N_s gives zeros.
+// Computes y~ = g * 2^e * Q^H y for one row of Q^H as its I and Q parts. Each
+// product of the row with y is formed as two halves on the high and low byte of
+// the Q^H entry, and the next stage adds the four halves of each part of a
+// complex product in one sum. The antennas are then summed in a tree of
+// two-input adds, the rounding constant rides on the last add, and the
+// saturation of t shares a stage with the multiply by g. A stream past N_s
+// gives zeros.
 module bb_rotation_stream #(
     parameter int unsigned ANT = bb_pkg::BB_ANTENNAS
 ) (
@@ -21,6 +24,8 @@ module bb_rotation_stream #(
   import bb_pkg::*;
 
   localparam int unsigned PROD_W = 2 * BB_SAMPLE_W;  // 32
+  localparam int unsigned LOW_W = 8;  // low byte of a Q^H entry
+  localparam int unsigned PART_W = PROD_W - LOW_W;  // one half product
   localparam int unsigned PAIR_W = PROD_W + 1;  // one antenna, one part
   localparam int unsigned HALF_W = PROD_W + 2;  // two antennas
   localparam int unsigned SUM_W = PROD_W + 3;  // four antennas
@@ -33,37 +38,59 @@ module bb_rotation_stream #(
 
   typedef logic signed [BB_SAMPLE_W-1:0] sample_t;
 
-  // stage 1: products
-  logic signed [ANT-1:0][PROD_W-1:0] prod_rr_q;
-  logic signed [ANT-1:0][PROD_W-1:0] prod_ii_q;
-  logic signed [ANT-1:0][PROD_W-1:0] prod_ri_q;
-  logic signed [ANT-1:0][PROD_W-1:0] prod_ir_q;
+  // stage 1: half products
+  // We split each multiply over two stages, because in the top stage 1 starts
+  // at the channel memory's output register, whose y bits fan out to all four
+  // streams. Half 1 is the product of the signed high byte of Q^H, half 0 that
+  // of the unsigned low byte.
+  logic signed [ANT-1:0][1:0][PART_W-1:0] prod_rr_q;
+  logic signed [ANT-1:0][1:0][PART_W-1:0] prod_ii_q;
+  logic signed [ANT-1:0][1:0][PART_W-1:0] prod_ri_q;
+  logic signed [ANT-1:0][1:0][PART_W-1:0] prod_ir_q;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < ANT; i++) begin
-      sample_t qh_re;
-      sample_t qh_im;
-      sample_t y_re;
-      sample_t y_im;
-      qh_re = qh[i][BB_QH_W-1:0];
-      qh_im = qh[i][2*BB_QH_W-1:BB_QH_W];
-      y_re  = y[i][BB_SAMPLE_W-1:0];
-      y_im  = y[i][2*BB_SAMPLE_W-1:BB_SAMPLE_W];
-      prod_rr_q[i] <= qh_re * y_re;
-      prod_ii_q[i] <= qh_im * y_im;
-      prod_ri_q[i] <= qh_re * y_im;
-      prod_ir_q[i] <= qh_im * y_re;
+      logic signed [BB_QH_W-LOW_W-1:0] qh_re_high;
+      logic signed [BB_QH_W-LOW_W-1:0] qh_im_high;
+      logic signed [LOW_W:0]           qh_re_low;
+      logic signed [LOW_W:0]           qh_im_low;
+      sample_t                         y_re;
+      sample_t                         y_im;
+      qh_re_high = qh[i][BB_QH_W-1:LOW_W];
+      qh_im_high = qh[i][2*BB_QH_W-1:BB_QH_W+LOW_W];
+      qh_re_low  = {1'b0, qh[i][LOW_W-1:0]};
+      qh_im_low  = {1'b0, qh[i][BB_QH_W+LOW_W-1:BB_QH_W]};
+      y_re       = y[i][BB_SAMPLE_W-1:0];
+      y_im       = y[i][2*BB_SAMPLE_W-1:BB_SAMPLE_W];
+      prod_rr_q[i][1] <= qh_re_high * y_re;
+      prod_rr_q[i][0] <= qh_re_low * y_re;
+      prod_ii_q[i][1] <= qh_im_high * y_im;
+      prod_ii_q[i][0] <= qh_im_low * y_im;
+      prod_ri_q[i][1] <= qh_re_high * y_im;
+      prod_ri_q[i][0] <= qh_re_low * y_im;
+      prod_ir_q[i][1] <= qh_im_high * y_re;
+      prod_ir_q[i][0] <= qh_im_low * y_re;
     end
   end
 
   // stage 2: complex product per antenna
+  function automatic logic signed [PAIR_W-1:0] high_half(input logic [PART_W-1:0] half);
+    high_half = PAIR_W'(signed'(half)) <<< LOW_W;
+  endfunction
+
+  function automatic logic signed [PAIR_W-1:0] low_half(input logic [PART_W-1:0] half);
+    low_half = PAIR_W'(signed'(half));
+  endfunction
+
   logic signed [ANT-1:0][PAIR_W-1:0] pair_re_q;
   logic signed [ANT-1:0][PAIR_W-1:0] pair_im_q;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < ANT; i++) begin
-      pair_re_q[i] <= PAIR_W'(signed'(prod_rr_q[i])) - PAIR_W'(signed'(prod_ii_q[i]));
-      pair_im_q[i] <= PAIR_W'(signed'(prod_ri_q[i])) + PAIR_W'(signed'(prod_ir_q[i]));
+      pair_re_q[i] <= high_half(prod_rr_q[i][1]) + low_half(prod_rr_q[i][0])
+                    - high_half(prod_ii_q[i][1]) - low_half(prod_ii_q[i][0]);
+      pair_im_q[i] <= high_half(prod_ri_q[i][1]) + low_half(prod_ri_q[i][0])
+                    + high_half(prod_ir_q[i][1]) + low_half(prod_ir_q[i][0]);
     end
   end
 
