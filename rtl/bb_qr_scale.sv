@@ -1,11 +1,13 @@
 // Column scaling and exact column norms.
 //
-// Each column is multiplied by its gain gc_j = g * NORM[m_j], and the product
-// is rounded at a point that the exponent of g and the gain's own extra
-// fraction bits move, then saturated to QR_A_W bits. The norm is the exact
-// sum of eight squares. Each square is built from the three products of
-// the halves of its word, one stage before they are added, and kept as a low
-// and a high field that are summed separately, so no adder spans the norm.
+// Each column is multiplied by its gain gc_j = g * NORM[m_j] as two half
+// products on the low and high bytes of the gain. The next stage adds them with
+// the rounding constant of a point that the exponent of g and the gain's own
+// extra fraction bits move, then shifts and saturates to QR_A_W bits. The norm
+// is the exact sum of eight squares. Each square is built from the three
+// products of the halves of its word, one stage before they are added, and
+// kept as a low and a high field that are summed separately, so no adder spans
+// the norm.
 module bb_qr_scale
   import bb_pkg::*;
   import bb_qr_pkg::*;
@@ -23,8 +25,13 @@ module bb_qr_scale
     output qr_meta_t                                                       out_meta
 );
 
+  localparam int unsigned GAIN_LO_W = BB_G_W / 2;
+  localparam int unsigned GAIN_HI_W = BB_G_W - GAIN_LO_W;
+  localparam int unsigned HALF_PROD_W = BB_SAMPLE_W + GAIN_HI_W + 1;
+
   typedef logic signed [BB_SAMPLE_W-1:0] sample_t;
   typedef logic signed [QR_PROD_W-1:0] prod_t;
+  typedef logic signed [HALF_PROD_W-1:0] half_prod_t;
   typedef logic [QR_SQ_W-1:0] square_t;
   typedef logic [QR_QUAD_LO_W-1:0] quad_lo_t;
   typedef logic [QR_QUAD_HI_W-1:0] quad_hi_t;
@@ -47,7 +54,8 @@ module bb_qr_scale
   logic      [BB_G_EXP_W-1:0]                                     g_exp2_q;
   logic      [BB_G_EXP_W-1:0]                                     g_exp3_q;
   logic      [   QR_COLS-1:0][     BB_G_W-1:0]                    gc2_q;
-  prod_t                                                          prod3_q   [QR_ROWS][QR_COLS] [2];
+  half_prod_t                                                     prod_lo3_q[QR_ROWS][QR_COLS] [2];
+  half_prod_t                                                     prod_hi3_q[QR_ROWS][QR_COLS] [2];
   qr_a_mat_t                                                      a4_q;
   qr_a_mat_t                                                      a5_q;
   qr_a_mat_t                                                      a6_q;
@@ -110,15 +118,22 @@ module bb_qr_scale
     end
   end
 
-  // stage 3: one product per real part
-  prod_t prod[QR_ROWS][QR_COLS][2];
+  // stage 3: half products per real part
+  half_prod_t prod_lo[QR_ROWS][QR_COLS][2];
+  half_prod_t prod_hi[QR_ROWS][QR_COLS][2];
 
   always_comb begin
-    for (int i = 0; i < QR_ROWS; i++) begin
-      for (int j = 0; j < QR_COLS; j++) begin
+    for (int j = 0; j < QR_COLS; j++) begin
+      logic signed [GAIN_LO_W:0] gain_lo;
+      logic signed [GAIN_HI_W:0] gain_hi;
+      gain_lo = {1'b0, gc2_q[j][GAIN_LO_W-1:0]};
+      gain_hi = {1'b0, gc2_q[j][BB_G_W-1:GAIN_LO_W]};
+      for (int i = 0; i < QR_ROWS; i++) begin
         for (int part = 0; part < 2; part++) begin
-          prod[i][j][part] = sample_t'(h2_q[j][i][part*BB_SAMPLE_W+:BB_SAMPLE_W]) *
-              $signed({1'b0, gc2_q[j]});
+          sample_t sample;
+          sample = h2_q[j][i][part*BB_SAMPLE_W+:BB_SAMPLE_W];
+          prod_lo[i][j][part] = sample * gain_lo;
+          prod_hi[i][j][part] = sample * gain_hi;
         end
       end
     end
@@ -126,22 +141,20 @@ module bb_qr_scale
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      prod3_q  <= prod;
-      g_exp3_q <= g_exp2_q;
+      prod_lo3_q <= prod_lo;
+      prod_hi3_q <= prod_hi;
+      g_exp3_q   <= g_exp2_q;
     end
   end
 
   // stage 4: round at 13 + extra - e places and saturate
-  // We shift by all but the last place first and round on the narrower word,
-  // so the exponent only selects the shift.
-  localparam int unsigned SHIFTED_W = QR_PROD_W - (QR_A_SHIFT - (2 ** BB_G_EXP_W - 1)) + 1;
-
-  function automatic qr_a_word_t round_a(input prod_t value, input int unsigned shift);
-    logic signed [SHIFTED_W-1:0] shifted;
-    logic signed [SHIFTED_W-1:0] rounded;
-    shifted = SHIFTED_W'(value >>> (shift - 1));
-    rounded = (shifted + SHIFTED_W'(1)) >>> 1;
-    return qr_sat_a(40'(rounded));
+  // The half products and the rounding constant form one sum, so the exponent
+  // only selects the constant and the shift.
+  function automatic qr_a_word_t round_a(input half_prod_t low, input half_prod_t high,
+                                         input int unsigned shift);
+    prod_t total;
+    total = (prod_t'(high) <<< GAIN_LO_W) + prod_t'(low) + (prod_t'(1) << (shift - 1));
+    return qr_sat_a(40'(total >>> shift));
   endfunction
 
   qr_a_mat_t a_scaled;
@@ -151,8 +164,8 @@ module bb_qr_scale
       int unsigned shift;
       shift = QR_A_SHIFT + qr_gc_extra(meta_q[3].mods[j]) - int'(g_exp3_q);
       for (int i = 0; i < QR_ROWS; i++) begin
-        a_scaled[i][j].re = round_a(prod3_q[i][j][0], shift);
-        a_scaled[i][j].im = round_a(prod3_q[i][j][1], shift);
+        a_scaled[i][j].re = round_a(prod_lo3_q[i][j][0], prod_hi3_q[i][j][0], shift);
+        a_scaled[i][j].im = round_a(prod_lo3_q[i][j][1], prod_hi3_q[i][j][1], shift);
       end
     end
   end
