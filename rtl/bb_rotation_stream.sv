@@ -4,9 +4,9 @@
 // product of the row with y is formed as two halves on the high and low byte of
 // the Q^H entry, and the next stage adds the four halves of each part of a
 // complex product in one sum. The antennas are then summed in a tree of
-// two-input adds, the rounding constant rides on the last add, and the
-// saturation of t shares a stage with the multiply by g. A stream past N_s
-// gives zeros.
+// two-input adds, and the rounding constant rides on the last add. That stage
+// also flags per part whether t saturates, and the next one picks z or a limit
+// of t and multiplies it by g. A stream past N_s gives zeros.
 module bb_rotation_stream #(
     parameter int unsigned ANT = bb_pkg::BB_ANTENNAS
 ) (
@@ -107,6 +107,7 @@ module bb_rotation_stream #(
 
   // stage 4: z plus the rounding constant
   localparam logic signed [SUM_W-1:0] Z_ROUND = SUM_W'(1) <<< (Z_SHIFT - 1);
+  localparam logic signed [SUM_W-1:0] Z_LIMIT = SUM_W'(1) <<< (Z_SHIFT + T_W - 1);
 
   logic signed [1:0][SUM_W-1:0] z_q;
 
@@ -115,25 +116,37 @@ module bb_rotation_stream #(
     z_q[1] <= SUM_W'(signed'(half_im_q[0])) + SUM_W'(signed'(half_im_q[1])) + Z_ROUND;
   end
 
-  // stage 5: t = sat16(round(z, 15)), then t * g
-  localparam int unsigned ZS_W = SUM_W - Z_SHIFT;
-
-  function automatic logic signed [T_W-1:0] sat_t(input logic signed [ZS_W-1:0] value);
-    if (value > ZS_W'(2 ** (T_W - 1) - 1)) begin
-      sat_t = T_W'(2 ** (T_W - 1) - 1);
-    end else if (value < -ZS_W'(2 ** (T_W - 1))) begin
-      sat_t = T_W'(-(2 ** (T_W - 1)));
-    end else begin
-      sat_t = T_W'(value);
-    end
+  // saturation flags of t
+  // We compare the sums here rather than z_q in stage 5, because stage 4 has
+  // time to spare and the multiply by g does not. With the rounding constant
+  // already in z, t saturates when z is at least 2^30 or below -2^30.
+  function automatic logic signed [SUM_W-1:0] z_sum(input logic [1:0][HALF_W-1:0] half);
+    z_sum = SUM_W'(signed'(half[0])) + SUM_W'(signed'(half[1])) + Z_ROUND;
   endfunction
 
+  logic [1:0] t_high_q;
+  logic [1:0] t_low_q;
+
+  always_ff @(posedge clk) begin
+    t_high_q[0] <= z_sum(half_re_q) >= Z_LIMIT;
+    t_high_q[1] <= z_sum(half_im_q) >= Z_LIMIT;
+    t_low_q[0]  <= z_sum(half_re_q) < -Z_LIMIT;
+    t_low_q[1]  <= z_sum(half_im_q) < -Z_LIMIT;
+  end
+
+  // stage 5: t = sat16(round(z, 15)), then t * g
   logic signed [1:0][TG_W-1:0] tg_q;
 
   always_ff @(posedge clk) begin
     for (int part = 0; part < 2; part++) begin
       logic signed [T_W-1:0] t;
-      t = sat_t(z_q[part][SUM_W-1:Z_SHIFT]);
+      if (t_high_q[part]) begin
+        t = T_W'(2 ** (T_W - 1) - 1);
+      end else if (t_low_q[part]) begin
+        t = T_W'(-(2 ** (T_W - 1)));
+      end else begin
+        t = z_q[part][Z_SHIFT+T_W-1:Z_SHIFT];
+      end
       tg_q[part] <= TG_W'(t) * TG_W'(signed'({1'b0, g}));
     end
   end
