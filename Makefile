@@ -455,9 +455,11 @@ equivalence-%:
 
 # ---------------------------------------------------------------------------
 # accuracy: RTL bit error rate against the float K-best (outside CI)
+# ACCURACY_ARGS picks points and counts, e.g. '--points 1:25.0 --vectors 200000 --workers 5'
+ACCURACY_ARGS ?=
 .PHONY: accuracy accuracy-run
-accuracy:
-	$(PYTHON) dv/py/bb_accuracy_rtl.py --build $(BUILD)/accuracy --seed $(SEED)
+accuracy: $(MODEL_LIB)
+	$(PYTHON) dv/py/bb_accuracy_rtl.py --build $(BUILD)/accuracy --seed $(SEED) $(ACCURACY_ARGS)
 
 # one simulator run of the accuracy test on a stimulus file
 accuracy-run: $(MODEL_LIB)

@@ -24,6 +24,8 @@ POINTS = [(1, 18.7), (1, 22.0), (1, 25.0), (5, 44.0), (5, 50.0)]
 
 VECTORS = 20000
 PACKET_SC = 4000
+RUN_VECTORS = 40000
+SIMULATORS = 3
 TOLERANCE = 0.10
 Z95 = 1.959964
 
@@ -190,32 +192,60 @@ def sweep(mod, snrs, count, pool):
               f"[{low:9.2e}, {high:9.2e}]", flush=True)
 
 
-def run_simulations(jobs, build, seed):
-    """One simulator run per SNR, at most three at a time."""
-    running = []
-    for stim, hard, log in jobs:
-        command = ["make", "-C", ROOT, "accuracy-run", f"STIM={os.path.relpath(stim, ROOT)}",
-                   f"HARD={os.path.relpath(hard, ROOT)}", f"SEED={seed}"]
-        running.append((log, subprocess.Popen(command, stdout=open(log, "w"),
-                                              stderr=subprocess.STDOUT)))
-    failed = []
-    for log, process in running:
-        if process.wait() != 0:
-            failed.append(log)
-    return failed
+def point_of(text):
+    """One fixed point from CODE:SNR, such as 1:25.0."""
+    try:
+        mod, snr = text.split(":")
+        point = (int(mod), float(snr))
+    except ValueError:
+        raise argparse.ArgumentTypeError(f"{text}: expected CODE:SNR, such as 1:25.0")
+    if point not in POINTS:
+        raise argparse.ArgumentTypeError(
+            f"{text}: not a fixed point ({', '.join(f'{m}:{s}' for m, s in POINTS)})")
+    return point
+
+
+def run_ranges(count, packet_sc, run_vectors):
+    """Vector ranges of the simulator runs of one point, split at packet boundaries."""
+    step = max(1, run_vectors // packet_sc) * packet_sc
+    return [(first, min(count, first + step)) for first in range(0, count, step)]
+
+
+def run_simulation(job, seed):
+    stim, hard, log = job
+    command = ["make", "-C", ROOT, "accuracy-run", f"STIM={os.path.relpath(stim, ROOT)}",
+               f"HARD={os.path.relpath(hard, ROOT)}", f"SEED={seed}"]
+    with open(log, "w") as out:
+        return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode
+
+
+def run_simulations(jobs, seed, simulators):
+    """Every simulator run, at most the given number at a time; returns the logs of failed runs."""
+    with multiprocessing.pool.ThreadPool(simulators) as threads:
+        codes = threads.map(lambda job: run_simulation(job, seed), jobs, chunksize=1)
+    return [log for (_, _, log), code in zip(jobs, codes) if code != 0]
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "accuracy"))
-    parser.add_argument("--vectors", type=int, default=VECTORS)
+    parser.add_argument("--points", type=point_of, nargs="+", default=POINTS, metavar="CODE:SNR",
+                        help="fixed points to run, all by default")
+    parser.add_argument("--vectors", type=int, default=VECTORS, help="vectors per point")
     parser.add_argument("--packet", type=int, default=PACKET_SC, help="subcarriers per packet")
+    parser.add_argument("--run-vectors", type=int, default=RUN_VECTORS,
+                        help="most vectors in one simulator run")
+    parser.add_argument("--simulators", type=int, default=SIMULATORS,
+                        help="simulator runs at a time")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--workers", type=int, default=4)
     parser.add_argument("--sweep", type=float, nargs="+",
                         help="float K-best alone at these SNRs, to place the fixed SNRs")
     parser.add_argument("--mod", type=int, default=1, help="modulation code of the sweep")
     args = parser.parse_args()
+    if not 0 < args.packet <= 4096 or args.vectors <= 0 or args.run_vectors <= 0 \
+            or args.simulators <= 0:
+        parser.error("--packet must be 1 to 4096, and the counts positive")
     start = time.time()
     os.makedirs(args.build, exist_ok=True)
     pool = multiprocessing.Pool(args.workers)
@@ -226,23 +256,30 @@ def main():
 
     # stimulus and the C++ model, then the simulator in the background
     runs = []
-    for mod, snr in POINTS:
+    for mod, snr in dict.fromkeys(args.points):
         data = generate(mod, snr, args.vectors)
         limits = np.abs(np.concatenate([data["h"].ravel(), data["y"].ravel()]))
         if limits.max() >= 32767:
             raise SystemExit(f"{snr} dB: input at the int16 limit")
         tag = f"mod{mod}_snr{10 * snr:03.0f}"
-        stim = os.path.join(args.build, f"{tag}.stim")
-        write_stimulus(stim, data, snr, args.packet)
+        ranges = run_ranges(args.vectors, args.packet, args.run_vectors)
+        files = []
+        for index, (first, last) in enumerate(ranges):
+            name = tag if len(ranges) == 1 else f"{tag}_{index}"
+            stim = os.path.join(args.build, f"{name}.stim")
+            part = {"h": data["h"][first:last], "y": data["y"][first:last], "mods": data["mods"],
+                    "g": data["g"], "g_exp": data["g_exp"]}
+            write_stimulus(stim, part, snr, args.packet)
+            files.append((stim, os.path.join(args.build, f"{name}.hard"),
+                          os.path.join(args.build, f"{name}.log"), last - first))
         model_llr = bb_model_lib.detect(data["h"], data["y"], 4, data["mods"], data["g"],
                                         g_exp=data["g_exp"])
         data["model"] = (model_llr[:, data["slots"]] < 0).astype(np.int8)
-        runs.append((snr, data, stim, os.path.join(args.build, f"{tag}.hard"),
-                     os.path.join(args.build, f"{tag}.log")))
+        runs.append((snr, data, files))
     overflows = bb_model_lib.cordic_overflows()
+    jobs = [(stim, hard, log) for _, _, files in runs for stim, hard, log, _ in files]
     simulator = multiprocessing.pool.ThreadPool(1).apply_async(
-        run_simulations, ([(stim, hard, log) for _, _, stim, hard, log in runs], args.build,
-                          args.seed))
+        run_simulations, (jobs, args.seed, args.simulators))
 
     for run in runs:
         run[1]["float"] = float_bits(run[1], pool)
@@ -256,8 +293,9 @@ def main():
           f"{'RTL BER':>10} {'RTL only':>8} {'float only':>10} {'rel diff':>9} "
           f"{'95% interval':>18} {'result':>6}  target")
     passed = True
-    for snr, data, stim, hard, log in runs:
-        rtl = read_hard(hard, args.vectors, args.packet, data["slots"])
+    for snr, data, files in runs:
+        rtl = np.concatenate([read_hard(hard, count, args.packet, data["slots"])
+                              for _, hard, _, count in files])
         if np.any(rtl != data["model"]):
             print(f"{snr} dB: RTL hard decisions differ from the C++ model")
             passed = False
@@ -275,7 +313,7 @@ def main():
               f"{rtl_errors.sum():8d} {rtl_ber:10.2e} {rtl_only:8d} {float_only:10d} "
               f"{100 * rel:+8.1f}% [{100 * low:+6.1f}%, {100 * high:+6.1f}%] "
               f"{'PASS' if ok else 'FAIL':>6}  {verdict(low, high)}")
-    for snr, data, _, _, _ in runs:
+    for snr, data, _ in runs:
         ber, low, high = ber_interval(np.sum(data["float"] != data["sent"], axis=1),
                                       len(data["slots"]))
         print(f"float BER of code {data['mods'][0]} at {snr} dB: {ber:.2e}, 95% interval [{low:.2e}, {high:.2e}]")
