@@ -262,9 +262,10 @@ The scaling front end (``bb_qr_scale``) has eight stages:
    * - 2
      - column gains gc_j = g x NORM[m_j], rounded to 16 bits
    * - 3
-     - h x gc_j, one 16x16 product per real part
+     - h x gc_j as two half products, on the low and the high byte of gc_j
    * - 4
-     - round at 13 + s_j - e places, saturate to 20 bits
+     - sum of the half products and the rounding constant of 13 + s_j - e
+       places, shift, saturate to 20 bits
    * - 5
      - three partial products of every square
    * - 6
@@ -276,10 +277,14 @@ The scaling front end (``bb_qr_scale``) has eight stages:
 
 The scaled columns and R have 20 bits with 10 fraction bits. The exponent e
 of the noise scale and the five extra gain bits s_j of 4096-QAM only move the
-rounding point of stage 4. We shift the product by all but the last place
-first and round on the narrower word, so e and s_j just select a shift and no
-adder spans the whole product. For example, a 16-QAM column at e = 2 rounds
-at 11 places, and a 4096-QAM column at e = 0 at 18.
+rounding point of stage 4. Stage 3 multiplies each sample by the low and
+the high byte of its column gain and keeps both half products, because the
+whole product from the gain register, which drives every row, was one of the
+longest paths of the top. Stage 4 adds the two with the rounding constant
+2^(s-1) of the selected place s in one sum, then shifts and saturates, so e
+and s_j only select the constant and the shift. This gives the same bits as
+rounding the whole product. For example, a 16-QAM column at e = 2 rounds at
+11 places, and a 4096-QAM column at e = 0 at 18.
 
 A 20-bit square in one stage would be a 20x20 multiply. Each word is
 therefore split as a = a_hi x 2^10 + a_lo, with a signed 10-bit high half and
@@ -295,11 +300,31 @@ We run two CORDIC iterations per pipeline stage. One iteration per stage would
 make each of the nine steps 18 stages long and the QR latency about 174 cycles,
 over the 150-cycle limit. With two, a step is 11 stages.
 The vectoring cell runs one iteration ahead of the rotation cells, so each
-rotation stage takes its two direction bits from its own registers, and its
-critical path is two chained 28-bit add-subtracts. After layout the rotation
-cell has 134 ps to spare at the slow corner (``make pnr-bb_cordic_rot``).
-Note that synthesis merges the per-cell copies of the direction registers,
-which are equal, so layout has to buffer those nets again.
+rotation stage takes its two direction bits from its own registers. Two
+iterations in a row would chain two 28-bit carry-propagate adds in one cycle,
+so each stage forms its result in one sum instead. The first iteration gives
+v1 = v + a + c, where a is u >>> s or its complement and c its carry-in. As
+long as that sum does not wrap, v1 >>> (s+1) equals (v >>> (s+1)) +
+(a >>> (s+1)) plus the carry out of the low s+1 bits of v + a + c. The
+second iteration's u2 is therefore u plus four shifted words, each
+complemented or not by the direction registers, plus a few single bits. Only
+that carry comes late, from an add of at most 16 bits, and it joins the sum
+as one bit (v2 likewise). Stage 0 folds the pre-rotation into iteration 0 in
+the same way, as plus or minus u plus or minus v. The range assertion of
+each stage guards the no-wrap condition, and a second assertion compares
+every stage with two calls of ``qr_iter``.
+
+The direction registers of each rotation cell carry a ``keep`` attribute.
+Synthesis would otherwise join the equal copies of all cells of a step into
+one register, whose fan-out set the stage's path.
+
+The vectoring cell cannot do the same, because its second direction is the
+sign of its first iteration. Each of its stages forms the second iteration
+for both possible directions at once, each as one sum of the stage inputs,
+and the sign of the first iteration, one add, only picks one of the two. The
+two candidates are kept apart by a ``keep`` attribute, because synthesis
+would otherwise share one adder between them and put the late choice in
+front of it.
 
 The gain correction multiplies by 39797 / 2^16 with shifts and adds in two
 stages. Its low sum is 36 bits wide with 28-bit words, wider than the 32-bit
@@ -326,10 +351,17 @@ percent at 18, 20 and 22 dB.
 Rotation
 --------
 
-``bb_rotation`` forms z = Q^H y with 64 products per clock summed in a tree of
-two-input adds, rounds and saturates, and multiplies by g. The rounding
-constant rides on the last add, and the saturation of t shares a stage with
-the multiply by g. The product t x g is rounded at 12 - e places to the
+``bb_rotation`` forms z = Q^H y with 64 products per clock, sums them, rounds
+and saturates, and multiplies by g. Each 16x16 product of Q^H and y is formed
+as two 16x8 half products, on the signed high byte and the unsigned low byte
+of the Q^H entry, and the next stage adds the four shifted half products of
+each part of a complex product in one sum. That takes half of the partial
+products and the final add out of the stage whose inputs come from the
+channel memory's output register, which fans out to all four streams. The
+antenna pairs are then summed in two-input adds. The rounding constant rides
+on the last add, and that stage also records in two flags per part whether t
+saturates, so the multiply by g starts from a choice between the bits of z
+and the limits of t. The product t x g is rounded at 12 - e places to the
 22-bit y~ with 10 fraction bits, and as in the QR's scaling the word is
 shifted by all but the last place first, so the exponent only selects the
 shift. It also gathers the 48 a-priori bits of every tree row in
