@@ -36,9 +36,9 @@ The slack in the table is the synthesis estimate of the layout, which counts
 wires, the clock tree and port buffers. Synthesis trades spare time for area,
 so a met clock shows only a few picoseconds of slack whatever the logic
 depth. The plain timing report of the same netlists, with ideal clocks and
-no buffers, is negative in most large units (-527 ps in the top, on the
-products of the rotation and the scaling, and -214 ps in the K-best level,
-on its residual stage). Layout has to buffer and resize these paths, and
+no buffers, is negative in most large units (-277 ps in the top, on CORDIC
+stages of the QR whose direction comes from the previous step's gain
+correction, and -214 ps in the K-best level, on its residual stage). Layout has to buffer and resize these paths, and
 only a layout can settle them.
 
 .. list-table::
@@ -52,10 +52,10 @@ only a layout can settle them.
      - Worst setup slack (ps)
    * - ``bb_mimo_top``, K-best levels as black boxes
      - ``make synth-top``
-     - 928,789
-     - 174,134
-     - 450,589
-     - -158
+     - 934,484
+     - 172,266
+     - 452,954
+     - 24
    * - ``bb_kbest_level``, one of sixteen
      - ``make synth-level``
      - 802,044
@@ -64,16 +64,16 @@ only a layout can settle them.
      - 18
    * - ``bb_qr``
      - ``make synth``, alone
-     - 672,920
-     - 112,919
-     - 96,964
-     - 1
+     - 682,207
+     - 114,025
+     - 100,333
+     - 14
    * - ``bb_qr_scale``
      - ``make synth``, alone
-     - 63,475
-     - 9,217
-     - 8,885
-     - 9
+     - 67,961
+     - 9,729
+     - 9,442
+     - 0
    * - ``bb_chan_mem``, 88 macros
      - ``make synth``, alone
      - 9,602
@@ -82,10 +82,10 @@ only a layout can settle them.
      - 697
    * - ``bb_rotation``
      - ``make synth``, alone
-     - 58,181
-     - not kept
-     - not kept
-     - 2
+     - 63,785
+     - 12,371
+     - 9,604
+     - 7
    * - ``bb_survivor_mem``, one lane
      - ``make synth``, alone
      - 48,310
@@ -131,15 +131,18 @@ only a layout can settle them.
 
 Every row but the time base's is from the RTL of release 2.0, each unit run
 alone with the command of ``make synth``. The time base has not changed
-since release 1.0. The register and area figures of the rotation marked
-"not kept" were not recorded from its run.
+since release 1.0.
 
-The top with the K-best levels as black boxes misses 480 MHz by 158 ps by
-the estimate, on a CORDIC rotation stage of the QR's third Givens step,
-where two iterations of 28-bit adds follow each other in one cycle (see
-Known issues in ``README.rst``). The same rotation cell meets the clock alone
-(21 ps) and after layout (134 ps at WC), and ``bb_qr`` alone meets it by
-1 ps. That is one run, and no fix has been tried yet.
+The top with the K-best levels as black boxes first missed 480 MHz by
+158 ps by the estimate, although every unit met the clock alone, because
+its wires are longer. Its latest paths were the CORDIC stages of the QR,
+where two iterations of 28-bit adds followed each other in one cycle, the
+rotation's products behind the channel memory's output register, and the
+column scaling's products behind the gain register. We rewrote these stages
+as described under Sorted QR and Rotation in ``doc/design.rst``, with every
+output bit and every latency unchanged, and the top now meets the clock with
+24 ps to spare. Its latest path by the estimate is an antenna-pair sum of the
+rotation.
 
 In the K-best level the ``phase`` input feeds only two registers, which
 hold the next cycle's phase for the enables and for the parent selection
