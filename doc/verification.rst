@@ -440,6 +440,29 @@ Features against tests
      - ``top_desc_codes``
      -
 
+Accuracy
+--------
+
+``make accuracy`` runs the RTL in the simulator on 4x4 i.i.d. Rayleigh
+vectors, one channel per vector, and compares its hard decisions with those
+of the floating-point K-best. At every point the RTL's bit error rate must be
+within 10% relative of the float model's. By default the test runs 20,000
+vectors at each of its five fixed points (16-QAM at 18.7, 22.0 and 25.0 dB,
+4096-QAM at 44.0 and 50.0 dB), and the README gives the figures.
+``ACCURACY_ARGS`` picks points and counts, as in ``make accuracy
+ACCURACY_ARGS='--points 1:25.0 --vectors 200000'``. A point's vectors always
+come from its named seed, so a larger count is a new draw, not the 20,000
+and more. The script splits a point into simulator runs of at most 40,000
+vectors (ten packets of 4,000 subcarriers), three at a time, each of about
+580 MB.
+
+At 16-QAM and 25.0 dB the 20,000 vectors give only 24 errors, so the 95%
+interval of the difference reaches from -15.4% to +15.4%. With 200,000
+vectors the float model made 235 errors (7.34e-5) and the RTL 232
+(7.25e-5), a difference of -1.3% with a 95% interval of -3.8% to +1.3%, so
+the point is met. Every bit that the RTL got wrong the float model got wrong
+as well. The run took 1,502 s on a shared machine.
+
 Formal proofs
 -------------
 
