@@ -195,12 +195,12 @@ synthesis run whole. The others are handled as follows:
 * The sorted QR (672,920 cells) is laid out by its submodules. The scaling
   front end (``bb_qr_scale``), the sort (``bb_qr_sort``) and the row
   assembly (``bb_qr_row``) run whole. The scaling front end synthesizes to
-  63,475 cells, over the limit, and runs whole at 45% because it has neither
+  67,961 cells, over the limit, and runs whole at 45% because it has neither
   submodules nor a width parameter. The row assembly has 1,614 ports, which
   do not fit around its core at 45% utilization, so it runs at 25%.
 * Of the nine Givens steps of the QR (``bb_qr_op``) only the last fits one
   run. It is a phase step at column 3 with one vectoring unit, four rotation
-  cells and three row delays (41,550 cells), and runs through
+  cells and three row delays (41,286 cells), and runs through
   ``pnr/bb_qr_op_last.sv``. Every other step holds eight to sixteen rotation
   cells and is over the limit (a trial synthesis of step 7 gave 45,098
   cells). The steps are built from the same two CORDIC modules, which have
@@ -308,12 +308,12 @@ routed unit with its clock, port and hold buffers.
      - pass
      - ``pnr-bb_output``
    * - ``bb_rotation_stream``, one of four
-     - 12,387
-     - 1,729
-     - 132 / 0
-     - 8.4
+     - 13,257
+     - 1,864
+     - 107 / 0
+     - 6.4
      - 0
-     - 15,008 of 15,008
+     - 16,119 of 16,119
      - pass
      - ``pnr-bb_rotation_stream``
    * - ``bb_rotation_side``
@@ -371,12 +371,12 @@ routed unit with its clock, port and hold buffers.
      - pass
      - ``pnr-bb_survivor_mem_reduced``
    * - ``bb_qr_scale``, at 45%
-     - 83,308
-     - 10,552
-     - 163 / 0
-     - 3.8
+     - 89,804
+     - 11,190
+     - 200 / 0
+     - 2.3
      - 0
-     - 93,068 of 93,068
+     - 100,530 of 100,530
      - pass
      - ``pnr-bb_qr_scale``
    * - ``bb_qr_sort``
@@ -398,30 +398,30 @@ routed unit with its clock, port and hold buffers.
      - pass
      - ``pnr-bb_qr_row``
    * - ``bb_qr_op``, last step of the QR
-     - 68,292
-     - 8,645
-     - 97 / 0
-     - 3.1
+     - 68,096
+     - 8,704
+     - 92 / 0
+     - 5.0
      - 0
-     - 72,968 of 72,968
+     - 75,321 of 75,321
      - pass
      - ``pnr-bb_qr_op_last``
    * - ``bb_cordic_rot``, QR rotation cell
-     - 5,325
-     - 773
-     - 134 / 0
-     - 11.4
+     - 5,334
+     - 762
+     - 129 / 0
+     - 8.0
      - 0
-     - 6,176 of 6,176
+     - 6,560 of 6,560
      - pass
      - ``pnr-bb_cordic_rot``
    * - ``bb_cordic_vec``, QR vectoring unit
-     - 6,461
-     - 774
-     - 122 / 0
-     - 6.1
+     - 5,986
+     - 802
+     - 107 / 0
+     - 8.9
      - 0
-     - 6,823 of 6,823
+     - 7,362 of 7,362
      - pass
      - ``pnr-bb_cordic_vec``
 
