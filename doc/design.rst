@@ -329,9 +329,9 @@ front of it.
 The gain correction multiplies by 39797 / 2^16 with shifts and adds in two
 stages. Its low sum is 36 bits wide with 28-bit words, wider than the 32-bit
 add we otherwise allow in a stage. It is a carry-save sum of four terms that
-ends in one carry-propagate add, and after layout its path has 146 ps to
-spare at the slow corner (``make pnr-bb_cordic_rot``), so we left it in one
-stage.
+ends in one carry-propagate add. After layout the rotation cell, this path
+included, has 129 ps to spare at the slow corner (``make pnr-bb_cordic_rot``),
+so we left it in one stage.
 
 Because the QR only needs one matrix every second cycle, a matrix travels as
 two half-matrices on consecutive cycles, the H columns first and the Q^H

@@ -195,7 +195,7 @@ synthesis run whole. The others are handled as follows:
   still runs whole.
 * The channel memory runs whole with its 88 fakeram7_2048x39 macros, and
   also at 16 subcarriers with eight fakeram7_64x256 macros.
-* The sorted QR (672,920 cells) is laid out by its submodules. The scaling
+* The sorted QR (682,207 cells) is laid out by its submodules. The scaling
   front end (``bb_qr_scale``), the sort (``bb_qr_sort``) and the row
   assembly (``bb_qr_row``) run whole. The scaling front end synthesizes to
   67,961 cells, over the limit, and runs whole at 45% because it has neither
@@ -210,7 +210,7 @@ synthesis run whole. The others are handled as follows:
   no parameters, so the rotation cell (``bb_cordic_rot``) and the vectoring
   unit (``bb_cordic_vec``) run on their own and stand for every step. The
   steps differ only in how rows reach the cells.
-* The rotation (58,181 cells) is laid out by its submodules. Its four sorted
+* The rotation (63,785 cells) is laid out by its submodules. Its four sorted
   streams are the same module, so ``bb_rotation_stream`` runs once, and
   ``bb_rotation_side`` carries the lane request beside them. ``bb_rotation``
   only wires these five instances.
@@ -430,7 +430,9 @@ routed unit with its clock, port and hold buffers.
 
 Every unit but the time base ran on the RTL of release 2.0, with 4096-QAM and
 the noise-scale exponent, and its routed netlist was proved equal to that
-RTL. The time base has not changed since its run on release 1.0. The K-best
+RTL. The rotation cell, the vectoring unit, the last Givens step, the scaling
+front end and the rotation stream ran again after their stages were
+shortened. The time base has not changed since its run on release 1.0. The K-best
 level at K = 2 is now past 40,000 cells (102,913 after layout) and still
 runs whole, and so does the scaling front end of the QR at 45% utilization.
 
