@@ -456,10 +456,11 @@ Every flop of the netlist starts at X, with no random start state, and the
 cells have no timing. The testbench takes the netlist in place of the RTL
 when ``BB_NETLIST`` names its top module.
 
-On release 2.0 the reduced netlist has 1,522,995 cells and 272,037
-registers, and meets 480 MHz with 29 ps to spare by the synthesis estimate
-of the layout. All five tests passed, the three below on the netlist and
-two of them on the RTL, and the simulations took 41 s.
+On release 2.0, with the shortened stages of the QR and the rotation, the
+reduced netlist has 1,548,302 cells and 274,203 registers, and meets 480 MHz
+with 31 ps to spare by the synthesis estimate of the layout. All five tests
+passed, the three below on the netlist and two of them on the RTL, and the
+simulations took 82 s on a shared machine.
 
 .. list-table::
    :header-rows: 1
