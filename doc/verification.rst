@@ -754,7 +754,16 @@ the test that must catch it, for the units listed in
 test's own baseline has passed, those of the longest tests first.
 ``make mutants-prove`` first runs the eqy proofs that the check counts for
 the survivors listed in ``dv/mutants/proved.txt``, two at once, each with a
-partition job on every core.
+partition job on every core. Each proof must decide within 600 s of wall
+time. The M24 proof keeps the skid buffer's register-file macros as black
+boxes, as the equivalence of the routed netlists does, so their pins are
+compared instead of every storage bit, and the M20 proof takes each LLR word
+as one partition. Alone on two cores
+(``taskset -c 2-3 python3 dv/mutants/prove.py --ids M24 --jobs 1 --eqy-jobs 2``,
+and the same for M20 and M10), M24 took 39 s of wall time and 71 s of CPU,
+M20 took 138 s and 257 s, and the nine M10 steps took 60 s and 60 s together.
+``taskset -c 2-3 make mutants-prove`` then passed in 179 s with 354 s of
+CPU.
 
 Of the 30 faults, 26 are killed by their tests, M10, M20 and M24 are proved
 equivalent, and M32 is waived as equivalent on reading, with its reason in
