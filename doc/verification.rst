@@ -777,8 +777,8 @@ the test that must catch it, for the units listed in
 test's own baseline has passed, those of the longest tests first.
 ``make mutants-prove`` first runs the eqy proofs that the check counts for
 the survivors listed in ``dv/mutants/proved.txt``, two at once, each with a
-partition job on every core. Each proof must decide within 600 s of wall
-time. The M24 proof keeps the skid buffer's register-file macros as black
+partition job on every core. Each proof must decide within 1,200 s of wall
+time, which under CI includes the time its partitions wait for a free core. The M24 proof keeps the skid buffer's register-file macros as black
 boxes, as the equivalence of the routed netlists does, so their pins are
 compared instead of every storage bit, and the M20 proof takes each LLR word
 as one partition. Alone on two cores

@@ -14,7 +14,9 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from jobserver import Slots, cores  # noqa: E402
 
 WORK = "build/eqy"
-LIMIT = 600
+# Wall time of one proof. Under CI its partitions wait for free cores, and on
+# two cores the M24 proof once passed 600 s while the other targets ran.
+LIMIT = 1200
 # Two eqy runs at once, each with a partition job per core. The long runs
 # then share the machine, and the last one left still uses all of it. Under a
 # make job server each run holds a token, and its partitions take further
