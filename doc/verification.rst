@@ -470,7 +470,9 @@ Formal proofs
 17 tasks of four SymbiYosys files, each as a solver run of its own on one
 core, longest first, so every timeout counts from its own task's start. A
 task that fails, times out or ends undecided fails the target, and so does a
-task of the files that is missing from the list. The properties are written in checkers that
+task of the files that is missing from the list. The nine tasks of a fifth
+file, which prove the CORDIC rotation stages, run outside CI in ``make
+formal-cordic`` (see CORDIC stages below). The properties are written in checkers that
 are bound into the design, so every top-level test checks them too. Each is a
 clocked assertion of one expression over shadow state, with the synchronized
 reset in ``disable iff``. ``make formal-output``, ``make formal-top``,
@@ -766,6 +768,31 @@ CPU over its three tasks, at a load average of about 23:
 ``make formal`` starts all of these together: the output unit's tasks, the
 three tasks of the reduced top, the three queue tasks and the three QR bank
 tasks.
+
+CORDIC stages
+~~~~~~~~~~~~~
+
+Each stage of the QR's rotation cell sums both of its CORDIC iterations in
+one add (see Sorted QR in ``doc/design.rst``). ``dv/formal/bb_cordic.sby``
+proves, one task per stage, that the stage's result equals the reference
+iterations ``qr_pre`` and ``qr_iter`` of ``bb_qr_pkg`` applied in turn to
+the stage's input and direction bits, wherever the reference's own range
+checks hold. The checker reads the stage signals of ``bb_cordic_rot``
+through a bind file that only this proof reads. The stage inputs are free,
+so k-induction at depth 2 proves each property unbounded (depth 2 is the
+least at which the sampled assertion can fail in the base case). All nine
+passed on this version. Stage 2 took the solver 322 s and the nine tasks
+together 840 s of CPU, so they run in ``make formal-cordic`` and not in
+CI. In simulation the
+cell's own assertion ``a_result`` checks the same equality on every valid
+cycle of every test.
+
+The vectoring unit's stages were rewritten in the same way, and their own
+assertions compare every stage and direction bit with the reference
+iterations in simulation. No proof of them finished: a sequential
+equivalence check against the earlier unit found differences only on inputs
+where the reference iterations themselves wrap, and with inputs bounded so
+that no word wraps it had not decided after 15 minutes.
 
 Mutation check
 --------------
