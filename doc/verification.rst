@@ -992,8 +992,7 @@ On release 2.0, in a clean clone on the eight-core development machine,
 ``HOME=$(mktemp -d) bash .ci/run`` with ``nproc`` reporting 8 passed in
 1,271 s with 9,680 s of CPU (9,034 s user, 647 s system). The longest
 items were the coverage build of the top-level bench (1,521 s of CPU, with
-the larger K-best level) and ``top_prior_wait`` under coverage (357 s). The
-two-core run has not been repeated on this version.
+the larger K-best level) and ``top_prior_wait`` under coverage (357 s).
 
 .. list-table::
    :header-rows: 1
@@ -1031,14 +1030,70 @@ two-core run has not been repeated on this version.
      - 589 s
      - 942 s
 
+The two-core run was repeated on release 2.0 in a clean clone, with
+``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run`` and other jobs on the
+remaining cores only. It took 9,239 s, well past 120 minutes, with 11,620 s
+of CPU, and it failed, because the M24 proof of ``make mutants-prove`` ran
+out of its 600 s while its partitions waited for the two cores. ``make
+mutants`` failed with it, as M24 then counted as a survivor. The smaller M24
+proof and the longer limit of the mutation check section came after this
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall
+     - CPU
+     - Done after
+   * - ``make lint``
+     - 1,493 s
+     - 284 s
+     - 1,556 s
+   * - ``make elab``
+     - 2,138 s
+     - 6 s
+     - 2,201 s
+   * - ``make test``
+     - 7,423 s
+     - 1,595 s
+     - 7,486 s
+   * - ``make coverage``
+     - 9,239 s
+     - 6,922 s
+     - 9,239 s
+   * - ``make formal``
+     - 4,530 s
+     - 1,699 s
+     - 4,532 s
+   * - ``make mutants-prove``
+     - 3,345 s, failed
+     - 463 s
+     - 3,408 s
+   * - ``make mutants``
+     - 2,021 s, failed
+     - 651 s
+     - 5,429 s
+
+This version, with the QR's and the rotation's shorter stages and the
+smaller proofs of the mutation check, passed in a clean clone with
+``HOME=$(mktemp -d) taskset -c 2-7 bash .ci/run`` (six cores) in 2,032 s
+with 12,047 s of CPU: lint 300 s, elab 6 s, test 1,559 s, coverage
+6,983 s, formal 2,067 s, mutants-prove 411 s and mutants 721 s. It has not
+run on two cores. At 12,047 s of CPU it would need at least 100 minutes
+there.
+
 What is run and what is not
 ---------------------------
 
-In the last clean-clone run of ``.ci/run``, on this version, every target of
-the test command passed. ``make test`` ran all 72 tests in the simulator and
-``make coverage`` ran them again in Verilator, and every test passed in both
-and every bin of the cover points was hit. All 17 proof tasks passed, and of
-the 30 planted faults 26 were killed, 3 proved equivalent and 1 waived.
+In the last clean-clone run of ``.ci/run``, on this version and on six
+cores, every target of the test command passed in 2,032 s. ``make test`` ran
+all 72 tests in the simulator and ``make coverage`` ran them again in
+Verilator, and every test passed in both and every bin of the cover points
+was hit. All 17 proof tasks passed, and of the 30 planted faults 26 were
+killed, 3 proved equivalent and 1 waived. Outside CI, the nine tasks of
+``make formal-cordic`` passed on this version. This version has not run CI
+on two cores (see Continuous integration).
 
 ``make test-verilator``, which runs the same builds without coverage, has
 not run the whole suite on this version. Its one whole run, of the 49 tests
