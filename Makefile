@@ -215,11 +215,19 @@ vlt_run_unit_lane_k2      = $(call vlt_bin,$(1),unit_lane_k2) $(3)
 vlt_top_args = $(shell sed -n 's/^$(1)[[:space:]]\+//p' dv/tb/bb_tests.txt)
 $(foreach test,$(TOP_TESTS),$(eval vlt_run_top_$(test) = $$(call vlt_bin,$$(1),$(if $(filter reduced,$(call vlt_top_args,$(test))),top_reduced,top)) +TEST=$(test) \
   $$(filter +%,$$(call vlt_top_args,$(test))) $$(if $$(filter random-init,$$(call vlt_top_args,$(test))),+verilator+rand+reset+2) $$(3)))
-# The long top-level tests start first, so that they set the run time, and
-# top_prior_wait (two waits of 65,535 cycles) is the longest.
+# Order of the suite, which run_suite.py keeps: the long top-level tests
+# first, top_prior_wait (two waits of 65,535 cycles) the longest, then the
+# benches with the longest builds (the reduced top and the units, largest
+# build first), so that their builds run beside the top-level build, and the
+# many short top-level tests last, where they fill the cores to the end.
 VLT_LONG  := top_prior_wait top_qr_time top_full_rate_4096 top_full_rate_qam4096 top_stall_tolerance
-VLT_TESTS := $(filter $(addprefix top_,$(TOP_TESTS)),$(VLT_LONG)) \
-  $(filter-out $(VLT_LONG),$(addprefix top_,$(TOP_TESTS))) $(VLT_UNITS)
+VLT_UNITS_BY_BUILD := unit_lane unit_qr_exact unit_kbest_k8_w3 unit_kbest_k8_w5 unit_lane_k2 \
+  unit_kbest unit_qr unit_kbest_k4_w3 unit_regs unit_front unit_kbest_k2 unit_lane_units \
+  unit_output unit_ram unit_output_props unit_slice
+VLT_REDUCED := $(addprefix top_,$(foreach test,$(TOP_TESTS),$(if $(filter reduced,$(call vlt_top_args,$(test))),$(test))))
+VLT_TESTS := $(filter $(addprefix top_,$(TOP_TESTS)),$(VLT_LONG)) $(VLT_REDUCED) \
+  $(filter $(VLT_UNITS),$(VLT_UNITS_BY_BUILD)) $(filter-out $(VLT_UNITS_BY_BUILD),$(VLT_UNITS)) \
+  $(filter-out $(VLT_LONG) $(VLT_REDUCED),$(addprefix top_,$(TOP_TESTS)))
 vlt_bench_of = $(if $(filter unit_%,$(1)),$(1),$(if $(filter reduced,$(call vlt_top_args,$(1:top_%=%))),top_reduced,top))
 
 # Suite and build lists: $(call vlt_list,folder,build folder,plusargs of each test)
