@@ -161,6 +161,10 @@ endef
 
 # The reduced bench is built with its own tests only, see run_test in dv/tb/bb_tb_tests.svh.
 VLT_DEFINES_top_reduced := +define+BB_TB_REDUCED_TESTS
+# Without Verilator's gate optimization the product bench verilates in a
+# third of the time (212 s of one thread against 683 s) and runs about 5%
+# slower, so it is built without it (see the profile in doc/verification.rst).
+VLT_DEFINES_top := -fno-gate
 
 VLT_BENCHES :=
 $(eval $(call vlt_bench,top,$(RTL_F) $(MACRO_F) dv/tb/bb_tb.f,bb_tb,$(MODEL)))
