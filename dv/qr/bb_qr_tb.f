@@ -2,3 +2,5 @@
 dv/qr/bb_qr_tb.sv
 dv/formal/bb_qr_props.sv
 dv/formal/bb_qr_bind.sv
+dv/formal/bb_cordic_vec_props.sv
+dv/formal/bb_cordic_vec_bind.sv
