@@ -281,12 +281,15 @@ FORMAL_TASKS := bb_mimo:vector bb_qr_bank:qr_prove bb_qr_bank:fill_prove \
   bb_output:latency2 bb_output:progress2 bb_output:progress4 bb_output:order2 bb_output:order4 \
   bb_mimo:queue_prove bb_mimo:bank_prove bb_queue:room bb_queue:prove bb_output:latency4 \
   bb_qr_bank:qr_count bb_output:hold4 bb_output:hold2 bb_queue:room_reduced
-# The CORDIC rotation stages against the reference iterations take about 15
-# minutes of CPU, so they run outside CI, in formal-cordic. The cell's own
-# assertions check the same in every simulation.
+# The CORDIC stages of the rotation cell and the vectoring unit against the
+# reference iterations take about 20 minutes of CPU, so they run outside CI,
+# in formal-cordic. The units' own assertions check the same in every
+# simulation.
 CORDIC_DIR   := $(BUILD)/formal_cordic
-CORDIC_TASKS := bb_cordic:stage2 bb_cordic:stage3 bb_cordic:stage4 bb_cordic:stage5 \
-  bb_cordic:stage6 bb_cordic:stage7 bb_cordic:stage8 bb_cordic:stage1 bb_cordic:stage0
+CORDIC_TASKS := bb_cordic:stage2 bb_cordic_vec:stage2 bb_cordic_vec:stage3 bb_cordic_vec:stage1 \
+  bb_cordic:stage3 bb_cordic:stage4 bb_cordic:stage5 bb_cordic:stage6 bb_cordic:stage7 \
+  bb_cordic:stage8 bb_cordic:stage1 bb_cordic:stage0 bb_cordic_vec:stage4 bb_cordic_vec:stage5 \
+  bb_cordic_vec:stage6 bb_cordic_vec:stage7 bb_cordic_vec:stage0
 formal_file = $(word 1,$(subst :, ,$(1)))
 formal_task = $(word 2,$(subst :, ,$(1)))
 
