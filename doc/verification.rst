@@ -470,12 +470,13 @@ Formal proofs
 17 tasks of four SymbiYosys files, each as a solver run of its own on one
 core, longest first, so every timeout counts from its own task's start. A
 task that fails, times out or ends undecided fails the target, and so does a
-task of the files that is missing from the list. The nine tasks of a fifth
-file, which prove the CORDIC rotation stages, run outside CI in ``make
-formal-cordic`` (see CORDIC stages below). The properties are written in checkers that
-are bound into the design, so every top-level test checks them too. Each is a
-clocked assertion of one expression over shadow state, with the synchronized
-reset in ``disable iff``. ``make formal-output``, ``make formal-top``,
+task of the files that is missing from the list. The 17 tasks of two more
+files, which prove the stages of the CORDIC rotation cell and vectoring
+unit, run outside CI in ``make formal-cordic`` (see CORDIC stages below).
+The properties are written in checkers that are bound into the design, so
+every top-level test checks them too. Each is a clocked assertion of one
+expression over shadow state, with the synchronized reset in
+``disable iff``. ``make formal-output``, ``make formal-top``,
 ``make formal-queue`` and ``make formal-qr-bank`` run one file each.
 
 The times below are wall times on the 8-core development machine, most of
@@ -780,19 +781,107 @@ the stage's input and direction bits, wherever the reference's own range
 checks hold. The checker reads the stage signals of ``bb_cordic_rot``
 through a bind file that only this proof reads. The stage inputs are free,
 so k-induction at depth 2 proves each property unbounded (depth 2 is the
-least at which the sampled assertion can fail in the base case). All nine
-passed on this version. Stage 2 took the solver 322 s and the nine tasks
-together 840 s of CPU, so they run in ``make formal-cordic`` and not in
-CI. In simulation the
-cell's own assertion ``a_result`` checks the same equality on every valid
-cycle of every test.
+least at which the sampled assertion can fail in the base case). In
+simulation the cell's own assertion ``a_result`` checks the same equality
+on every valid cycle of every test.
 
-The vectoring unit's stages were rewritten in the same way, and their own
-assertions compare every stage and direction bit with the reference
-iterations in simulation. No proof of them finished: a sequential
-equivalence check against the earlier unit found differences only on inputs
-where the reference iterations themselves wrap, and with inputs bounded so
-that no word wraps it had not decided after 15 minutes.
+The vectoring unit (``bb_cordic_vec``) is proved stage by stage in the same
+way by ``dv/formal/bb_cordic_vec.sby``. Its checker,
+``dv/formal/bb_cordic_vec_props.sv``, is bound into the unit by
+``dv/formal/bb_cordic_vec_bind.sv``, which the QR's unit bench
+(``unit_qr``) also reads, so the simulator runs the same assertions on every
+vectoring unit of the QR. For a stage s from 1 to 7 the checker applies
+``qr_iter`` twice to the stage's own registers, with shifts 2s-1 and 2s,
+each time in the direction given by the sign of v (d = 1 while v >= 0). It
+compares both bits of ``dir_next[s+1]`` with the directions of iterations
+2s and 2s+1, and the word that stages 1 to 6 hand on (``second``) with the
+result of the second call. Stage 7 hands on its directions only.
+
+Stage 0 is checked from the unit's inputs. The reference picks the
+pre-rotation as ``dv/qr/qr_ref.py`` does (``pos`` for x < 0 and y >= 0,
+``neg`` when both are negative) and applies ``qr_pre`` and iteration 0. The
+checker compares ``dir0``, the word loaded into stage 1 and the first bit
+of ``dir_next[1]`` with it on the lead cycle. On the trail cycle it compares
+``dir0`` with the reference of the lead cycle, which a register of the
+checker holds. For example, x = -3 and y = 5 give ``pos``, the pre-rotated
+pair (5, 3), d = 1 for iteration 0 and the pair (8, -2) for stage 1.
+
+Every assertion assumes only that the reference is defined, that is, that
+none of its steps wraps. These are the conditions that the unit's own range
+assertions check in every simulation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task and assertions
+     - Condition assumed
+   * - ``stage0``, lead cycle (``a_dir``, ``a_u``, ``a_v``)
+     - ``lead[0]``, ``qr_pre_fits`` of (x, y) and ``qr_iter_fits`` of
+       iteration 0 on the pre-rotated pair
+   * - ``stage0``, trail cycle (``a_trail``)
+     - ``lead[0]`` in the cycle before and not in this one, and the
+       conditions of the lead cycle held in it
+   * - ``stage1`` to ``stage7`` (``a_dir``, and ``a_u`` and ``a_v`` up to
+       ``stage6``)
+     - ``lead[s]``, ``qr_iter_fits`` of iteration 2s-1 on the stage's
+       registers and of iteration 2s on its result
+
+The trail check leaves out a lead cycle right after another, which the
+unit's ``a_lead_spacing`` rules out. The stage registers start free, so
+k-induction at depth 2 proves stages 1 to 7 unbounded, as for the rotation
+cell. Stage 0 runs to depth 4, because its trail check can fail only after
+the reset, a lead cycle and its trail. The formal top holds the reset in the
+first cycle and leaves it free after that. A fault planted in a copy of the
+checker (the held d[0] inverted, and one added to stage 1's u word) gave a
+counterexample in ``stage0`` and ``stage1``.
+
+All 17 tasks passed in ``taskset -c 2-7 make formal-cordic CORES=3`` on
+this version, in 785 s of wall time and 1,273 s of CPU, with other jobs
+running on the machine. That is why they run outside CI. The CPU time of each task, as the runner gives it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Rotation (Bitwuzla)
+     - Vectoring (Yices)
+   * - 0
+     - 8.4 s
+     - 5.0 s
+   * - 1
+     - 1.4 s
+     - 76.4 s
+   * - 2
+     - 400.5 s
+     - 67.1 s
+   * - 3
+     - 129.1 s
+     - 54.3 s
+   * - 4
+     - 132.4 s
+     - 21.3 s
+   * - 5
+     - 127.0 s
+     - 17.6 s
+   * - 6
+     - 96.6 s
+     - 10.8 s
+   * - 7
+     - 78.4 s
+     - 3.9 s
+   * - 8
+     - 47.8 s
+     - none
+
+We chose Yices for the vectoring tasks by measurement, running single tasks
+of stages 0, 1, 4 and 7 with sby and only the engine changed. Stage 4 took
+Yices 26 s of CPU and Bitwuzla 51 s, and Boolector had not finished within
+300 s. Stage 0 took 4, 12 and 10 s, and stage 7 took 4, 5 and 6 s. Yices
+proved stage 1 in 103 s, where Bitwuzla had not decided its base case after
+12 minutes and Boolector had not decided the u word alone after 10 minutes.
+An earlier sequential equivalence check of the whole unit against its
+version before the merged sums had not decided after 15 minutes either,
+which is why the unit is now proved stage by stage.
 
 Mutation check
 --------------
@@ -1091,9 +1180,15 @@ cores, every target of the test command passed in 2,032 s. ``make test`` ran
 all 72 tests in the simulator and ``make coverage`` ran them again in
 Verilator, and every test passed in both and every bin of the cover points
 was hit. All 17 proof tasks passed, and of the 30 planted faults 26 were
-killed, 3 proved equivalent and 1 waived. Outside CI, the nine tasks of
-``make formal-cordic`` passed on this version. This version has not run CI
-on two cores (see Continuous integration).
+killed, 3 proved equivalent and 1 waived. This version has not run CI on
+two cores (see Continuous integration).
+
+After that run the QR's unit bench started reading the vectoring unit's
+stage checker, and ``make formal-cordic`` gained the eight vectoring tasks.
+All 17 tasks of ``make formal-cordic`` passed, and ``unit_qr`` passed with
+the checker in the simulator (``make test ONLY=unit_qr``) and in Verilator
+(``make test-verilator ONLY=unit_qr``). CI and ``make coverage`` have not run
+again since.
 
 ``make test-verilator``, which runs the same builds without coverage, has
 not run the whole suite on this version. Its one whole run, of the 49 tests
