@@ -4,11 +4,11 @@ module bb_cordic_vec_props
 (
     input logic                           clk,
     input logic                           rst_n,
-    input logic     [QR_STAGES-1:0]       lead,
     input qr_word_t                       x,
     input qr_word_t                       y,
-    // d[1] of stage 0 and of the first dir_next are unused
+    // lead of stage 8, and d[1] of stage 0 and of the first dir_next, unused
     /* verilator lint_off UNUSEDSIGNAL */
+    input logic     [QR_STAGES-1:0]       lead,
     input qr_dir_t                        dir0,
     input logic     [QR_STAGES-1:1][1:0]  dir_next,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -91,7 +91,9 @@ module bb_cordic_vec_props
       localparam int unsigned SHIFT = 2 * s - 1;
 
       qr_pair_t first;
+      /* verilator lint_off UNUSEDSIGNAL */  // u unused in the last stage
       qr_pair_t expected;
+      /* verilator lint_on UNUSEDSIGNAL */
       logic     d_first;
       logic     d_second;
       logic     d_third;
