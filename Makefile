@@ -282,7 +282,7 @@ FORMAL_TASKS := bb_mimo:vector bb_qr_bank:qr_prove bb_qr_bank:fill_prove \
   bb_mimo:queue_prove bb_mimo:bank_prove bb_queue:room bb_queue:prove bb_output:latency4 \
   bb_qr_bank:qr_count bb_output:hold4 bb_output:hold2 bb_queue:room_reduced
 # The CORDIC stages of the rotation cell and the vectoring unit against the
-# reference iterations take about 20 minutes of CPU, so they run outside CI,
+# reference iterations take about 19 minutes of CPU, so they run outside CI,
 # in formal-cordic. The units' own assertions check the same in every
 # simulation.
 CORDIC_DIR   := $(BUILD)/formal_cordic

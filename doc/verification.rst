@@ -836,8 +836,9 @@ checker (the held d[0] inverted, and one added to stage 1's u word) gave a
 counterexample in ``stage0`` and ``stage1``.
 
 All 17 tasks passed in ``taskset -c 2-7 make formal-cordic CORES=3`` on
-this version, in 785 s of wall time and 1,273 s of CPU, with other jobs
-running on the machine. That is why they run outside CI. The CPU time of each task, as the runner gives it:
+this version, in 565 s of wall time and 1,109 s of CPU, with other jobs
+running on the machine, so they run outside CI. The eight vectoring tasks
+took 218 s of it. The CPU time of each task, as the runner gives it:
 
 .. list-table::
    :header-rows: 1
@@ -846,31 +847,31 @@ running on the machine. That is why they run outside CI. The CPU time of each ta
      - Rotation (Bitwuzla)
      - Vectoring (Yices)
    * - 0
-     - 8.4 s
-     - 5.0 s
+     - 8.5 s
+     - 4.7 s
    * - 1
      - 1.4 s
-     - 76.4 s
+     - 55.6 s
    * - 2
-     - 400.5 s
-     - 67.1 s
+     - 345.5 s
+     - 56.4 s
    * - 3
-     - 129.1 s
-     - 54.3 s
+     - 111.1 s
+     - 49.0 s
    * - 4
-     - 132.4 s
-     - 21.3 s
+     - 113.9 s
+     - 19.8 s
    * - 5
-     - 127.0 s
-     - 17.6 s
+     - 111.0 s
+     - 17.2 s
    * - 6
-     - 96.6 s
-     - 10.8 s
+     - 86.9 s
+     - 12.3 s
    * - 7
-     - 78.4 s
-     - 3.9 s
+     - 70.6 s
+     - 3.3 s
    * - 8
-     - 47.8 s
+     - 47.5 s
      - none
 
 We chose Yices for the vectoring tasks by measurement, running single tasks
