@@ -1,4 +1,6 @@
 # Vector path, bank ownership and descriptor queue of the reduced top
+# vector is bounded to depth 137, so that a packet whose descriptor is pushed
+# over APB after reset, and one vector more, reach the arrival stage
 [tasks]
 vector
 bank_prove
@@ -6,10 +8,12 @@ queue_prove
 
 [options]
 mode bmc
-vector: depth 122
+vector: depth 137
+vector: timeout 7200
 bank_prove: mode prove
 queue_prove: mode prove
-timeout 1800
+bank_prove: timeout 1800
+queue_prove: timeout 1800
 
 [engines]
 vector: abc bmc3
