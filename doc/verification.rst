@@ -544,7 +544,7 @@ checkers are in ``dv/formal/bb_props_bind.sv``.
        symbol, packet id and TLAST of its TUSER. With the buffer empty (no
        beat held or presented) and no drop earlier in its symbol, it is on
        ``m_axis_llr`` in that cycle.
-     - bounded, depth 122 (``vector``)
+     - bounded, depth 137 (``vector``)
    * - ``bb_bank_props``, ``bb_chan_mem``
      - A bank is claimed only when free and is released once per claim. It
        is held from its claim to its release, and vectors read it only in
@@ -571,29 +571,118 @@ checkers are in ``dv/formal/bb_props_bind.sv``.
        an event still to raise.
      - unbounded, PDR (``bb_queue.sby``), and every simulation
 
-The reduced build's L is 102, so a vector joined in cycle c arrives in cycle
-c + 101. With reset in cycle 0 the synchronized reset is released in cycle 4,
-and the earliest join is in cycle 5 (a cover run of the task reached it
-there and no earlier). At depth 122 ``vector`` checks every arrival up to
-cycle 121, which covers the vectors joined in cycles 5 to 20. That is a
-whole reduced packet of 16 vectors when it opens without a descriptor, which
-the task allows because it leaves the queue's answers free.
+The reduced build's L is 102, so a vector joined in cycle c arrives at the
+output's arrival stage in cycle c + 101. Cycles are counted as the prover
+counts its steps, from the reset in cycle 0. A proof to depth N checks every
+cycle up to N - 1, and so every vector joined up to cycle N - 102.
 
-A packet whose descriptor is pushed over APB first needs about 136. The seven
-staging registers and PUSH take eight writes of two cycles from cycle 4, so
-the push is in cycle 18, the 16 joins run from cycle 19 to 34 and the last
-one arrives in cycle 135. The solver's cost grows with the cycles after the
-first arrival, because it has to relate each lane's buffer pointers over the
-vectors in flight. About four minutes of ``vector`` go to reading and
-preparing the design, the steps are easy up to step 105 and cost 22 to 64 s
-each from step 106 to 121. Depth 136 would take at least 15 minutes more.
-Two ways to go deeper were tried and are not used. CaDiCaL
-(``abc bmc3 -c``) took 178 s on step 106 against 50 s with the default
-solver. Lemmas on the lanes' buffer addressing (a vector is read from the
-slot it was written to, and no write lands on a held slot), taken as
-assumptions, gained only four to seven steps in the same time, and their own
-proof on the lane alone did not finish with k-induction, PDR or a bounded
-run.
+The depth is set by a packet whose descriptor is pushed over APB after
+reset, because the descriptor takes eight writes (the seven staging
+registers and PUSH) and the bus needs two cycles for each. The count below
+takes the fastest legal host and a data source that sends one vector per
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Event
+   * - 0
+     - reset asserted, the only cycle the harness fixes
+   * - 3
+     - setup phase of the first write, allowed in the last cycle of reset
+   * - 4
+     - synchronized reset released, first write completes
+   * - 4 to 16
+     - writes to DESC_ID, DESC_NSC, DESC_NSYM, DESC_STREAMS, DESC_G,
+       DESC_DEADLINE_LO and DESC_DEADLINE_HI, one every two cycles
+   * - 18
+     - write to DESC_PUSH, the descriptor is queued at the end of the cycle
+   * - 19
+     - first vector joined, opening the packet
+   * - 34
+     - 16th and last vector of the reduced packet joined
+   * - 135
+     - last vector of the packet at the arrival stage (34 + 101)
+   * - 136
+     - a further vector, joined in cycle 35, at the arrival stage
+
+A packet therefore needs depth 136, and 137 covers one vector of the next
+packet as well. ``vector`` runs to depth 137. A host that leaves the
+deadline and the id at their reset values pushes sooner and is covered too.
+Because the task leaves the queue's answers free, the proof also lets a
+packet open without a descriptor, from cycle 5 on. The harness leaves APB
+free and does not hold the bus to its protocol, so it also allows a write in
+every cycle. A cover run of the design with the queue's answers kept
+reached a push with all seven staging registers written in cycle 11 and the
+join that opens its packet in cycle 12, and the synchronized reset was
+released in cycle 4, as counted above.
+
+The proof does not cover an arrival after cycle 136. A vector joined after
+cycle 35, for example the rest of a second packet or a packet behind a
+slower host or a long a-priori wait, is checked only in simulation, and the
+vector path of the product build is not proved.
+
+``vector`` passes at depth 137 with ``abc bmc3``. It was run alone on two
+cores, with the command that ``make formal`` runs for the task
+(``sby -f -j 1`` on ``dv/formal/bb_mimo.sby`` and task ``vector``) under
+``taskset -c 2-3``. It took 3,362 s of wall time and 2,370 s of CPU time,
+and its peak memory was 2.1 GB. The machine ran other
+jobs at a load average of about 7, and the task got 70 % of a core. Reading
+and preparing the design took 231 s. The steps are easy up to step 105,
+and from there each costs more:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Steps
+     - Time per step
+   * - up to 105
+     - under 1 s
+   * - 106 to 121
+     - 16 s to 83 s
+   * - 122 to 136
+     - 85 s to 217 s
+
+The cost grows with the vectors in flight, because the solver has to relate
+each lane's beat buffer pointers to the slot that holds the followed vector.
+The K-best levels, survivor memories and LLR units need no cut of their own
+for this task. Their only reader is the LLR word of each lane, which is
+already cut, so none of their registers is left in the model handed to the
+solver and cutting them would not change the step times.
+
+Two attempts at an unbounded proof by induction were made and neither
+decided, so the bounded proof is kept. Both added invariants to
+``bb_top_props`` on the valid bits, lane bits and tags of every stage from
+the join to the arrival, the lanes' vectors in flight against the joins
+(with the lane given by the parity of the join cycle), the beat buffer
+pointers (the write pointer leads the read pointer by the vectors written
+and not yet read, modulo the depth of 43), and the slot of the followed
+vector in its lane's beat buffer. Note that a clocked assertion is checked
+one cycle after the values it samples, so induction needs at least three
+frames here.
+
+* The first attempt gave the slot as the read pointer plus the older
+  vectors of the lane still unread. The valid, lane and flight invariants
+  alone closed by 3-induction in ABC (``ind -F 3``) in under a second, and
+  adding the pointer invariant took 80 s. With the tag and slot invariants
+  the whole set did not decide. ``ind -F 3`` ran for 15 minutes and
+  ``ind -F 4`` for 10, the k-induction of ``smtbmc yices`` at depth 2 for
+  22 minutes, and ``abc pdr`` twice for about 5 and 7 minutes, all without
+  a result.
+* The second attempt also counted the followed vector and the younger ones
+  of its lane, so that a write into its slot could be ruled out without
+  relating counts over different windows. ``ind -F 3`` ran for 24 minutes
+  and ``yosys-smtbmc`` with Yices at depth 3 for 25 minutes without a
+  result. ``abc pdr``, which works on each property alone, proved the
+  arrival, front valid, front lane and output valid properties within 7
+  minutes and left the rest open. The set without the tags did not decide
+  in 15 minutes of ``ind -F 3`` either, so the counting of the beat buffer
+  is what the solvers could not close.
+
+The invariants are not in the checker, because they did not make the proof
+unbounded and would only add to the bounded one.
 
 The proof follows one vector, picked freely among the joins, which stands for
 every vector. Simulation checks every vector against a delay line of its
@@ -628,10 +717,9 @@ give it:
      - Result
      - Time
    * - ``vector``
-     - abc bmc3, depth 122
+     - abc bmc3, depth 137
      - pass
-     - 871 s and 1,014 s in the last two clean-clone runs of ``.ci/run``,
-       on this version
+     - 3,362 s wall and 2,370 s CPU, run alone on two cores (see above)
    * - ``bank_prove``
      - abc pdr
      - pass, unbounded
@@ -642,8 +730,9 @@ give it:
      - 164 s with the queue's list of departed descriptors, beside other
        jobs at a load average of about 23
 
-The timeout of ``vector`` is 30 minutes (``timeout 1800``), because on a
-loaded machine it has run past 15. Its peak memory is 2.0 GB.
+The timeout of ``vector`` is two hours (``timeout 7200``), about twice its
+wall time on two cores of a loaded machine. The other two tasks keep 30
+minutes.
 
 Descriptor queue
 ~~~~~~~~~~~~~~~~
@@ -1093,7 +1182,9 @@ Verilator, and every test passed in both and every bin of the cover points
 was hit. All 17 proof tasks passed, and of the 30 planted faults 26 were
 killed, 3 proved equivalent and 1 waived. Outside CI, the nine tasks of
 ``make formal-cordic`` passed on this version. This version has not run CI
-on two cores (see Continuous integration).
+on two cores (see Continuous integration). The clean-clone run had
+``vector`` at depth 122. At depth 137 it has passed alone on two cores (see
+Reduced top) but has not run in CI.
 
 ``make test-verilator``, which runs the same builds without coverage, has
 not run the whole suite on this version. Its one whole run, of the 49 tests
