@@ -1,22 +1,27 @@
 # Vector path, bank ownership and descriptor queue of the reduced top
-# vector is bounded to depth 137, so that a packet whose descriptor is pushed
-# over APB after reset, and one vector more, reach the arrival stage
+# vector_apb is bounded to depth 137, so that a packet whose descriptor is
+# pushed over APB after reset, and one vector more, reach the arrival stage.
+# It takes about 40 minutes of one core and runs outside CI (make
+# formal-vector). vector is the same proof to depth 122 and runs in CI.
 [tasks]
-vector
+vector vector_path
+vector_apb vector_path
 bank_prove
 queue_prove
 
 [options]
 mode bmc
-vector: depth 137
-vector: timeout 7200
+vector: depth 122
+vector: timeout 1800
+vector_apb: depth 137
+vector_apb: timeout 7200
 bank_prove: mode prove
 queue_prove: mode prove
 bank_prove: timeout 1800
 queue_prove: timeout 1800
 
 [engines]
-vector: abc bmc3
+vector_path: abc bmc3
 bank_prove: abc pdr
 queue_prove: abc pdr
 
@@ -30,8 +35,8 @@ cutpoint w:u_dut.u_top.u_chan_mem.rdata w:u_dut.u_top.u_rotation.g_stream*.u_str
 
 # The vector path is checked for every answer of the queue and the banks,
 # so the data side may open a packet at any time.
-vector: cutpoint w:u_dut.u_top.u_ingest.data_ahead w:u_dut.u_top.u_ingest.data_hit w:u_dut.u_top.u_ingest.data_hit_desc w:u_dut.u_top.u_ingest.data_hit_has_bank w:u_dut.u_top.u_ingest.data_hit_bank w:u_dut.u_top.u_ingest.data_hit_tag w:u_dut.u_top.u_ingest.data_open_has_bank w:u_dut.u_top.u_ingest.data_open_bank w:u_dut.u_top.u_ingest.data_open_tag
-vector: cutpoint w:u_dut.u_top.bank_ready w:u_dut.u_top.bank_rows w:u_dut.u_top.bank_settings
+vector_path: cutpoint w:u_dut.u_top.u_ingest.data_ahead w:u_dut.u_top.u_ingest.data_hit w:u_dut.u_top.u_ingest.data_hit_desc w:u_dut.u_top.u_ingest.data_hit_has_bank w:u_dut.u_top.u_ingest.data_hit_bank w:u_dut.u_top.u_ingest.data_hit_tag w:u_dut.u_top.u_ingest.data_open_has_bank w:u_dut.u_top.u_ingest.data_open_bank w:u_dut.u_top.u_ingest.data_open_tag
+vector_path: cutpoint w:u_dut.u_top.bank_ready w:u_dut.u_top.bank_rows w:u_dut.u_top.bank_settings
 
 # Banks and queue are checked for every push, setting and time base, so the
 # register block is cut. The queue is also checked for every row stream of the QR.
@@ -40,7 +45,7 @@ queue_prove: cutpoint w:u_dut.u_top.desc_push w:u_dut.u_top.desc w:u_dut.u_top.e
 queue_prove: cutpoint w:u_dut.u_top.qr_out_valid w:u_dut.u_top.qr_out_rsp w:u_dut.u_top.qr_in_ready
 bank_prove: cutpoint w:u_dut.u_top.qr_out_valid w:u_dut.u_top.qr_out_rsp w:u_dut.u_top.qr_in_ready
 
-vector: chformal -remove c:*u_bank_props* c:*u_queue_props*
+vector_path: chformal -remove c:*u_bank_props* c:*u_queue_props*
 bank_prove: chformal -remove c:*u_top_props* c:*u_queue_props* c:*a_write_held c:*a_no_write_after_read
 queue_prove: chformal -remove c:*u_top_props* c:*u_bank_props*
 opt_clean
