@@ -287,6 +287,12 @@ FORMAL_TASKS := bb_mimo:vector bb_qr_bank:qr_prove bb_qr_bank:fill_prove \
 CORDIC_DIR   := $(BUILD)/formal_cordic
 CORDIC_TASKS := bb_cordic:stage2 bb_cordic:stage3 bb_cordic:stage4 bb_cordic:stage5 \
   bb_cordic:stage6 bb_cordic:stage7 bb_cordic:stage8 bb_cordic:stage1 bb_cordic:stage0
+# word bounds of the CORDIC chain, one task per stage or link
+CORDIC_TASKS += bb_cordic_range:gain bb_cordic_range:rot0 bb_cordic_range:rot1 \
+  bb_cordic_range:rot2 bb_cordic_range:rot3 bb_cordic_range:rot4 bb_cordic_range:rot5 \
+  bb_cordic_range:rot6 bb_cordic_range:rot7 bb_cordic_range:rot8 bb_cordic_range:vec0 \
+  bb_cordic_range:vec1 bb_cordic_range:vec2 bb_cordic_range:vec3 bb_cordic_range:vec4 \
+  bb_cordic_range:vec5 bb_cordic_range:vec6 bb_cordic_range:vec7 bb_cordic_range:sort
 formal_file = $(word 1,$(subst :, ,$(1)))
 formal_task = $(word 2,$(subst :, ,$(1)))
 
