@@ -12,7 +12,7 @@ package bb_cordic_range_pkg;
   localparam longint RANGE_SORTED = RANGE_A << QR_GUARD;
 
   // Column norm of the working matrix at the input of every step. It holds
-  // sqrt(8) * RANGE_SORTED and the drift of nine steps with room to spare.
+  // sqrt(8) * RANGE_SORTED and the drift of eight steps with room to spare.
   localparam longint RANGE_NORM = 3 * RANGE_SORTED;
 
   // largest value of a working word

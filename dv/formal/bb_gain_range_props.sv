@@ -11,9 +11,18 @@ module bb_gain_range_props
     input qr_word_t result
 );
 
+  // floor(z * 39797 / 2^16), with 39797 = 39 * 2^10 - 139 so that a proof
+  // meets two small products
+  localparam int HIGH_FACTOR = 39;
+  localparam int LOW_FACTOR = -139;
+
+  if (HIGH_FACTOR * 1024 + LOW_FACTOR != 39797) begin : g_factor_check
+    $error("gain factors do not make 39797");
+  end
+
   function automatic qr_word_t corrected(input qr_word_t word);
     longint product;
-    product = longint'(word) * 39797;
+    product = (longint'(word) * HIGH_FACTOR <<< 10) + longint'(word) * LOW_FACTOR;
     return qr_word_t'(product >>> 16);
   endfunction
 

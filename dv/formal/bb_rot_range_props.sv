@@ -34,7 +34,9 @@ module bb_rot_range_props
     qr_pair_t start;
     logic     start_in;
     logic     start_fits;
+    /* verilator lint_off UNUSEDSIGNAL */  // read by two-iteration stages only
     qr_pair_t first;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic     first_fits;
     logic     second_fits;
 
@@ -71,12 +73,6 @@ module bb_rot_range_props
 
   // gain correction, one cycle after the last stage
   logic gain_valid;
-
-`ifdef FORMAL
-  // The proof starts without a reset, and a free pipeline would claim a pair
-  // that its first cycles never saw.
-  initial gain_valid = 1'b0;
-`endif
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

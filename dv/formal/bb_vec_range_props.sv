@@ -5,7 +5,10 @@ module bb_vec_range_props
 (
     input logic                           clk,
     input logic                           rst_n,
+    // the last stage's lead unused
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic     [QR_STAGES-1:0]       lead,
+    /* verilator lint_on UNUSEDSIGNAL */
     input qr_word_t                       x,
     input qr_word_t                       y,
     input qr_pair_t                       stage0,
