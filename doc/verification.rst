@@ -470,9 +470,10 @@ Formal proofs
 17 tasks of four SymbiYosys files, each as a solver run of its own on one
 core, longest first, so every timeout counts from its own task's start. A
 task that fails, times out or ends undecided fails the target, and so does a
-task of the files that is missing from the list. The nine tasks of a fifth
-file, which prove the CORDIC rotation stages, run outside CI in ``make
-formal-cordic`` (see CORDIC stages below). The properties are written in checkers that
+task of the files that is missing from the list. The tasks that prove the
+CORDIC rotation stages and the word ranges of the CORDIC chain run outside
+CI in ``make formal-cordic`` (see CORDIC stages and CORDIC word ranges
+below). The properties are written in checkers that
 are bound into the design, so every top-level test checks them too. Each is a
 clocked assertion of one expression over shadow state, with the synchronized
 reset in ``disable iff``. ``make formal-output``, ``make formal-top``,
@@ -794,6 +795,212 @@ equivalence check against the earlier unit found differences only on inputs
 where the reference iterations themselves wrap, and with inputs bounded so
 that no word wraps it had not decided after 15 minutes.
 
+CORDIC word ranges
+~~~~~~~~~~~~~~~~~~
+
+The one-sum stages above equal the reference iterations only while no
+iteration wraps, so we bound every word of the CORDIC chain, from the scaled
+columns to the gain correction of each step. The bounds are the constants of
+``dv/formal/bb_cordic_range_pkg.sv``, in LSBs of the 28-bit working word
+(largest value 2^27 - 1 = 134,217,727):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Constant
+     - Value
+     - Derivation
+   * - ``RANGE_A``
+     - 2^19
+     - The scaling saturates every word to 20 bits (``qr_sat_a``), whatever
+       the channel, the noise gain and its exponent.
+   * - ``RANGE_SORTED``
+     - 2^23
+     - The sort shifts a scaled word up by the four guard bits.
+   * - ``RANGE_NORM``
+     - 3 x 2^23 = 25,165,824
+     - Euclidean norm of a column of the working matrix at the input of
+       every step: sqrt(8) x 2^23 = 23,726,566 from the sort, plus the drift
+       of eight steps (below).
+   * - ``range_after(n)``
+     - 25,165,824 for n = 0, up to 119,998,620
+     - Bound of either word of a pair after the pre-rotation and n
+       iterations. It starts at ``RANGE_NORM``, and an iteration of shift s
+       adds at most ceil(bound / 2^s).
+   * - ``RANGE_ROTATED``
+     - 119,998,620
+     - ``range_after(16)``, the gain correction's input, 89% of the largest
+       working word.
+   * - ``RANGE_GAIN``
+     - 72,869,646
+     - ``RANGE_ROTATED`` x 39797 / 2^16, rounded up.
+
+The chain starts at the scaling's output, which is a 20-bit word and so
+needs no proof. Task ``sort`` takes the scaled matrix free and proves that
+every word of the sorted working matrix is within ``RANGE_SORTED``. The
+Q^H half starts as 2^20 (``QR_ONE``) times the identity.
+
+Every cell of a step takes two words of one column, and a word is never
+larger than its column's norm, so ``RANGE_NORM`` bounds both inputs of
+every vectoring and rotation cell. For the first step this follows from
+task ``sort``, and for the later ones from the column norm (below). From
+there each task covers one stage.
+It assumes the bound that the task of the stage before proves, and proves
+that the pre-rotation and both reference iterations fit (``qr_pre_fits`` and
+``qr_iter_fits``) and that the stage's result is within the next bound.
+Stage s of a rotation cell takes ``range_after(qr_rot_first(s))``. The
+vectoring unit runs one iteration ahead, so its stage s takes
+``range_after(2s - 1)``. The directions and the pre-rotation are free
+inputs, so every choice the vectoring unit could make is covered. Task
+``gain`` proves that each corrected word is exactly floor(39797 z / 2^16),
+or zero where it is cleared, and within ``RANGE_GAIN``. Every word a step
+hands on is either such a corrected word or a word of an idle row that
+passed the delay line unchanged, and the partner rows of a Givens step are
+only wired to their new places, so these links need no proof of their own.
+
+From one step's output to the next step's input the chain rests on the
+column norm, and that link is derived, not proved. A step rotates disjoint
+pairs of a column's words and passes the others, and the cleared entries
+only shorten the column. On the reference arithmetic a pair leaves a cell
+at most 1.0000018 times as long as it came in, plus 14.4 LSB. The 16
+iterations multiply its length by K = 1.64676, the floors of iterations 1
+to 15 add less than 21.3 LSB to it, and the gain correction multiplies by
+39797 / 2^16 and floors each word once. A column has at most four pairs in
+a step, so its norm grows at most by the same factor plus 28.7 per step, to
+23,727,138 at the input of the last step, 6% below ``RANGE_NORM``. The
+rotation stages equal the reference iterations (CORDIC stages above), so
+this holds for the RTL.
+
+The box bounds alone do not close this link, because a step would multiply
+them by 2.9 (``RANGE_GAIN`` / ``RANGE_NORM``). A proof needs the sums of
+squares of 28-bit words. On a scratch model of one iteration at shift 3
+(the squared length grows by at most 65/64 plus 2^35), Bitwuzla had not
+decided after 5 minutes, so we did not pursue it. The link is therefore
+checked in simulation only, by ``a_norm_in`` and ``a_norm_out`` of
+``bb_step_range_props`` at the input and output of every step, on both
+halves.
+
+Every property is a concurrent assertion of a checker in ``dv/formal/``,
+bound by ``bb_cordic_range_bind.sv`` into ``bb_qr_sort``, ``bb_qr_op``,
+``bb_cordic_vec`` and ``bb_cordic_rot`` (whose checker holds one
+``bb_gain_range_props`` per word). The QR's bench and the top-level bench
+read the bind file, so each test checks every stage's ``a_in`` and
+``a_out``. A proof task keeps only its own stage's pair and turns ``a_in``
+into an assumption. ``dv/formal/bb_cordic_range.sby`` holds the 19 tasks,
+which ``make formal-cordic`` runs after the stage tasks. The engine is
+``smtbmc bitwuzla`` with k-induction at depth 2. Task ``gain`` proves one
+correction unit alone (``dv/formal/bb_gain_range_formal.sv``) at depth 3,
+because its check compares the result with an expected word that follows
+the unit's two registers. The check writes 39797 as 39 x 2^10 - 139 (an
+elaboration check confirms the sum), so the solver compares two small
+products with the unit's shift-and-add sums. Written as one product by
+39797, the same task did not decide within its 900 s timeout in ``make
+formal-cordic``.
+
+All 19 tasks passed in ``make formal-cordic`` on this version, together
+136 s of CPU, with the nine stage tasks alongside
+(``taskset -c 2-7 make formal-cordic CORES=3``: 28 tasks passed in 384 s of
+wall time and 979 s of CPU). The times are each task's CPU as the target
+reports it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 36 20
+
+   * - Task
+     - Assumes
+     - Proves
+     - CPU
+   * - ``sort``
+     - none (scaled words free)
+     - ``RANGE_SORTED``
+     - 2.1 s
+   * - ``rot0``
+     - ``range_after(0)``
+     - ``range_after(1)``
+     - 2.2 s
+   * - ``rot1``
+     - ``range_after(1)``
+     - ``range_after(2)``
+     - 2.1 s
+   * - ``rot2``
+     - ``range_after(2)``
+     - ``range_after(4)``
+     - 2.3 s
+   * - ``rot3``
+     - ``range_after(4)``
+     - ``range_after(6)``
+     - 2.4 s
+   * - ``rot4``
+     - ``range_after(6)``
+     - ``range_after(8)``
+     - 2.4 s
+   * - ``rot5``
+     - ``range_after(8)``
+     - ``range_after(10)``
+     - 2.2 s
+   * - ``rot6``
+     - ``range_after(10)``
+     - ``range_after(12)``
+     - 3.1 s
+   * - ``rot7``
+     - ``range_after(12)``
+     - ``range_after(14)``
+     - 3.1 s
+   * - ``rot8``
+     - ``range_after(14)``
+     - ``range_after(16)``
+     - 3.2 s
+   * - ``gain``
+     - ``RANGE_ROTATED``
+     - exact, ``RANGE_GAIN``
+     - 90.3 s
+   * - ``vec0``
+     - ``range_after(0)``
+     - ``range_after(1)``
+     - 2.5 s
+   * - ``vec1``
+     - ``range_after(1)``
+     - ``range_after(3)``
+     - 2.4 s
+   * - ``vec2``
+     - ``range_after(3)``
+     - ``range_after(5)``
+     - 2.4 s
+   * - ``vec3``
+     - ``range_after(5)``
+     - ``range_after(7)``
+     - 2.5 s
+   * - ``vec4``
+     - ``range_after(7)``
+     - ``range_after(9)``
+     - 2.8 s
+   * - ``vec5``
+     - ``range_after(9)``
+     - ``range_after(11)``
+     - 3.2 s
+   * - ``vec6``
+     - ``range_after(11)``
+     - ``range_after(13)``
+     - 2.8 s
+   * - ``vec7``
+     - ``range_after(13)``
+     - iterations fit (sign only)
+     - 2.3 s
+
+``make test ONLY='unit_qr|top_saturation|top_qam4096_saturation|top_g_max'``
+passed all five tests it selects (the pattern also takes ``unit_qr_exact``,
+whose bench binds none of these checkers), in 19 s of wall time and 72 s of
+CPU with ``JOBS=3``. To see that the checkers are live, we lowered
+``RANGE_NORM`` to 1.25 x 2^23 for one run. ``unit_qr`` and
+``top_saturation`` then failed on ``a_norm_in`` of the first step and on
+the stage bounds of the rotation cells. A wrong expected word in
+``bb_gain_range_props`` failed ``unit_qr`` on ``a_out`` of every gain
+correction. In the proofs, output bounds lowered by 1% failed ``rot0``,
+``rot3`` and ``rot8``, one lowered by 0.3% failed ``vec3``, and
+``RANGE_SORTED`` lowered by one LSB failed ``sort``.
+
 Mutation check
 --------------
 
@@ -1091,9 +1298,11 @@ cores, every target of the test command passed in 2,032 s. ``make test`` ran
 all 72 tests in the simulator and ``make coverage`` ran them again in
 Verilator, and every test passed in both and every bin of the cover points
 was hit. All 17 proof tasks passed, and of the 30 planted faults 26 were
-killed, 3 proved equivalent and 1 waived. Outside CI, the nine tasks of
-``make formal-cordic`` passed on this version. This version has not run CI
-on two cores (see Continuous integration).
+killed, 3 proved equivalent and 1 waived. The range checkers of the CORDIC
+chain came after that run, and with them only the tests named in CORDIC
+word ranges have run. Outside CI, the 28 tasks of ``make formal-cordic``
+passed on this version. This version has not run CI on two cores (see
+Continuous integration).
 
 ``make test-verilator``, which runs the same builds without coverage, has
 not run the whole suite on this version. Its one whole run, of the 49 tests
