@@ -302,6 +302,12 @@ CORDIC_TASKS := bb_cordic:stage2 bb_cordic_vec:stage2 bb_cordic_vec:stage3 bb_co
   bb_cordic:stage3 bb_cordic:stage4 bb_cordic:stage5 bb_cordic:stage6 bb_cordic:stage7 \
   bb_cordic:stage8 bb_cordic:stage1 bb_cordic:stage0 bb_cordic_vec:stage4 bb_cordic_vec:stage5 \
   bb_cordic_vec:stage6 bb_cordic_vec:stage7 bb_cordic_vec:stage0
+# word bounds of the CORDIC chain, one task per stage or link
+CORDIC_TASKS += bb_cordic_range:gain bb_cordic_range:rot0 bb_cordic_range:rot1 \
+  bb_cordic_range:rot2 bb_cordic_range:rot3 bb_cordic_range:rot4 bb_cordic_range:rot5 \
+  bb_cordic_range:rot6 bb_cordic_range:rot7 bb_cordic_range:rot8 bb_cordic_range:vec0 \
+  bb_cordic_range:vec1 bb_cordic_range:vec2 bb_cordic_range:vec3 bb_cordic_range:vec4 \
+  bb_cordic_range:vec5 bb_cordic_range:vec6 bb_cordic_range:vec7 bb_cordic_range:sort
 # The vector path of the reduced top to depth 137, which a packet whose
 # descriptor is pushed over APB needs, takes about 40 minutes of one core, so
 # it runs outside CI, in formal-vector. CI proves the same path to depth 122.
