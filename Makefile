@@ -194,6 +194,14 @@ VLT_UNITS := $(filter unit_%,$(VLT_BENCHES))
 VLT_QUICK     := $(VLT_UNITS) top_reduced
 VLT_QUICK_OPT ?= -O0
 $(foreach bench,$(VLT_QUICK),$(eval VLT_OPT_$(bench) ?= $(VLT_QUICK_OPT))$(eval VLT_BLOCK_OPT_$(bench) ?= $(VLT_QUICK_OPT)))
+# Verilator unrolls every loop of up to 64 passes by default, which in these
+# benches' checkers and in the K-best level multiplies the C++ several times
+# over (unit_lane: 49 MB of bench and 51 MB of level C++ unrolled, 9 and
+# 6 MB not) for no gain in their short runs, so their loops stay loops. The
+# product bench keeps the unrolling, without which a 4,096-vector test ran
+# 2.4 times as long.
+VLT_QUICK_FLAGS ?= --unroll-count 1
+$(foreach bench,$(VLT_QUICK),$(eval VLT_DEFINES_$(bench) += $(VLT_QUICK_FLAGS)))
 
 # run commands: $(call vlt_run_<test>,build folder,case folder,plusargs)
 # timeout stays in the caller's process group (--foreground), so that stopping
