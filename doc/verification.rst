@@ -1054,12 +1054,57 @@ this holds for the RTL.
 
 The box bounds alone do not close this link, because a step would multiply
 them by 2.9 (``RANGE_GAIN`` / ``RANGE_NORM``). A proof needs the sums of
-squares of 28-bit words. On a scratch model of one iteration at shift 3
-(the squared length grows by at most 65/64 plus 2^35), Bitwuzla had not
-decided after 5 minutes, so we did not pursue it. The link is therefore
-checked in simulation only, by ``a_norm_in`` and ``a_norm_out`` of
-``bb_step_range_props`` at the input and output of every step, on both
-halves.
+squares of 28-bit words, and neither of two attempts at one decided. The
+link is therefore checked in simulation only, by ``a_norm_in`` and
+``a_norm_out`` of ``bb_step_range_props`` at the input and output of every
+step, on both halves.
+
+The first attempt put one iteration at shift 3 into a single query (the
+squared length grows by at most 65/64 plus 2^35). Bitwuzla had not decided
+after 5 minutes.
+
+The second attempt split each iteration of ``qr_iter`` into its rounding
+and the exact rotation, so that the paper derivation above would only
+combine proved facts. Both parts were stated on a scratch harness with the
+words u and v free and run by hand with ``sby -f -j 1`` on one core, not
+through a make target. With the scaled exact iteration written as
+U = 2^i u + v and V = 2^i v - u (for d = 1, signs swapped for d = 0):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 20 20
+
+   * - Fact, at shift 15
+     - Engine
+     - Result
+     - Time
+   * - 2^i u' - U and 2^i v' - V lie within 2^i - 1 wherever
+       ``qr_iter_fits`` holds (linear)
+     - ``smtbmc yices``, k-induction
+     - pass
+     - 2.7 s wall, 2.4 s user
+   * - U^2 + V^2 = (2^2i + 1)(u^2 + v^2), in 96-bit words
+     - ``smtbmc yices``
+     - undecided
+     - 300 s, 120 s, 60 s and 60 s of wall time (timeouts)
+   * - the same identity
+     - ``smtbmc bitwuzla``
+     - undecided
+     - 120 s (timeout)
+
+The four Yices runs differed in how the identity reached the solver. The
+first went through ``prep``, which narrows the words of the products. The
+others kept every product at 96 bits, then wrote the scaling by 2^i as a
+difference of two products by constants that are not powers of two
+(the optimizer turns a product by a power of two into a shift, which the
+solver cannot expand), and finally gave each direction its own assertion,
+so that no product takes a multiplexer. The last form did not decide at
+shift 1 either, within 120 s.
+
+The rounding fact alone does not close the link, so no task of this
+attempt is kept in ``make formal-cordic``. A further attempt would need the
+identity from a solver that normalizes polynomials over bit-vectors, or a
+proof of it outside the bit-vector solvers.
 
 Every property is a concurrent assertion of a checker in ``dv/formal/``,
 bound by ``bb_cordic_range_bind.sv`` into ``bb_qr_sort``, ``bb_qr_op``,
