@@ -308,14 +308,16 @@ Runs that have not been made are said so in their row.
        run in every top-level test and proved on the reduced top with its
        datapath cut. Bank claims and reads and the queue are proved
        unbounded. At the reduced build's L of 102 the vector path is proved
-       to depth 122, which covers a whole reduced packet but not the about
-       136 that one with its descriptor pushed over APB needs, which is
-       listed as a known issue. The QR write rules of the banks are proved
+       to depth 122 in CI, which covers a whole reduced packet, and to depth
+       137 outside CI, which covers one whose descriptor is pushed over APB
+       after reset and one vector more. It is not proved unbounded, which
+       is listed as a known issue. The QR write rules of the banks are proved
        unbounded in two steps, the QR alone and then the reduced top with
        the QR replaced by what was proved of it.
      - ``make formal`` (``vector``, ``bank_prove``, ``queue_prove``,
        ``qr_prove``, ``qr_count``, ``fill_prove`` and the output unit's
-       tasks); every top-level test.
+       tasks); ``make formal-vector`` (``vector_apb``); every top-level
+       test.
    * - C12
      - The corner cases of the requirements (rank-deficient and zero-column
        channels, full-scale inputs, exact ties, a 4x2 packet followed by a

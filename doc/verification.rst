@@ -547,7 +547,8 @@ checkers are in ``dv/formal/bb_props_bind.sv``.
        symbol, packet id and TLAST of its TUSER. With the buffer empty (no
        beat held or presented) and no drop earlier in its symbol, it is on
        ``m_axis_llr`` in that cycle.
-     - bounded, depth 137 (``vector``)
+     - bounded, depth 122 in CI (``vector``) and 137 outside it
+       (``vector_apb``)
    * - ``bb_bank_props``, ``bb_chan_mem``
      - A bank is claimed only when free and is released once per claim. It
        is held from its claim to its release, and vectors read it only in
@@ -612,7 +613,11 @@ cycle.
      - a further vector, joined in cycle 35, at the arrival stage
 
 A packet therefore needs depth 136, and 137 covers one vector of the next
-packet as well. ``vector`` runs to depth 137. A host that leaves the
+packet as well. ``vector_apb`` runs to depth 137 in ``make formal-vector``,
+outside CI, because it takes about 40 minutes of one core (below), which the
+two-core CI run has no room for. ``vector``, the same proof to depth 122, runs
+in ``make formal``, which covers a packet that opens without a descriptor but
+not one pushed over APB first. A host that leaves the
 deadline and the id at their reset values pushes sooner and is covered too.
 Because the task leaves the queue's answers free, the proof also lets a
 packet open without a descriptor, from cycle 5 on. The harness leaves APB
@@ -622,15 +627,14 @@ reached a push with all seven staging registers written in cycle 11 and the
 join that opens its packet in cycle 12, and the synchronized reset was
 released in cycle 4, as counted above.
 
-The proof does not cover an arrival after cycle 136. A vector joined after
+``vector_apb`` does not cover an arrival after cycle 136. A vector joined after
 cycle 35, for example the rest of a second packet or a packet behind a
 slower host or a long a-priori wait, is checked only in simulation, and the
 vector path of the product build is not proved.
 
-``vector`` passes at depth 137 with ``abc bmc3``. It was run alone on two
-cores, with the command that ``make formal`` runs for the task
-(``sby -f -j 1`` on ``dv/formal/bb_mimo.sby`` and task ``vector``) under
-``taskset -c 2-3``. It took 3,362 s of wall time and 2,370 s of CPU time,
+The depth-137 proof passes with ``abc bmc3``. It was first run alone on two
+cores, as ``sby -f -j 1`` on a copy of ``dv/formal/bb_mimo.sby`` whose task
+``vector`` had depth 137, under ``taskset -c 2-3``. It took 3,362 s of wall time and 2,370 s of CPU time,
 and its peak memory was 2.1 GB. The machine ran other
 jobs at a load average of about 7, and the task got 70 % of a core. Reading
 and preparing the design took 231 s. The steps are easy up to step 105,
@@ -720,9 +724,14 @@ give it:
      - Result
      - Time
    * - ``vector``
+     - abc bmc3, depth 122
+     - pass
+     - 498 s of one core in a two-core CI run before 4096-QAM
+   * - ``vector_apb``
      - abc bmc3, depth 137
      - pass
-     - 3,362 s wall and 2,370 s CPU, run alone on two cores (see above)
+     - 3,362 s wall and 2,370 s CPU, run alone on two cores (see above);
+       FORMAL_VECTOR_RUN
    * - ``bank_prove``
      - abc pdr
      - pass, unbounded
@@ -733,9 +742,9 @@ give it:
      - 164 s with the queue's list of departed descriptors, beside other
        jobs at a load average of about 23
 
-The timeout of ``vector`` is two hours (``timeout 7200``), about twice its
-wall time on two cores of a loaded machine. The other two tasks keep 30
-minutes.
+The timeout of ``vector_apb`` is two hours (``timeout 7200``), about twice
+its wall time on two cores of a loaded machine. The other three tasks keep
+30 minutes.
 
 Descriptor queue
 ~~~~~~~~~~~~~~~~
@@ -1283,62 +1292,182 @@ the top-level benches in Verilator, the first with coverage and the second
 without, and hand their builds and tests to ``dv/run_suite.py``. It starts
 each test as soon as its bench is built and keeps ``VLT_CORES`` cores busy,
 by default the cores present (``nproc``, which honours taskset). Under a make
-job server, as in CI, it takes a token for every job instead. The top-level
-bench is built first and its long tests start first, ``top_prior_wait``
-ahead of them with its two waits of 65,535 cycles. Verilator's run-time
-files, which are the same in every bench, go through ccache when
-``VLT_OBJCACHE`` names it (CI keeps the cache in ``build/ccache``). The
-reduced bench in Verilator holds only the four tests that
-``dv/tb/bb_tests.txt`` marks ``reduced`` (the define ``BB_TB_REDUCED_TESTS``),
-so its build does not compile the product's tests that never run on it. A
-test newly marked ``reduced`` must be added to that list in ``run_test``.
+job server, as in CI, it takes a token for every job instead. The jobs start
+in the order of the suite's list: the long top-level tests first
+(``top_prior_wait``, with its two waits of 65,535 cycles, ahead of them),
+then the tests of the reduced bench and the unit tests, largest build
+first, and the many short top-level tests last. A bench's build goes ahead
+of its first test, so the builds of the reduced bench and the units run
+beside the build of the product bench, and the short tests fill the cores
+at the end. Verilator's run-time files, which are the same in every bench,
+go through ccache when ``VLT_OBJCACHE`` names it (CI keeps the cache in
+``build/ccache``, so it works with an empty HOME). The reduced bench in
+Verilator holds only the four tests that ``dv/tb/bb_tests.txt`` marks
+``reduced`` (the define ``BB_TB_REDUCED_TESTS``), so its build does not
+compile the product's tests that never run on it. A test newly marked
+``reduced`` must be added to that list in ``run_test``.
 
 The build is hierarchical, so the product's K-best level
 (``rtl/bb_kbest_level_product.sv``) is compiled once in each bench as a
-library for its sixteen instances. In the two top-level benches
+library for its sixteen instances. In the product bench
 ``dv/vlt_compile.sh`` compiles that library at ``VLT_BLOCK_OPT`` (-O2), the
 rest of the design at ``VLT_OPT`` (-O1) and the bench's processes at
 ``VLT_BENCH_OPT`` (-O0). The unit tests and the four tests of the reduced
 bench run for far less time than their builds take, so those benches
 compile at ``VLT_QUICK_OPT`` (-O0) throughout, the product's K-best level of
-``unit_kbest`` and ``unit_lane`` included. ``VLT_OPT_<bench>`` and
-``VLT_BLOCK_OPT_<bench>`` set the levels of one bench.
+``unit_kbest`` and ``unit_lane`` included, and Verilator leaves their loops
+as loops (``VLT_QUICK_FLAGS``, ``--unroll-count 1``). The product bench is
+verilated without Verilator's gate optimization (``-fno-gate``).
+``VLT_OPT_<bench>``, ``VLT_BLOCK_OPT_<bench>`` and ``VLT_DEFINES_<bench>``
+set the levels and options of one bench.
 
 Every top-level test runs in a process of its own (the ``fork`` of each test
 in ``run_test``). Verilator then writes each test as a coroutine of its own,
-the longest about 46,000 lines of C++, and they compile side by side in
-about twenty files. Called directly, the tests are inlined into one
-coroutine of about 280,000 lines, which keeps one compiler job busy for
-about four minutes at -O0.
+and they compile side by side in about twenty files. Called directly, the
+tests are inlined into one coroutine of about 280,000 lines, which keeps one
+compiler job busy for about four minutes at -O0.
 
-The longest items of ``make coverage`` in the two-core clean-clone run of
-``.ci/run`` (see Continuous integration), before 4096-QAM:
+Profile of the coverage builds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The options above were chosen from a profile of ``make coverage``. It ran
+on release 2.0 as it stood before them, in a clean clone with an empty HOME,
+as ``taskset -c 2-7 make coverage`` on six cores of the eight-core
+development machine while other jobs ran (load average about 20), with
+each build's three steps timed by ``/usr/bin/time`` in that scratch copy.
+Coverage took 3,915 s of wall time and 7,227 s of CPU: 5,162 s in the 18
+builds and 2,060 s in the 72 tests. Figures are CPU seconds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 28 12 12 10 14 12
 
-   * - Step
-     - CPU
-     - Wall
-   * - build of the top-level bench
-     - 1,021 s
-     - 736 s
-   * - build of the reduced top-level bench
-     - 272 s
-     - 278 s
-   * - build of ``unit_lane``
-     - 395 s
-     - 272 s
-   * - ``top_prior_wait`` (132,162 cycles), after the top-level build
-     - 262 s
-     - 264 s
-   * - ``top_qr_time`` (50,366 cycles)
-     - 96 s
-     - 97 s
-   * - ``top_full_rate_4096`` and ``top_stall_tolerance``
-     - 57 and 50 s
-     - 57 and 51 s
+   * - Bench
+     - Verilate
+     - C++ compile
+     - Link
+     - Tests
+     - Test run
+   * - ``top`` (product)
+     - 547
+     - 1,449
+     - 4
+     - 52
+     - 1,889
+   * - ``unit_lane``
+     - 41
+     - 669
+     - 3
+     - 1
+     - 66
+   * - ``top_reduced``
+     - 54
+     - 407
+     - 2
+     - 4
+     - 27
+   * - ``unit_kbest_k8_w5``
+     - 32
+     - 249
+     - 1
+     - 1
+     - 10
+   * - ``unit_kbest_k8_w3``
+     - 30
+     - 246
+     - 2
+     - 1
+     - 9
+   * - ``unit_qr_exact``
+     - 29
+     - 237
+     - 1
+     - 1
+     - 1
+   * - ``unit_lane_k2``
+     - 19
+     - 230
+     - 1
+     - 1
+     - 3
+   * - ``unit_kbest``
+     - 25
+     - 179
+     - 1
+     - 1
+     - 36
+   * - ``unit_qr``
+     - 23
+     - 144
+     - 1
+     - 1
+     - 6
+   * - ``unit_kbest_k4_w3``
+     - 14
+     - 136
+     - 1
+     - 1
+     - 4
+   * - ``unit_kbest_k2``
+     - 9
+     - 82
+     - 1
+     - 1
+     - 2
+   * - the other seven unit benches
+     - 14
+     - 263
+     - 3
+     - 7
+     - 6
+
+The builds, not the runs, were most of the cost, and in every bench but the
+product one the build took from about 5 to several hundred times as long as
+its tests. We
+measured the following, each alone on free cores unless said otherwise:
+
+* The product bench spent 683 s of one thread in Verilator, and Verilator's
+  own statistics put 780 of its 984 s of wall time in the gate
+  optimization. The design alone (``bb_mimo_top``) verilates in 45 s, so
+  the cost comes from the design and the bench's processes together. With
+  ``-fno-gate`` the bench verilated in 212 s, and ``top_full_rate_4096``
+  ran in 124.7 s against 118.7 s, 5% longer, with the same result.
+* Verilator unrolls loops of up to 64 passes. Without that
+  (``--unroll-count 1``) ``unit_lane``'s C++ fell from 48.5 MB to 8.6 MB for
+  the bench and from 50.9 MB to 6.2 MB for the K-best level, its compile
+  from 669 s to 172 s, and its test ran in 59 s against 66 s, with the same
+  773 coverage points of which the same 694 were hit.
+  ``unit_kbest_k8_w5``'s C++ fell from 80.7 MB to 20.4 MB and
+  ``unit_qr_exact``'s from 93.5 MB to 77.7 MB. The product bench compiled
+  in 960 s instead of about 1,450 s without unrolling, but
+  ``top_full_rate_4096`` then ran in 325 s against 134 s, so the product
+  bench keeps it.
+* The K-best level alone compiled in 432 s at -O2 and 346 s at -O1 (two
+  jobs beside each other on two cores). Its run time at -O1 was not
+  measured, so the product bench keeps -O2.
+* clang 14 compiled one 2.6 MB bench file of the product bench at -O0 in
+  over 100 s, where gcc took 28 s, so gcc stays.
+* A K-best level shared by the three benches that hold it (``top``,
+  ``unit_kbest`` and ``unit_lane``) was not built: Verilator's hierarchical
+  library of the level carries the bench's own package (``bb_tb_pkg`` in the
+  product bench), so it differs from bench to bench.
+* The simulator compiles every run on its own, also when runs share their
+  sources (its batch mode compiled each row again), so ``make test`` was
+  left as it is.
+
+With the options above, ``taskset -c 2-7 make coverage`` in a clean clone
+of this version, beside the two-core CI run and three proof jobs on the same
+machine, passed in 1,792 s of wall time with 6,522 s of CPU: 4,111 s in the
+builds and 2,406 s in the tests. The unit benches that hold the K-best
+engine or the lane fell to between a quarter and a half of their build time
+(``unit_lane`` 169 s, ``unit_kbest_k8_w5`` 101 s, ``unit_lane_k2`` 113 s,
+``unit_kbest`` 81 s), and the product bench verilated in 257 s instead of
+547 s. Some of the gain went to the checkers of the CORDIC stages and word
+ranges, which came with this version: ``unit_qr`` took 372 s against 169 s,
+the reduced bench 543 s against 464 s, and the product bench's build 2,023 s
+of CPU as before, its compile having grown by about the time its
+verilation lost. These figures were taken beside other jobs, so they are
+higher than on an idle machine.
 
 Code coverage
 ~~~~~~~~~~~~~
