@@ -731,7 +731,8 @@ give it:
      - abc bmc3, depth 137
      - pass
      - 3,362 s wall and 2,370 s CPU, run alone on two cores (see above);
-       FORMAL_VECTOR_RUN
+       as committed, ``taskset -c 6 make formal-vector CORES=1`` passed in
+       2,745 s wall and 2,392 s CPU beside other jobs
    * - ``bank_prove``
      - abc pdr
      - pass, unbounded
