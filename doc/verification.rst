@@ -936,9 +936,13 @@ first cycle and leaves it free after that. A fault planted in a copy of the
 checker (the held d[0] inverted, and one added to stage 1's u word) gave a
 counterexample in ``stage0`` and ``stage1``.
 
-All 17 tasks passed in ``taskset -c 2-7 make formal-cordic CORES=3`` on
-this version, in 565 s of wall time and 1,109 s of CPU, with other jobs
-running on the machine, so they run outside CI. The eight vectoring tasks
+All 17 stage tasks passed in ``taskset -c 2-7 make formal-cordic CORES=3``
+before the range tasks joined the target, in 565 s of wall time and
+1,109 s of CPU, with other jobs running on the machine, so they run outside
+CI. With the range tasks, all 36 tasks of ``make formal-cordic`` passed on
+this version in a clean clone, on one core beside other jobs
+(``taskset -c 5 make formal-cordic CORES=1``), in 1,667 s of wall time and
+1,276 s of CPU. The eight vectoring tasks
 took 218 s of it. The CPU time of each task, as the runner gives it:
 
 .. list-table::
@@ -1133,10 +1137,11 @@ products with the unit's shift-and-add sums. Written as one product by
 39797, the same task did not decide within its 900 s timeout in ``make
 formal-cordic``.
 
-All 19 tasks passed in ``make formal-cordic`` on this version, together
-136 s of CPU, with the nine stage tasks alongside
+All 19 tasks passed in ``make formal-cordic``, together 136 s of CPU,
+with the nine rotation stage tasks alongside
 (``taskset -c 2-7 make formal-cordic CORES=3``: 28 tasks passed in 384 s of
-wall time and 979 s of CPU). The times are each task's CPU as the target
+wall time and 979 s of CPU), and again in the run of all 36 tasks given in
+CORDIC stages. The times are each task's CPU as the target
 reports it:
 
 .. list-table::
