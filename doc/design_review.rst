@@ -435,11 +435,20 @@ Runs that have not been made are said so in their row.
      - A short README with the block diagram, features, results, known issues
        and repository, and the synthesis, layout and netlist figures moved
        to ``doc/implementation.rst``.
-     - The README's Results and Known issues, and ``doc/implementation.rst``.
+     - The README's Results, whose CI row gives each measured run with its
+       command, and Known issues, and ``doc/implementation.rst``.
    * - C22
      - CI needed about 216 minutes of CPU, so on a two-core machine it could
        not finish within 120 minutes.
      - medium
-     - CI cut in CPU and in idle waiting, without dropping any check.
-     - A clean-clone ``.ci/run`` on two cores (figures in Continuous
-       integration, ``doc/verification.rst``).
+     - CI cut in CPU and in idle waiting, without dropping any check. From
+       a profile of the coverage builds, the product bench is verilated
+       without gate optimization, and the unit and reduced benches are
+       built without loop unrolling. The reduced and unit builds start
+       beside the product build, and the short tests run last. On this
+       version the two-core run passes in 5,940 s with 11,526 s of CPU,
+       inside 120 minutes but past our 90-minute margin, which is listed as
+       a known issue.
+     - A clean-clone ``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run``
+       (figures and profile in Continuous integration and Verilator builds,
+       ``doc/verification.rst``).

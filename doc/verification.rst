@@ -1509,57 +1509,57 @@ runs to its end, and the run fails when any of them fails. The simulator
 runs on one thread and loads the C++ model as a DPI library compiled once
 per build folder.
 
-In a clean clone of the version before 4096-QAM,
-``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run``, with ``nproc`` reporting
-2 and no other job on those two cores, passed in 3,607 s with 7,110 s of
-CPU (6,610 s user, 500 s system):
+Each run below was made in a clean clone with an empty HOME. A target's wall
+time includes the time its jobs waited for a token.
 
 .. list-table::
    :header-rows: 1
+   :widths: 30 26 12 12 20
 
-   * - Target
+   * - Version
+     - Command
      - Wall
      - CPU
-     - Done after
-   * - ``make lint``
-     - 1,377 s
-     - 198 s
-     - 1,439 s
-   * - ``make elab``
-     - 1,385 s
-     - 4 s
-     - 1,447 s
-   * - ``make test``
-     - 2,700 s
-     - 786 s
-     - 2,762 s
-   * - ``make coverage``
+     - Result
+   * - before 4096-QAM
+     - ``taskset -c 0,1 bash .ci/run``
      - 3,607 s
-     - 3,899 s
-     - 3,607 s
-   * - ``make formal``
-     - 2,013 s
-     - 1,179 s
-     - 2,015 s
-   * - ``make mutants-prove``
-     - 1,657 s
-     - 613 s
-     - 1,719 s
-   * - ``make mutants``
-     - 722 s
-     - 430 s
-     - 2,441 s
+     - 7,110 s
+     - passed
+   * - release 2.0
+     - ``bash .ci/run``, eight cores
+     - 1,271 s
+     - 9,680 s
+     - passed
+   * - release 2.0
+     - ``taskset -c 0,1 bash .ci/run``, other jobs on the other cores
+     - 9,239 s
+     - 11,620 s
+     - failed, the M24 proof ran out of its 600 s while its partitions
+       waited for the two cores (since then a smaller proof with 1,200 s)
+   * - release 2.0 with the shorter QR and rotation stages
+     - ``taskset -c 2-7 bash .ci/run``, six cores
+     - 2,032 s
+     - 12,047 s
+     - passed
+   * - the same
+     - ``bash .ci/run``, eight cores
+     - 1,116 s
+     - 8,731 s
+     - passed
+   * - this version
+     - ``taskset -c 0,1 bash .ci/run``, other jobs on the other cores
+     - 5,940 s
+     - 11,526 s
+     - passed, past 90 minutes
 
-A target's wall time includes the time its jobs waited for a token. The
-vector proof took 498 s of one core against its 30-minute timeout, and
-coverage was the last target to end, alone for its last 14 minutes, because
-its unit-bench builds come last.
+The commands ran as ``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run``, with
+``nproc`` reporting 2. CPU is user plus system time. With other jobs on the
+machine it rose by a fifth to two fifths (compare the release 2.0 runs on
+two and eight cores, and the six- and eight-core runs that follow them).
 
-On release 2.0, in a clean clone on the eight-core development machine,
-``HOME=$(mktemp -d) bash .ci/run`` with ``nproc`` reporting 8 passed in
-1,271 s with 9,680 s of CPU (9,034 s user, 647 s system). The longest
-items were the coverage build of the top-level bench (1,521 s of CPU, with
-the larger K-best level) and ``top_prior_wait`` under coverage (357 s).
+The two-core run of this version, by target (a target's CPU is that of its
+own jobs, its wall time includes their waits for a token):
 
 .. list-table::
    :header-rows: 1
@@ -1569,96 +1569,60 @@ the larger K-best level) and ``top_prior_wait`` under coverage (357 s).
      - CPU
      - Done after
    * - ``make lint``
-     - 275 s
-     - 217 s
-     - 317 s
+     - 1,608 s
+     - 329 s
+     - 1,671 s
    * - ``make elab``
-     - 271 s
-     - 4 s
-     - 313 s
+     - 1,721 s
+     - 7 s
+     - 1,784 s
    * - ``make test``
-     - 1,094 s
-     - 1,142 s
-     - 1,136 s
+     - 5,635 s
+     - 1,467 s
+     - 5,698 s
    * - ``make coverage``
-     - 1,271 s
-     - 5,539 s
-     - 1,271 s
+     - 5,940 s
+     - 6,436 s
+     - 5,940 s
    * - ``make formal``
-     - 691 s
-     - 1,403 s
-     - 692 s
+     - 3,936 s
+     - 2,163 s
+     - 3,938 s
    * - ``make mutants-prove``
-     - 644 s
-     - 784 s
-     - 686 s
+     - 3,332 s
+     - 444 s
+     - 3,395 s
    * - ``make mutants``
-     - 256 s
-     - 589 s
-     - 942 s
+     - 1,679 s
+     - 680 s
+     - 5,074 s
 
-The two-core run was repeated on release 2.0 in a clean clone, with
-``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run`` and other jobs on the
-remaining cores only. It took 9,239 s, well past 120 minutes, with 11,620 s
-of CPU, and it failed, because the M24 proof of ``make mutants-prove`` ran
-out of its 600 s while its partitions waited for the two cores. ``make
-mutants`` failed with it, as M24 then counted as a survivor. The smaller M24
-proof and the longer limit of the mutation check section came after this
-run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Wall
-     - CPU
-     - Done after
-   * - ``make lint``
-     - 1,493 s
-     - 284 s
-     - 1,556 s
-   * - ``make elab``
-     - 2,138 s
-     - 6 s
-     - 2,201 s
-   * - ``make test``
-     - 7,423 s
-     - 1,595 s
-     - 7,486 s
-   * - ``make coverage``
-     - 9,239 s
-     - 6,922 s
-     - 9,239 s
-   * - ``make formal``
-     - 4,530 s
-     - 1,699 s
-     - 4,532 s
-   * - ``make mutants-prove``
-     - 3,345 s, failed
-     - 463 s
-     - 3,408 s
-   * - ``make mutants``
-     - 2,021 s, failed
-     - 651 s
-     - 5,429 s
-
-This version, with the QR's and the rotation's shorter stages and the
-smaller proofs of the mutation check, passed in a clean clone with
-``HOME=$(mktemp -d) taskset -c 2-7 bash .ci/run`` (six cores) in 2,032 s
-with 12,047 s of CPU: lint 300 s, elab 6 s, test 1,559 s, coverage
-6,983 s, formal 2,067 s, mutants-prove 411 s and mutants 721 s. It has not
-run on two cores. At 12,047 s of CPU it would need at least 100 minutes
-there.
+Every core was busy through the run: over a 24-minute window in its middle,
+``/proc/stat`` showed cores 0 and 1 idle for under 0.2% of the time and
+about 1% taken by the host. The run is therefore bound by its CPU time, and
+the two-core figure falls only with less CPU. Under the one job server the
+compiler jobs of a Verilator build wait for tokens in a blocking read and
+take each token given back ahead of the scripts, which look for one five
+times a second, so ``make test`` started its first simulation about 47
+minutes into the run. That changes the order of the jobs, not their total.
+The vector proof of ``make formal`` took 723 s of one core. The largest
+items left are the product bench's build (about 2,000 s of CPU, of which
+about 110 MB of its own C++ is mostly the tests' coroutines at -O0), its
+top-level tests under coverage (about 1,900 s), and the simulator's own
+compile of each of its 72 runs (about 15 s each).
 
 What is run and what is not
 ---------------------------
 
-In the last clean-clone run of ``.ci/run``, on this version and on six
-cores, every target of the test command passed in 2,032 s. ``make test`` ran
-all 72 tests in the simulator and ``make coverage`` ran them again in
-Verilator, and every test passed in both and every bin of the cover points
-was hit. All 17 proof tasks passed, and of the 30 planted faults 26 were
-killed, 3 proved equivalent and 1 waived.
+In the last clean-clone run of ``.ci/run``, on this version and on two
+cores, every target of the test command passed in 5,940 s. ``make test``
+ran all 72 tests in the simulator and ``make coverage`` ran them again in
+Verilator, every test passed in both, lines and branches were covered in
+full and every bin of the cover points was hit. All 17 proof tasks passed,
+and of the 30 planted faults 26 were killed, 3 proved equivalent and 1
+waived. Outside CI, the 36 tasks of ``make formal-cordic`` and the task of
+``make formal-vector`` passed on this version. The eight-core figure of CI
+was not measured on this version.
 
 ``make test-verilator``, which runs the same builds without coverage, has
 not run the whole suite on this version. Its one whole run, of the 49 tests
