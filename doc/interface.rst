@@ -2,12 +2,12 @@ Butterbur-MIMO interface specification
 ======================================
 
 Butterbur-MIMO detects the received vectors of Wi-Fi 7 uplink packets with up
-to four spatial streams and four receive antennas. For each packet it takes
+to four spatial streams and four or eight receive antennas. For each packet it takes
 the channel estimates, computes a sorted QR decomposition per subcarrier and
 stores it, then runs a K-best tree search (K = 16) on every received vector of
 the packet and emits 8-bit max-log LLRs. Everything runs on one clock. Every
-vector leaves exactly L = 134 cycles after it entered, whatever the channel,
-the noise, the modulation, the stream count or the norm.
+vector leaves exactly L = 136 cycles after it entered, whatever the channel,
+the noise, the modulation, the stream count, the antenna count or the norm.
 
 This document is what the ports and registers show. It is complete enough to
 write the reference model and the testbench from it.
@@ -90,10 +90,10 @@ Ports
    * - ``s_axis_chan_*``
      - in
      - 128
-     - channel estimates, TUSER 22 bits, TLAST
+     - channel estimates, TUSER 23 bits, TLAST
    * - ``s_axis_rx_*``
      - in
-     - 128
+     - 256
      - received vectors, TUSER 33 bits, TLAST
    * - ``s_axis_prior_*``
      - in
@@ -129,10 +129,14 @@ is raised at the edge at which it is joined.
 Complex samples
 ~~~~~~~~~~~~~~~
 
-A 128-bit beat holds four complex entries. Entry i (receive antenna i) sits in
-bits ``32i+31:32i``, with the real part in the low 16 bits and the imaginary
-part in the high 16 bits. Each part is a signed 16-bit integer. The channel
-estimates and the received vectors must use the same amplitude scale.
+A ``s_axis_rx`` beat holds eight complex entries, entry i (receive antenna
+i) in bits ``32i+31:32i``, with the real part in the low 16 bits and the
+imaginary part in the high 16 bits. Each part is a signed 16-bit integer. In
+a packet with four receive antennas, entries 4 to 7 are ignored, whatever
+they hold. A ``s_axis_chan`` beat holds four complex entries in the same
+layout, those of receive antennas 4g to 4g + 3 for antenna group g (see
+Channel input). The channel estimates and the received vectors must use the
+same amplitude scale.
 
 TUSER fields
 ~~~~~~~~~~~~
@@ -152,6 +156,9 @@ TUSER fields
    * -
      - 21:14
      - packet id
+   * -
+     - 22
+     - antenna group g: 0 for antennas 0 to 3, 1 for antennas 4 to 7
    * - ``s_axis_rx_tuser``
      - 11:0
      - subcarrier index
@@ -227,6 +234,9 @@ staging registers and pushes into a four-entry queue.
    * - N_s
      - 3
      - streams, 1 to 4
+   * - N_rx
+     - 4
+     - receive antennas, 4 or 8
    * - modulation of stream j
      - 3 each
      - 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM, 4 1024-QAM, 5 4096-QAM
@@ -241,9 +251,9 @@ staging registers and pushes into a four-entry queue.
      - 64
      - time base value by which the packet's channel must be ready
 
-A push with N_sc of 0 or over 4096, N_sym of 0, N_s of 0 or over 4, or a
-modulation code over 5 for any of the N_s streams is ignored and raises
-DESC_INVALID. A push while the queue holds four descriptors is ignored and
+A push with N_sc of 0 or over 4096, N_sym of 0, N_s of 0 or over 4, N_rx
+other than 4 or 8, or a modulation code over 5 for any of the N_s streams is
+ignored and raises DESC_INVALID. A push while the queue holds four descriptors is ignored and
 raises QUEUE_OVERFLOW. A push that is invalid and finds the queue full raises
 both events. A descriptor leaves the queue when both its channel
 side and its data side are done with it (see below).
@@ -254,13 +264,18 @@ the queue in push order, each with its own position.
 Channel input
 ~~~~~~~~~~~~~
 
-A beat of ``s_axis_chan`` is one column of H for one subcarrier: the four
-receive-antenna entries of stream j. A packet sends N_s beats per subcarrier,
-columns 0 to N_s - 1, subcarriers in ascending order from 0, so N_s x N_sc
-beats in all, with TLAST on the last.
+A column of H for one subcarrier, the N_rx receive-antenna entries of stream
+j, is sent as N_rx / 4 beats of ``s_axis_chan``: with N_rx = 4 one beat of
+antenna group 0, with N_rx = 8 a beat of group 0 (antennas 0 to 3) followed
+by a beat of group 1 (antennas 4 to 7). A packet sends the columns 0 to
+N_s - 1 of each subcarrier, subcarriers in ascending order from 0, so
+N_s x N_sc x N_rx / 4 beats in all, with TLAST on the last. Beat n of a
+packet (from 0) therefore has antenna group n mod 2 with N_rx = 8, and group
+0 with N_rx = 4.
 
-A beat with subcarrier 0 and column 0 starts a packet when no channel packet is
-open. Its packet id is compared with the descriptors the channel side has not
+A beat with subcarrier 0, column 0 and antenna group 0 starts a packet when no
+channel packet is open. A beat of group 1 never starts one, so after a reset
+the second half of a column is not taken as a start. Its packet id is compared with the descriptors the channel side has not
 yet reached, in queue order:
 
 * The first descriptor with that id is taken. Descriptors ahead of it are
@@ -278,20 +293,37 @@ yet reached, in queue order:
 While no channel packet is open, every beat that does not start one is dropped
 and counted (FRAMING_DROP). Within an open packet, beats are placed by count,
 and the subcarrier and column fields of beats after the first are not checked.
+The antenna group of every beat is checked against its count.
 
-The sorted QR accepts one matrix every second cycle, so with N_s = 1 the
-channel input is held off to one beat every second cycle. The input slice and
-a one-beat buffer in front of the QR let the first three beats of a burst pass
-the port in consecutive cycles. The last QR row of a packet is written within 2 N_sc + 200 cycles of its last channel beat, and
-then the bank is READY.
+The sorted QR accepts one matrix every second cycle, at every antenna count,
+so with N_rx = 4 and N_s = 1 the channel input is held off to one beat every
+second cycle. An 8-antenna packet sends at least two beats a matrix and is
+never held off by the QR. The input slice and a one-beat buffer in front of
+the QR let the first three beats of a burst pass the port in consecutive
+cycles. The QR writes a subcarrier's row a constant 190 cycles or fewer after
+it accepts the subcarrier's matrix (the exact figure is QR latency in the
+design description). The last QR row of a packet is written within
+2 N_sc + 200 cycles of its last channel beat, and then the bank is READY.
 
-Length errors raise CHANNEL_LENGTH:
+Length errors raise CHANNEL_LENGTH. With N = N_s x N_sc x N_rx / 4:
 
-* TLAST before beat N_s x N_sc: the partial subcarrier is discarded, the
-  complete subcarriers are kept, and vectors of the missing subcarriers are not
-  ready. The bank becomes READY when the kept rows are written.
-* No TLAST on beat N_s x N_sc: the bank becomes READY as usual, and the
-  following beats are dropped up to and including TLAST.
+* TLAST before beat N: the partial subcarrier is discarded, the complete
+  subcarriers are kept, and vectors of the missing subcarriers are not ready.
+  The bank becomes READY when the kept rows are written.
+* No TLAST on beat N: the bank becomes READY as usual, and the following
+  beats are dropped up to and including TLAST.
+* A beat whose antenna group differs from the one its count gives (for
+  example a source that sends 4-antenna beats to an 8-antenna descriptor):
+  the early-TLAST outcome at that beat. The beat and the partial subcarrier
+  it belongs to are discarded, the complete subcarriers are kept, vectors of
+  the missing subcarriers are not ready, and the beats after it are dropped
+  up to and including TLAST (the beat itself, if it carries TLAST). The bank
+  becomes READY when the kept rows are written.
+
+For example, an 8x2 packet whose source sends only group-0 beats keeps no
+subcarrier: beat 1 (column 0 of subcarrier 0, expected group 1) carries group
+0, so CHANNEL_LENGTH is raised there, beat 0 is discarded with it, and every
+vector of the packet is not ready.
 
 Data input
 ~~~~~~~~~~
@@ -404,18 +436,18 @@ slices), which is the cycle of its port transfer unless it waited at the join.
 TLAST copies the input TLAST of the vector.
 
 The timestamp is formed when the vector is written into the output buffer,
-132 cycles after its input cycle, as the time base value in that cycle minus
-132. Without a time base load in between this is the time base of the input
+134 cycles after its input cycle, as the time base value in that cycle minus
+134. Without a time base load in between this is the time base of the input
 cycle. A vector in flight while the time base is loaded carries a timestamp in
 the loaded count: with a load to value V taking effect in cycle c, a vector
-whose input cycle is t < c and whose buffer write cycle t + 132 is at or after
-c is stamped V + (t + 132 - c) - 132.
+whose input cycle is t < c and whose buffer write cycle t + 134 is at or after
+c is stamped V + (t + 134 - c) - 134.
 
 Latency
 ~~~~~~~
 
 A vector whose input cycle is edge t appears on ``m_axis_llr`` with TVALID
-high in the cycle that ends at edge t + L, with L = 134, when the output buffer
+high in the cycle that ends at edge t + L, with L = 136, when the output buffer
 is empty and TREADY is high. For a vector that did not wait at the join, t is
 the edge of its port transfer. This holds for every vector, including
 not-ready and index-error vectors. Vectors leave in input order.
@@ -506,7 +538,8 @@ Column order
 ~~~~~~~~~~~~
 
 For each present column j < N_s, ``norm_j`` is the exact sum of the squares of
-the eight real parts of column j of a. The present columns are sorted by
+the 16 real parts of column j of a (the entries of absent antennas i >= N_rx
+are zero). The present columns are sorted by
 ascending norm, lower j first on a tie. ``perm[k]`` is the user column at
 sorted position k. For k >= N_s, ``perm[k] = k``. Sorted position N_s - 1
 (largest norm) is detected first, at the top of the tree.
@@ -514,12 +547,19 @@ sorted position k. For k >= N_s, ``perm[k] = k``. Sorted position N_s - 1
 CORDIC QR
 ~~~~~~~~~
 
-The working matrix W has 4 rows and 8 complex columns of 28-bit signed
-integers. It carries four guard bits below the output words::
+The working matrix W has 8 rows, one per receive antenna of the product,
+and 12 complex columns of 28-bit signed integers. It carries four guard bits
+below the output words::
 
     W[i][k]   = a[i][perm[k]] * 2^4      k < N_s   (14 fraction bits)
     W[i][k]   = 0                        N_s <= k < 4
-    W[i][4+l] = 2^20 if i = l, else 0    (20 fraction bits)
+    W[i][4+l] = 2^20 if i = l, else 0    l = 0..7 (20 fraction bits)
+
+Rows i >= N_rx are absent. Every phase step and every Givens pair below that
+involves an absent row leaves the rows it involves unchanged, because a
+CORDIC vectoring of (x, 0) is not an exact identity. The Q^H entries of
+absent antennas are therefore exactly zero, and the row of a packet with
+N_rx = 4 comes from its four present rows alone.
 
 A CORDIC vectoring on (x, y) with 16 iterations, and the rotation of a pair
 (u, v) by the same steps, are::
@@ -549,26 +589,58 @@ are arithmetic. No value leaves the 28-bit range for any 20-bit input.
 
 For each column k = 0, 1, 2, 3 in turn:
 
-1. Phase. For every row i = k..3, ``vector(Re W[i][k], Im W[i][k])`` gives x
-   and the steps. W[i][k] becomes (x, 0), and every W[i][j], j = k+1..7, is
-   rotated as the pair (Re, Im) with the row's steps.
-2. Givens steps, each on pairs (p, q) that run together:
-   column 0: (0, 1) and (2, 3), then (0, 2); column 1: (1, 2), then (1, 3);
-   column 2: (2, 3); column 3: none. For a pair, ``vector(Re W[p][k],
-   Re W[q][k])`` gives x and the steps. W[p][k] becomes (x, 0), W[q][k]
-   becomes 0, and for every j = k+1..7 the pairs (Re W[p][j], Re W[q][j])
-   and (Im W[p][j], Im W[q][j]) are rotated with those steps.
+1. Phase. For every present row i = k..7, ``vector(Re W[i][k], Im W[i][k])``
+   gives x and the steps. W[i][k] becomes (x, 0), and every W[i][j],
+   j = k+1..11, is rotated as the pair (Re, Im) with the row's steps.
+2. Givens rounds. The rows k..7 form a list in ascending order. While it
+   holds more than one row, a round pairs its first and second rows, its
+   third and fourth, and so on. The first row of each pair stays in the
+   list, the second leaves it, and an unpaired last row stays. The pairs of
+   one round run together, and the rounds follow each other:
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Column
+        - Round 1
+        - Round 2
+        - Round 3
+      * - 0
+        - (0, 1) (2, 3) (4, 5) (6, 7)
+        - (0, 2) (4, 6)
+        - (0, 4)
+      * - 1
+        - (1, 2) (3, 4) (5, 6)
+        - (1, 3) (5, 7)
+        - (1, 5)
+      * - 2
+        - (2, 3) (4, 5) (6, 7)
+        - (2, 4)
+        - (2, 6)
+      * - 3
+        - (3, 4) (5, 6)
+        - (3, 5)
+        - (3, 7)
+
+   For a pair (p, q) of present rows, ``vector(Re W[p][k], Re W[q][k])``
+   gives x and the steps. W[p][k] becomes (x, 0), W[q][k] becomes 0, and for
+   every j = k+1..11 the pairs (Re W[p][j], Re W[q][j]) and
+   (Im W[p][j], Im W[q][j]) are rotated with those steps. A pair with an
+   absent row leaves both rows unchanged. With N_rx = 4 the pairs that
+   remain are (0, 1) (2, 3), then (0, 2) for column 0, (1, 2), then (1, 3)
+   for column 1, and (2, 3) for column 2.
 
 A zero column gives zero x for every vectoring and a fixed rotation, so Q^H
 stays unitary and no angle is undefined.
 
 The row written for the subcarrier, for k, j < N_s (all other entries zero):
 
-* ``r_diag[k] = sat20(round(Re W[k][k], 4))``, never negative, 10 fraction
+* ``r_diag[k] = sat21(round(Re W[k][k], 4))``, never negative, 10 fraction
   bits;
 * ``r_off`` for (j, k), j < k, in the order (0,1) (0,2) (0,3) (1,2) (1,3)
-  (2,3): ``sat20(round(W[j][k], 4))`` per part;
-* ``qh[k][i] = sat16(round(W[k][4+i], 6))`` per part, 14 fraction bits;
+  (2,3): ``sat21(round(W[j][k], 4))`` per part;
+* ``qh[k][i] = sat16(round(W[k][4+i], 6))`` per part, 14 fraction bits,
+  i = 0..7;
 * ``perm``, the sorted modulation ``mods[k] = m_perm[k]``, and
   ``zero_diag[k] = (r_diag[k] = 0)``.
 
@@ -577,12 +649,12 @@ Rotation
 
 For a vector y of a ready packet, per sorted stream k < N_s::
 
-    z_k   = sum over i of qh[k][i] * y_i          exact complex products
+    z_k   = sum over i = 0..7 of qh[k][i] * y_i   exact complex products
     t_k   = sat16(round(z_k, 15))                 per part, 14 fraction bits
     yt_k  = sat22(round(t_k * g, 12 - e))         per part, 10 fraction bits
 
 with g and e the mantissa and exponent of the noise scale, as in Scaling,
-and yt_k = 0 for k >= N_s. A not-ready or index-error vector uses a row of
+y_i = 0 for the absent antennas i >= N_rx, and yt_k = 0 for k >= N_s. A not-ready or index-error vector uses a row of
 zeros.
 
 Tree
@@ -592,8 +664,9 @@ The product is built with K = 16 survivors and a Schnorr-Euchner window of
 W_se = 16 children per parent. A reduced build (K = 2, W_se = 2, 16
 subcarriers, a two-entry queue and a four-beat output buffer) follows the same
 rules with its own K and W_se. Its tree search takes 32 cycles less, so its
-latency is L = 102, and its timestamp is the time base 100 cycles after the
-input cycle minus 100 (132 in the product). In the reduced build N_sc runs
+latency is L = 104, and its timestamp is the time base 102 cycles after the
+input cycle minus 102 (134 in the product). It has eight receive antennas,
+as the product has. In the reduced build N_sc runs
 from 1 to 16 (a larger N_sc is DESC_INVALID), QUEUE_STATUS counts up to two
 and the output buffer has five slots, four for data.
 
@@ -721,7 +794,8 @@ D, takes effect two edges later and shows to a read set up in cycle D + 3.
    * - 5
      - CHANNEL_LENGTH
      - channel TLAST early or late
-     - at which the early TLAST beat, or for a late TLAST beat N_s x N_sc,
+     - at which the early TLAST beat, the beat whose antenna group differs
+       from its count, or for a late TLAST beat N_s x N_sc x N_rx / 4,
        leaves the slice
      - 0
    * - 6
@@ -801,8 +875,8 @@ write takes effect at the end of the access cycle, as before.
      - ID
      - RO
      - [31:16] block code 0x424D. [15:8] major and [7:0] minor version of
-       the release, 2 and 0 for release 2.0, so the register reads
-       0x424D_0200
+       the release, 3 and 0 for release 3.0, so the register reads
+       0x424D_0300
    * - 0x004
      - CTRL
      - RW
@@ -871,6 +945,10 @@ write takes effect at the end of the access cycle, as before.
      - DESC_DEADLINE_HI
      - RW
      - deadline bits 63:32
+   * - 0x05C
+     - DESC_NRX
+     - RW
+     - [3:0] N_rx, the receive antenna count, 4 or 8. Reset 0x0000_0004
    * - 0x060
      - DESC_PUSH
      - WO
@@ -897,7 +975,8 @@ write takes effect at the end of the access cycle, as before.
      - RO
      - counter of event code n, n = 0..10, saturating at 2^32 - 1
 
-Staging registers reset to zero. ``irq`` is registered: it is high in the
+Staging registers reset to zero, except DESC_NRX, which resets to 4, so a
+host that never writes it describes 4-antenna packets. ``irq`` is registered: it is high in the
 cycle after any enabled STATUS bit is set and low in the cycle after all
 enabled bits are clear.
 

@@ -18,7 +18,7 @@ package bb_pkg;
     k:             16,
     window:        16,
     levels:        8,
-    antennas:      4,
+    antennas:      8,
     max_bits_axis: 6,
     subcarriers:   4096,
     skid_depth:    64,
@@ -34,7 +34,7 @@ package bb_pkg;
     k:             2,
     window:        2,
     levels:        8,
-    antennas:      4,
+    antennas:      8,
     max_bits_axis: 6,
     subcarriers:   16,
     skid_depth:    4,
@@ -47,7 +47,7 @@ package bb_pkg;
   localparam int unsigned BB_G_W      = 16;  // noise scale mantissa, UQ8.8
   localparam int unsigned BB_G_EXP_W  = 3;   // noise scale exponent, g = mantissa * 2^exponent
   localparam int unsigned BB_A_W      = 20;  // scaled channel columns
-  localparam int unsigned BB_R_W      = 20;  // R entries
+  localparam int unsigned BB_R_W      = 21;  // R entries
   localparam int unsigned BB_R_FRAC   = 10;  // fraction bits of scaled columns, R, y~ and residuals
   localparam int unsigned BB_QH_W     = 16;  // Q^H entries, 14 fraction bits
   localparam int unsigned BB_RES_W    = 22;  // y~ and residuals
@@ -61,7 +61,10 @@ package bb_pkg;
   localparam int unsigned BB_TIME_W   = 64;
   localparam int unsigned BB_MOD_W    = 3;
   localparam int unsigned BB_STREAMS  = 4;
-  localparam int unsigned BB_ANTENNAS = 4;
+  localparam int unsigned BB_ANTENNAS = BB_CFG_PRODUCT.antennas;  // receive antennas of the array
+  localparam int unsigned BB_BEAT_ENTRIES = 4;  // complex entries of a channel beat
+  localparam int unsigned BB_CHAN_GROUPS = BB_ANTENNAS / BB_BEAT_ENTRIES;  // channel beats a column
+  localparam int unsigned BB_NRX_W    = 4;   // antenna count field, 4 or 8
   localparam int unsigned BB_ROWS     = 8;   // real tree rows, 2 per stream
   localparam int unsigned BB_OFFDIAG  = 6;
   localparam int unsigned BB_K_MAX    = 16;  // largest K of any build
@@ -94,7 +97,7 @@ package bb_pkg;
   localparam int unsigned BB_SLICE_LAT  = 1;  // port transfer to join
   localparam int unsigned BB_INGEST_LAT = 2;  // join to channel-memory read
   localparam int unsigned BB_MEM_LAT    = 2;
-  localparam int unsigned BB_ROT_LAT    = 6;
+  localparam int unsigned BB_ROT_LAT    = 8;
   localparam int unsigned BB_LLR_LAT    = 8;
   localparam int unsigned BB_OUT_LAT    = 3;
 
@@ -126,7 +129,12 @@ package bb_pkg;
   localparam int unsigned BB_LATENCY    = bb_latency(BB_CFG_PRODUCT);
   localparam int unsigned BB_TS_DELAY   = bb_ts_delay(BB_CFG_PRODUCT);
 
-  localparam int unsigned BB_QR_MAX_LAT = 150;
+  // sorted QR, from its acceptance of a matrix to the row write
+  localparam int unsigned BB_QR_MAX_LAT = 190;
+
+  // descriptor antenna counts
+  localparam logic [BB_NRX_W-1:0] BB_NRX_4 = 4'd4;
+  localparam logic [BB_NRX_W-1:0] BB_NRX_8 = 4'd8;
 
   // a-priori wait limit, register PRIOR_WAIT
   localparam int unsigned BB_PRIOR_WAIT_W = 16;
@@ -174,6 +182,7 @@ package bb_pkg;
     logic [BB_G_EXP_W-1:0]               g_exp;
     logic [BB_G_W-1:0]                   g;
     logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods;      // user stream order
+    logic [BB_NRX_W-1:0]                 n_rx;      // 4 or 8
     logic [2:0]                          n_streams; // 1..4
     logic [BB_NSYM_W-1:0]                n_sym;
     logic [BB_NSC_W-1:0]                 n_sc;
@@ -182,6 +191,7 @@ package bb_pkg;
 
   // port TUSER layouts
   typedef struct packed {
+    logic                group;   // 0 antennas 0 to 3, 1 antennas 4 to 7
     logic [BB_PKT_W-1:0] pkt_id;
     logic [1:0]          column;
     logic [BB_SC_W-1:0]  subcarrier;
@@ -238,7 +248,8 @@ package bb_pkg;
 
   // ingest to sorted QR, one subcarrier, h[column][antenna]
   typedef struct packed {
-    logic [BB_STREAMS-1:0][BB_ANTENNAS-1:0] [2*BB_SAMPLE_W-1:0] h;
+    logic [BB_STREAMS-1:0][BB_ANTENNAS-1:0] [2*BB_SAMPLE_W-1:0] h;  // absent antennas zero
+    logic [BB_NRX_W-1:0]                 n_rx;
     logic [2:0]                          n_streams;
     logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods;
     logic [BB_G_W-1:0]                   g;
@@ -268,7 +279,7 @@ package bb_pkg;
 
   // ingest to channel memory read and rotation
   typedef struct packed {
-    logic [BB_ANTENNAS-1:0][2*BB_SAMPLE_W-1:0] y;
+    logic [BB_ANTENNAS-1:0][2*BB_SAMPLE_W-1:0] y;  // absent antennas zero
     logic [BB_LLR_BITS-1:0] prior;      // user slot order
     bb_meta_t               meta;
     bb_settings_t           settings;
