@@ -30,6 +30,7 @@ module bb_tb
   localparam logic [11:0] REG_DESC_G = 12'h050;
   localparam logic [11:0] REG_DESC_DL_LO = 12'h054;
   localparam logic [11:0] REG_DESC_DL_HI = 12'h058;
+  localparam logic [11:0] REG_DESC_NRX = 12'h05C;
   localparam logic [11:0] REG_DESC_PUSH = 12'h060;
   localparam logic [11:0] REG_QUEUE_STATUS = 12'h064;
   localparam logic [11:0] REG_STATUS = 12'h080;
@@ -37,7 +38,7 @@ module bb_tb
   localparam logic [11:0] REG_LAST_EVENT = 12'h090;
   localparam logic [11:0] REG_COUNT0 = 12'h0A0;
 
-  localparam logic [31:0] ID_VALUE = 32'h424D_0200;
+  localparam logic [31:0] ID_VALUE = 32'h424D_0300;
   localparam logic [31:0] SETTINGS_RESET = 32'h0002_7F20;
   localparam logic [31:0] PRIOR_WAIT_RESET = 32'h0000_0100;
 
@@ -64,11 +65,11 @@ module bb_tb
   logic         chan_tvalid;
   logic         chan_tready;
   logic [127:0] chan_tdata;
-  logic [ 21:0] chan_tuser;
+  logic [ 22:0] chan_tuser;
   logic         chan_tlast;
   logic         rx_tvalid;
   logic         rx_tready;
-  logic [127:0] rx_tdata;
+  logic [255:0] rx_tdata;
   logic [ 32:0] rx_tuser;
   logic         rx_tlast;
   logic         prior_tvalid;
@@ -156,7 +157,7 @@ module bb_tb
   // sources
   bb_tb_source #(
       .DATA_W(128),
-      .USER_W(22)
+      .USER_W(23)
   ) u_chan_src (
       .clk       (clk),
       .next_cycle(next_cycle),
@@ -168,7 +169,7 @@ module bb_tb
   );
 
   bb_tb_source #(
-      .DATA_W(128),
+      .DATA_W(256),
       .USER_W(33)
   ) u_rx_src (
       .clk       (clk),
@@ -275,7 +276,7 @@ module bb_tb
   function automatic bit mapped(input logic [11:0] addr);
     logic [11:0] word;
     word = {addr[11:2], 2'b00};
-    if (word <= REG_TIME_CMD || (word >= REG_DESC_ID && word <= REG_DESC_DL_HI)) return 1'b1;
+    if (word <= REG_TIME_CMD || (word >= REG_DESC_ID && word <= REG_DESC_NRX)) return 1'b1;
     if (word == REG_DESC_PUSH || word == REG_QUEUE_STATUS || word == REG_STATUS) return 1'b1;
     if (word == REG_IRQ_ENABLE || word == REG_LAST_EVENT) return 1'b1;
     return word >= REG_COUNT0 && word < REG_COUNT0 + 12'(4 * BB_EVENTS);
@@ -315,6 +316,7 @@ module bb_tb
       end
       REG_DESC_DL_LO: staged.deadline[31:0] = data;
       REG_DESC_DL_HI: staged.deadline[63:32] = data;
+      REG_DESC_NRX: staged.n_rx = data[BB_NRX_W-1:0];
       REG_DESC_PUSH: begin
         if (data[0]) begin
           result = bb_model_push(staged);
@@ -340,6 +342,7 @@ module bb_tb
 
   function automatic void host_reset();
     staged        = '0;
+    staged.n_rx   = BB_NRX_4;
     irq_enable    = '0;
     time_staged   = '0;
     events_cleared = 1'b0;
@@ -562,6 +565,8 @@ module bb_tb
     apb_write(REG_DESC_G, g_word(d));
     apb_write(REG_DESC_DL_LO, d.deadline[31:0]);
     apb_write(REG_DESC_DL_HI, d.deadline[63:32]);
+    // DESC_NRX holds its value across pushes, so it is written only to change it
+    if (staged.n_rx != d.n_rx) apb_write(REG_DESC_NRX, 32'(d.n_rx));
     n = push_results.size();
     apb_write(REG_DESC_PUSH, 32'h1);
     if (push_results.size() <= n) begin
@@ -599,9 +604,9 @@ module bb_tb
 
   function automatic bb_packet new_packet(
       input int unsigned n_sc, input int unsigned n_sym, input int unsigned n_s,
-      input int unsigned mods[BB_STREAMS], input real snr_db = -1.0);
+      input int unsigned mods[BB_STREAMS], input real snr_db = -1.0, input int unsigned n_rx = 4);
     bb_packet p;
-    p       = new(next_id, n_sc, n_sym, n_s, mods, rng.next(), snr_db);
+    p       = new(next_id, n_sc, n_sym, n_s, mods, rng.next(), snr_db, n_rx);
     next_id = (next_id + 1) % 256;
     return p;
   endfunction

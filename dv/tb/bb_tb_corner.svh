@@ -17,7 +17,7 @@ bb_beat         corner_priors  [$];
 
 // channel and vectors by packet id, for the best-path check
 logic [BB_STREAMS*BB_ANTENNAS*32-1:0] corner_h       [int];
-logic [127:0]                         corner_y       [longint];
+logic [BB_ANTENNAS*32-1:0]            corner_y       [longint];
 logic [BB_LLR_BITS-1:0]               corner_prior   [longint];
 logic [31:0]                          corner_setting [int];
 bb_desc_t                             corner_desc    [int];
@@ -59,10 +59,14 @@ function automatic logic [31:0] corner_entry(input int re, input int im);
   return {16'(im), 16'(re)};
 endfunction
 
-// Case file: "packet name n_sc n_sym n_s mod0..mod3 g g_exp settings", the h
-// lines by subcarrier and column, the y lines by symbol and subcarrier, then
-// "end". Files from before the exponent leave g_exp out, which reads as 0. An
-// "a" line after a y line flags that vector and gives its a-priori beat.
+// Case file: "packet name n_sc n_sym n_s mod0..mod3 g g_exp settings n_rx",
+// the h lines by subcarrier and column, the y lines by symbol and subcarrier,
+// then "end". Files from before the exponent leave g_exp out, which reads as
+// 0, and files from before the antenna count leave n_rx out, which reads as 4.
+// An h line holds re im of the N_rx antennas and is sent as N_rx / 4 beats. A
+// y line holds re im of four or eight antennas. Entries of absent antennas go
+// to the port as written, and the block must ignore them. An "a" line after a
+// y line flags that vector and gives its a-priori beat.
 task automatic corner_load(input string path);
   int fd;
   string line;
@@ -74,6 +78,7 @@ task automatic corner_load(input string path);
   int mods[BB_STREAMS];
   int g;
   int g_exp;
+  int n_rx;
   int h_lines;
   int y_lines;
   bit open;
@@ -90,17 +95,25 @@ task automatic corner_load(input string path);
     int sc;
     int col;
     int sym;
-    int parts[8];
+    int parts[16];
+    string tokens[$];
     line_number++;
     if (line.len() < 2 || line[0] == "#") continue;
     void'($sscanf(line, "%s", kind));
 
     if (kind == "packet") begin
-      string tokens[$];
       if (open) fail($sformatf("%s:%0d: packet inside packet %s", path, line_number, p.name));
       corner_split(line, tokens);
       g_exp = 0;
-      if (tokens.size() == 12) begin
+      n_rx  = 4;
+      if (tokens.size() == 13) begin
+        if ($sscanf(line, "packet %s %d %d %d %d %d %d %d %d %d %h %d", p.name, n_sc, n_sym, n_s,
+                    mods[0], mods[1], mods[2], mods[3], g, g_exp, p.settings, n_rx) != 12 ||
+            (n_rx != 4 && n_rx != 8)) begin
+          fail($sformatf("%s:%0d: bad packet line", path, line_number));
+          break;
+        end
+      end else if (tokens.size() == 12) begin
         if ($sscanf(line, "packet %s %d %d %d %d %d %d %d %d %d %h", p.name, n_sc, n_sym, n_s,
                     mods[0], mods[1], mods[2], mods[3], g, g_exp, p.settings) != 11) begin
           fail($sformatf("%s:%0d: bad packet line", path, line_number));
@@ -117,6 +130,7 @@ task automatic corner_load(input string path);
       p.desc.n_sc      = n_sc[BB_NSC_W-1:0];
       p.desc.n_sym     = n_sym[BB_NSYM_W-1:0];
       p.desc.n_streams = n_s[2:0];
+      p.desc.n_rx      = n_rx[BB_NRX_W-1:0];
       for (int j = 0; j < BB_STREAMS; j++) p.desc.mods[j] = mods[j][BB_MOD_W-1:0];
       p.desc.g        = g[BB_G_W-1:0];
       p.desc.g_exp    = g_exp[BB_G_EXP_W-1:0];
@@ -133,45 +147,50 @@ task automatic corner_load(input string path);
       open            = 1'b1;
 
     end else if (kind == "h") begin
-      bb_beat b;
-      bb_chan_user_t u;
       int key;
-      if (!open || $sscanf(line, "h %d %d %d %d %d %d %d %d %d %d", sc, col, parts[0], parts[1],
-                           parts[2], parts[3], parts[4], parts[5], parts[6], parts[7]) != 10 ||
+      corner_split(line, tokens);
+      if (!open || !corner_numbers(tokens, 2 * n_rx, sc, col, parts) ||
           sc != h_lines / n_s || col != h_lines % n_s) begin
         fail($sformatf("%s:%0d: bad or misplaced h line", path, line_number));
         break;
       end
-      b      = new;
-      b.data = '0;
-      key    = corner_channel_key(p.desc.pkt_id, sc);
+      key = corner_channel_key(p.desc.pkt_id, sc);
       if (!corner_h.exists(key)) corner_h[key] = '0;
-      for (int i = 0; i < BB_ANTENNAS; i++) begin
-        b.data[32*i+:32] = corner_entry(parts[2*i], parts[2*i+1]);
-        corner_h[key][32*(4*col+i)+:32] = corner_entry(parts[2*i], parts[2*i+1]);
+      for (int i = 0; i < n_rx; i++)
+        corner_h[key][32*(BB_ANTENNAS*col+i)+:32] = corner_entry(parts[2*i], parts[2*i+1]);
+      for (int group = 0; group < n_rx / 4; group++) begin
+        bb_beat b;
+        bb_chan_user_t u;
+        b      = new;
+        b.data = '0;
+        for (int entry = 0; entry < BB_BEAT_ENTRIES; entry++)
+          b.data[32*entry+:32] = corner_entry(parts[2*(4*group+entry)], parts[2*(4*group+entry)+1]);
+        u.group      = group[0];
+        u.pkt_id     = p.desc.pkt_id;
+        u.column     = col[1:0];
+        u.subcarrier = sc[BB_SC_W-1:0];
+        b.user       = 33'(u);
+        b.last       = (h_lines == n_sc * n_s - 1) && (group == n_rx / 4 - 1);
+        corner_chan.push_back(b);
       end
-      u.pkt_id     = p.desc.pkt_id;
-      u.column     = col[1:0];
-      u.subcarrier = sc[BB_SC_W-1:0];
-      b.user       = 33'(u);
-      b.last       = (h_lines == n_sc * n_s - 1);
-      corner_chan.push_back(b);
       h_lines++;
 
     end else if (kind == "y") begin
       bb_beat b;
       bb_rx_user_t u;
-      if (!open || $sscanf(line, "y %d %d %d %d %d %d %d %d %d %d", sym, sc, parts[0], parts[1],
-                           parts[2], parts[3], parts[4], parts[5], parts[6], parts[7]) != 10 ||
+      int entries;
+      corner_split(line, tokens);
+      entries = (tokens.size() == 3 + 2 * BB_ANTENNAS) ? BB_ANTENNAS : 4;
+      if (!open || entries < n_rx || !corner_numbers(tokens, 2 * entries, sym, sc, parts) ||
           h_lines != n_sc * n_s || sym != y_lines / n_sc || sc != y_lines % n_sc) begin
         fail($sformatf("%s:%0d: bad or misplaced y line", path, line_number));
         break;
       end
       b      = new;
       b.data = '0;
-      for (int i = 0; i < BB_ANTENNAS; i++)
+      for (int i = 0; i < entries; i++)
         b.data[32*i+:32] = corner_entry(parts[2*i], parts[2*i+1]);
-      corner_y[corner_vector_key(p.desc.pkt_id, sym, sc)] = b.data[127:0];
+      corner_y[corner_vector_key(p.desc.pkt_id, sym, sc)] = b.data[BB_ANTENNAS*32-1:0];
       u.apriori    = 1'b0;
       u.pkt_id     = p.desc.pkt_id;
       u.symbol     = sym[BB_SYM_W-1:0];
@@ -185,7 +204,6 @@ task automatic corner_load(input string path);
       bb_beat b;
       bb_prior_user_t u;
       bb_rx_user_t flagged;
-      string tokens[$];
       int value;
       corner_split(line, tokens);
       if (!open || y_lines == 0 || tokens.size() != 3 + BB_SLOTS ||
@@ -231,6 +249,18 @@ task automatic corner_load(input string path);
            corner_packets.size(), corner_chan.size(), corner_vectors.size(), corner_priors.size());
 endtask
 
+// The two indices and count sample parts of an h or y line, each within 16 bits
+function automatic bit corner_numbers(input string tokens[$], input int count, output int first,
+                                      output int second, output int parts[16]);
+  if (tokens.size() != 3 + count) return 1'b0;
+  if ($sscanf(tokens[1], "%d", first) != 1 || $sscanf(tokens[2], "%d", second) != 1) return 1'b0;
+  for (int n = 0; n < 16; n++) parts[n] = 0;
+  for (int n = 0; n < count; n++)
+    if ($sscanf(tokens[3+n], "%d", parts[n]) != 1 || parts[n] < -32768 || parts[n] > 32767)
+      return 1'b0;
+  return 1'b1;
+endfunction
+
 // The separators are byte codes, because the simulator reads the literal
 // "\r" as the letter r and would split a name at it.
 function automatic void corner_split(input string line, output string tokens[$]);
@@ -255,7 +285,8 @@ task automatic corner_load_named(input string name);
 endtask
 
 function automatic int corner_chan_count(input int index);
-  return int'(corner_packets[index].desc.n_sc) * int'(corner_packets[index].desc.n_streams);
+  return int'(corner_packets[index].desc.n_sc) * int'(corner_packets[index].desc.n_streams) *
+      int'(corner_packets[index].desc.n_rx) / 4;
 endfunction
 
 function automatic int corner_vector_count(input int index);
@@ -351,6 +382,7 @@ task automatic corner_check_beat(input logic [BB_LLR_BITS-1:0] data, input bb_ll
   request           = '0;
   request.h         = corner_h[channel_key];
   request.n_streams = desc.n_streams;
+  request.n_rx      = desc.n_rx;
   request.mods      = desc.mods;
   request.g         = desc.g;
   request.g_exp     = desc.g_exp;
@@ -358,6 +390,7 @@ task automatic corner_check_beat(input logic [BB_LLR_BITS-1:0] data, input bb_ll
   row                          = bb_chan_row_t'(row_bits);
   vector                       = '0;
   vector.y                     = corner_y[vector_key];
+  for (int i = int'(desc.n_rx); i < BB_ANTENNAS; i++) vector.y[i] = '0;
   vector.prior                 = corner_prior.exists(vector_key) ? corner_prior[vector_key] : '0;
   vector.meta.flags.apriori_used = corner_prior.exists(vector_key);
   vector.meta.subcarrier       = user.subcarrier;

@@ -63,6 +63,7 @@ string prior_names[4] = '{"used", "older_dropped", "newer_alone", "timeout"};
 
 // sampled values
 int cov_streams;
+int cov_antennas;
 int cov_mod;
 int cov_norm;
 int cov_mode;
@@ -73,12 +74,13 @@ int cov_stall;
 int cov_prior;
 
 covergroup bb_cg_shape;
+  antennas: coverpoint cov_antennas {bins rx4 = {4}; bins rx8 = {8};}
   streams: coverpoint cov_streams {bins s1 = {1}; bins s2 = {2}; bins s3 = {3}; bins s4 = {4};}
   modulation: coverpoint cov_mod {
     bins qpsk = {0}; bins qam16 = {1}; bins qam64 = {2}; bins qam256 = {3}; bins qam1024 = {4};
     bins qam4096 = {5};
   }
-  shape_x_modulation: cross streams, modulation;
+  shape_x_modulation: cross antennas, streams, modulation;
 endgroup
 
 covergroup bb_cg_settings;
@@ -139,8 +141,10 @@ function automatic string settings_bin(input bit norm_linf, input bit extrinsic)
 endfunction
 
 function automatic void cover_declare();
-  for (int n = 1; n <= 4; n++)
-    foreach (mod_names[m]) cover_table.declare("shape_x_modulation", $sformatf("4x%0d_%s", n, mod_names[m]));
+  for (int rx = 4; rx <= 8; rx += 4)
+    for (int n = 1; n <= 4; n++)
+      foreach (mod_names[m])
+        cover_table.declare("shape_x_modulation", $sformatf("%0dx%0d_%s", rx, n, mod_names[m]));
   for (int norm = 0; norm < 2; norm++)
     for (int mode = 0; mode < 2; mode++) cover_table.declare("norm_x_llr_mode", settings_bin(norm, mode));
   foreach (event_names[n]) cover_table.declare("event_code", event_names[n]);
@@ -151,11 +155,12 @@ function automatic void cover_declare();
   cover_active = 1'b1;
 endfunction
 
-function automatic void cover_shape(input int n_s, input int mod);
-  cov_streams = n_s;
-  cov_mod     = mod;
+function automatic void cover_shape(input int n_s, input int mod, input int n_rx);
+  cov_antennas = n_rx;
+  cov_streams  = n_s;
+  cov_mod      = mod;
   cg_shape.sample();
-  cover_table.hit("shape_x_modulation", $sformatf("4x%0d_%s", n_s, mod_names[mod]));
+  cover_table.hit("shape_x_modulation", $sformatf("%0dx%0d_%s", n_rx, n_s, mod_names[mod]));
 endfunction
 
 function automatic void cover_settings(input bit norm_linf, input bit extrinsic);

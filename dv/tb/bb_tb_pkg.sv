@@ -144,23 +144,33 @@ package bb_tb_pkg;
     int unsigned     n_sc;
     int unsigned     n_sym;
     int unsigned     n_s;
+    int unsigned     n_rx;
     int unsigned     mods  [                         BB_STREAMS];
     longint unsigned seed;
     real             sigma;
-    int              h_re  [];  // [sc][antenna][column], Q1.15
+    int              h_re  [];  // Q1.15, see hidx
     int              h_im  [                                 ];
+
+    // antennas the channel source believes in, and random entries in the
+    // absent antennas of the data beats
+    int unsigned     chan_rx;
+    bit              fill_absent;
 
     function new(input int unsigned id, input int unsigned n_sc, input int unsigned n_sym,
                  input int unsigned n_s, input int unsigned mods[BB_STREAMS],
-                 input longint unsigned seed, input real snr_db = -1.0);
+                 input longint unsigned seed, input real snr_db = -1.0,
+                 input int unsigned n_rx = 4);
       bb_rng rng;
       real amp;
       int unsigned top;
       this.n_sc  = n_sc;
       this.n_sym = n_sym;
       this.n_s   = n_s;
+      this.n_rx  = n_rx;
       this.seed  = seed;
       this.mods  = mods;
+      chan_rx    = n_rx;
+      fill_absent = 1'b0;
       rng        = new(seed);
 
       desc           = '0;
@@ -168,6 +178,7 @@ package bb_tb_pkg;
       desc.n_sc      = n_sc[BB_NSC_W-1:0];
       desc.n_sym     = n_sym[BB_NSYM_W-1:0];
       desc.n_streams = n_s[2:0];
+      desc.n_rx      = n_rx[BB_NRX_W-1:0];
       for (int j = 0; j < BB_STREAMS; j++) desc.mods[j] = mods[j][BB_MOD_W-1:0];
       desc.deadline = '1;
 
@@ -178,9 +189,11 @@ package bb_tb_pkg;
       amp = 0.12;
       set_noise(1.0 / (amp * $pow(10.0, -snr_db / 20.0)));
 
-      h_re          = new[n_sc * 16];
-      h_im          = new[n_sc * 16];
-      for (int unsigned k = 0; k < n_sc * 16; k++) begin
+      // Antennas 4 to 7 are drawn after the first four, so a 4-antenna
+      // packet gets the channel it got before the array grew.
+      h_re          = new[n_sc * 32];
+      h_im          = new[n_sc * 32];
+      for (int unsigned k = 0; k < n_sc * 32; k++) begin
         h_re[k] = sat16(rng.gauss() * amp * 0.7071067811865476 * 32768.0);
         h_im[k] = sat16(rng.gauss() * amp * 0.7071067811865476 * 32768.0);
       end
@@ -205,41 +218,57 @@ package bb_tb_pkg;
       sigma      = 256.0 / (real'(mant) * real'(1 << e));
     endfunction
 
+    // [sc][antenna][column] for antennas 0 to 3, then the same for 4 to 7
     function int hidx(input int unsigned sc, input int unsigned ant, input int unsigned col);
-      return int'(((sc % n_sc) * 16) + ant * 4 + col);
+      return int'(((ant / 4) * n_sc * 16) + ((sc % n_sc) * 16) + (ant % 4) * 4 + col);
+    endfunction
+
+    // beats of one column as the source sends them
+    function int unsigned groups();
+      return (chan_rx > 4) ? 2 : 1;
+    endfunction
+
+    function int unsigned chan_total();
+      return n_s * n_sc * groups();
     endfunction
 
     function int unsigned id();
       return int'(desc.pkt_id);
     endfunction
 
-    // N_s beats per subcarrier, TLAST at tlast_beat (default the last one)
+    // N_s x N_rx / 4 beats per subcarrier, TLAST at tlast_beat (default the
+    // last one), beats counted over the antenna groups
     function void chan_beats(ref bb_beat q[$], input bb_rng rng, input bb_pace pace,
                              input int tlast_beat = -1, input int extra_beats = 0);
       int unsigned total;
       int unsigned n;
-      total = n_s * n_sc + extra_beats;
+      total = chan_total() + extra_beats;
       if (tlast_beat < 0) tlast_beat = int'(total) - 1;
       n = 0;
       for (int unsigned sc = 0; n < total; sc++) begin
         for (int unsigned col = 0; col < n_s && n < total; col++) begin
-          bb_beat b;
-          bb_chan_user_t u;
-          b      = new;
-          b.data = '0;
-          for (int ant = 0; ant < BB_ANTENNAS; ant++) begin
-            b.data[32*ant+:16]    = 16'(h_re[hidx(sc, ant, col)]);
-            b.data[32*ant+16+:16] = 16'(h_im[hidx(sc, ant, col)]);
+          for (int unsigned group = 0; group < groups() && n < total; group++) begin
+            bb_beat b;
+            bb_chan_user_t u;
+            b      = new;
+            b.data = '0;
+            for (int entry = 0; entry < BB_BEAT_ENTRIES; entry++) begin
+              int ant;
+              ant = 4 * int'(group) + entry;
+              b.data[32*entry+:16]    = 16'(h_re[hidx(sc, ant, col)]);
+              b.data[32*entry+16+:16] = 16'(h_im[hidx(sc, ant, col)]);
+            end
+            u.group      = group[0];
+            u.pkt_id     = desc.pkt_id;
+            u.column     = col[1:0];
+            u.subcarrier = sc[BB_SC_W-1:0];
+            b.user       = 33'(u);
+            b.last       = (int'(n) == tlast_beat);
+            b.gap        = pace.next_gap(rng);
+            q.push_back(b);
+            n++;
+            if (int'(n) > tlast_beat && extra_beats == 0) return;
           end
-          u.pkt_id     = desc.pkt_id;
-          u.column     = col[1:0];
-          u.subcarrier = sc[BB_SC_W-1:0];
-          b.user       = 33'(u);
-          b.last       = (int'(n) == tlast_beat);
-          b.gap        = pace.next_gap(rng);
-          q.push_back(b);
-          n++;
-          if (int'(n) > tlast_beat && extra_beats == 0) return;
         end
       end
     endfunction
@@ -262,6 +291,13 @@ package bb_tb_pkg;
       end
     endfunction
 
+    // random entry of an absent antenna, repeatable per vector
+    function logic [31:0] absent_entry(input int unsigned sym, input int unsigned sc, input int i);
+      bb_rng fill;
+      fill = new(seed ^ (64'(sym) << 40) ^ (64'(sc) << 8) ^ 64'(i) ^ 64'hF111_0000_0000_0000);
+      return 32'(fill.next());
+    endfunction
+
     // One vector y of (data symbol, subcarrier), sent as symbol sym
     function bb_beat vector_beat(input int unsigned sym, input int unsigned data_sym,
                                  input int unsigned sc, input bit apriori, input bit last);
@@ -277,6 +313,10 @@ package bb_tb_pkg;
       for (int i = 0; i < BB_ANTENNAS; i++) begin
         real y_re;
         real y_im;
+        if (i >= int'(n_rx)) begin
+          if (fill_absent) b.data[32*i+:32] = absent_entry(sym, sc, i);
+          continue;
+        end
         y_re = n_re[i];
         y_im = n_im[i];
         for (int j = 0; j < int'(n_s); j++) begin

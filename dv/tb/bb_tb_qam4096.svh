@@ -108,7 +108,7 @@ task automatic test_qam4096_shapes();
   layout_finish("qam4096_shapes", vectors);
 endtask
 
-// R of every subcarrier from the model's QR, against the 20-bit range
+// R of every subcarrier from the model's QR, against the range of its words
 function automatic int r_headroom(input bb_packet p, output int largest);
   int saturated;
   saturated = 0;
@@ -120,12 +120,13 @@ function automatic int r_headroom(input bb_packet p, output int largest);
     int parts[$];
     request           = '0;
     request.n_streams = p.desc.n_streams;
+    request.n_rx      = p.desc.n_rx;
     request.mods      = p.desc.mods;
     request.g         = p.desc.g;
     request.g_exp     = p.desc.g_exp;
     request.addr      = sc[BB_SC_W-1:0];
     for (int col = 0; col < int'(p.n_s); col++)
-      for (int ant = 0; ant < BB_ANTENNAS; ant++)
+      for (int ant = 0; ant < int'(p.n_rx); ant++)
         request.h[col][ant] = {16'(p.h_im[p.hidx(sc, ant, col)]), 16'(p.h_re[p.hidx(sc, ant, col)])};
     bb_model_qr(request, row_bits);
     row = bb_chan_row_t'(row_bits);

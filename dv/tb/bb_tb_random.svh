@@ -40,6 +40,7 @@ endclass
 // what the bench knows of each packet id
 typedef struct {
   int unsigned n_s;
+  int unsigned n_rx;
   int unsigned mods[BB_STREAMS];
   bit          norm_linf;
   bit          extrinsic;
@@ -73,7 +74,7 @@ bb_marker_seen_t markers_seen[$];
 logic [31:0]     current_settings;
 int unsigned     prior_wait;
 
-int unsigned     shape_mod[BB_STREAMS];
+int unsigned     shape_mod[2][BB_STREAMS];  // by antenna count 4, 8
 
 // pipeline bookkeeping
 int unsigned     launches_active;
@@ -151,7 +152,7 @@ function automatic void random_output(input logic [319:0] data, input logic [103
       !random_info[int'(user.pkt_id)].sampled) begin
     bb_random_info_t info;
     info = random_info[int'(user.pkt_id)];
-    for (int j = 0; j < int'(info.n_s); j++) cover_shape(info.n_s, info.mods[j]);
+    for (int j = 0; j < int'(info.n_s); j++) cover_shape(info.n_s, info.mods[j], info.n_rx);
     cover_settings(info.norm_linf, info.extrinsic);
     random_info[int'(user.pkt_id)].sampled = 1'b1;
   end
@@ -243,6 +244,7 @@ endtask
 function automatic void remember(input bb_packet p);
   bb_random_info_t info;
   info.n_s = p.n_s;
+  info.n_rx = p.n_rx;
   foreach (info.mods[j]) info.mods[j] = p.mods[j];
   info.norm_linf        = current_settings[0];
   info.extrinsic        = current_settings[1];
@@ -256,14 +258,16 @@ function automatic bb_random_plan plan_packet(input bit stall = 1'b0, input bit 
   int unsigned mods[BB_STREAMS];
   int unsigned n_s;
   int unsigned n_sc;
+  int unsigned n_rx;
   int unsigned pick;
   plan = new;
   n_s  = rng.range(1, 4);
+  n_rx = (rng.below(2) == 0) ? 4 : 8;
   random_mods(n_s, mods);
   // stream 0 takes the modulations in turn for each shape, so that every
   // shape meets every modulation within a run
-  mods[0] = shape_mod[n_s-1] % MODULATIONS;
-  shape_mod[n_s-1]++;
+  mods[0] = shape_mod[n_rx/8][n_s-1] % MODULATIONS;
+  shape_mod[n_rx/8][n_s-1]++;
   // an absent stream's modulation field is not checked
   for (int j = int'(n_s); j < BB_STREAMS; j++)
     if (rng.below(4) == 0) mods[j] = rng.range(MODULATIONS, 7);
@@ -278,7 +282,8 @@ function automatic bb_random_plan plan_packet(input bit stall = 1'b0, input bit 
   plan.syms         = stall ? 2 : rng.range(1, 2);
   plan.iterative    = !stall && !plain && n_sc >= 16 && rng.below(3) == 0;
   plan.packet       = new_packet(n_sc, plan.syms * (plan.iterative ? 2 : 1), n_s, mods,
-                                 4.0 + 5.0 * real'(max_mod(mods, n_s)) + real'(rng.range(-2, 6)));
+                                 4.0 + 5.0 * real'(max_mod(mods, n_s)) + real'(rng.range(-2, 6)),
+                                 n_rx);
   // a coarser mantissa under a larger exponent now and then
   if (rng.below(4) == 0) begin
     int unsigned g_exp;
@@ -294,7 +299,8 @@ function automatic bb_random_plan plan_packet(input bit stall = 1'b0, input bit 
   plan.rx_pace      = stall ? full_rate() : (rng.below(3) == 0) ? full_rate() : line_pace();
   if (!stall && !plain) begin
     pick = rng.below(12);
-    if (pick == 0 && n_s * n_sc > 1) plan.tlast_beat = rng.range(0, n_s * n_sc - 2);
+    if (pick == 0 && plan.packet.chan_total() > 1)
+      plan.tlast_beat = rng.range(0, plan.packet.chan_total() - 2);
     else if (pick == 1) plan.extra_beats = rng.range(1, 4);
     else if (pick == 2) plan.index_extra = rng.range(1, 3);
     plan.early_deadline = (rng.below(8) == 0);
@@ -622,12 +628,13 @@ task automatic episode_errors();
 
   for (int n = rng.range(1, 3); n > 0; n--) begin
     bad = group_desc_template();
-    case (rng.below(6))
+    case (rng.below(7))
       0: bad.n_sc = 0;
       1: bad.n_sc = 13'(rng.range(4097, 8191));
       2: bad.n_sym = 0;
       3: bad.n_streams = 0;
       4: bad.n_streams = 3'(rng.range(5, 7));
+      5: bad.n_rx = bad_antenna_count();
       default: bad.mods[rng.below(bad.n_streams)] = 3'(rng.range(MODULATIONS, 7));
     endcase
     push_desc(bad, accepted);
@@ -637,9 +644,15 @@ task automatic episode_errors();
   foreach (group[g]) begin
     int unsigned mods[BB_STREAMS];
     int unsigned n_s;
+    int unsigned n_sc;
+    int unsigned n_sym;
+    int unsigned n_rx;
     n_s = rng.range(1, 4);
     random_mods(n_s, mods);
-    group[g] = new_packet(rng.range(4, 10), rng.range(1, 2), n_s, mods);
+    n_sc     = rng.range(4, 10);
+    n_sym    = rng.range(1, 2);
+    n_rx     = (rng.below(2) == 0) ? 4 : 8;
+    group[g] = new_packet(n_sc, n_sym, n_s, mods, -1.0, n_rx);
     remember(group[g]);
     push_packet(group[g]);
   end
@@ -662,7 +675,7 @@ task automatic episode_errors();
   foreach (bogus[n]) u_chan_src.push(bogus[n]);
   // B's channel ends early or late
   if (rng.below(2) == 0) queue_chan(group[1], chan_pace(), -1, rng.range(1, 3));
-  else queue_chan(group[1], chan_pace(), rng.range(0, group[1].n_s * group[1].n_sc - 2));
+  else queue_chan(group[1], chan_pace(), rng.range(0, group[1].chan_total() - 2));
   queue_chan(group[2], chan_pace());
 
   // Every vector comes once its channel is READY, or is not ready by any
@@ -695,6 +708,13 @@ task automatic episode_errors();
   check_random_events();
 endtask
 
+// an antenna count code other than 4 and 8
+function automatic logic [BB_NRX_W-1:0] bad_antenna_count();
+  int unsigned code;
+  do code = rng.below(1 << BB_NRX_W); while (code == 4 || code == 8);
+  return code[BB_NRX_W-1:0];
+endfunction
+
 function automatic bb_desc_t group_desc_template();
   bb_desc_t d;
   d              = '0;
@@ -702,6 +722,7 @@ function automatic bb_desc_t group_desc_template();
   d.n_sc         = 13'(rng.range(1, 4096));
   d.n_sym        = 16'(rng.range(1, 8));
   d.n_streams    = 3'(rng.range(1, 4));
+  d.n_rx         = BB_NRX_4;
   for (int j = 0; j < BB_STREAMS; j++) d.mods[j] = 3'(rng.below(MODULATIONS));
   d.g        = 16'(rng.range(1, 65535));
   d.g_exp    = 3'(rng.below(1 << BB_G_EXP_W));
@@ -851,7 +872,7 @@ task automatic test_random();
 
   cover_declare();
   random_state_reset();
-  foreach (shape_mod[n]) shape_mod[n] = rng.below(MODULATIONS);
+  foreach (shape_mod[a, n]) shape_mod[a][n] = rng.below(MODULATIONS);
   packets     = arg("PACKETS", 10);
   resets      = arg("RESETS", 3);
   stalls      = arg("STALLS", 5);

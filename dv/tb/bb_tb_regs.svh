@@ -1,6 +1,6 @@
 // Register map, events and shadowed settings, included in the testbench module
 
-localparam int REG_COUNT = 13;  // RW registers
+localparam int REG_COUNT = 14;  // RW registers
 
 // RW registers with their fields and reset values
 localparam logic [11:0] RW_ADDR[REG_COUNT] = '{
@@ -16,6 +16,7 @@ localparam logic [11:0] RW_ADDR[REG_COUNT] = '{
     REG_DESC_G,
     REG_DESC_DL_LO,
     REG_DESC_DL_HI,
+    REG_DESC_NRX,
     REG_IRQ_ENABLE
 };
 localparam logic [31:0] RW_FIELDS[REG_COUNT] = '{
@@ -31,6 +32,7 @@ localparam logic [31:0] RW_FIELDS[REG_COUNT] = '{
     32'h0007_FFFF,
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,
+    32'h0000_000F,
     32'h0000_07FF
 };
 localparam logic [31:0] RW_RESET[REG_COUNT] = '{
@@ -46,6 +48,7 @@ localparam logic [31:0] RW_RESET[REG_COUNT] = '{
     32'h0,
     32'h0,
     32'h0,
+    32'(BB_NRX_4),
     32'h0
 };
 
@@ -67,6 +70,7 @@ function automatic string reg_name(input logic [11:0] addr);
     REG_DESC_G: return "DESC_G";
     REG_DESC_DL_LO: return "DESC_DEADLINE_LO";
     REG_DESC_DL_HI: return "DESC_DEADLINE_HI";
+    REG_DESC_NRX: return "DESC_NRX";
     REG_DESC_PUSH: return "DESC_PUSH";
     REG_QUEUE_STATUS: return "QUEUE_STATUS";
     REG_STATUS: return "STATUS";
@@ -153,6 +157,7 @@ task automatic test_registers();
   apb_write(REG_CTRL, 32'h1);
   apb_write(REG_SETTINGS, SETTINGS_RESET);
   apb_write(REG_PRIOR_WAIT, PRIOR_WAIT_RESET);
+  apb_write(REG_DESC_NRX, 32'(BB_NRX_4));
   apb_write(REG_IRQ_ENABLE, 32'h0);
 
   // bits 1:0 of PADDR, PSTRB and PPROT change nothing
@@ -214,7 +219,9 @@ task automatic test_registers();
   apb_write(REG_DESC_G, 32'hFFF8_0000 | g_word(p.desc));
   apb_write(REG_DESC_DL_LO, p.desc.deadline[31:0]);
   apb_write(REG_DESC_DL_HI, p.desc.deadline[63:32]);
+  apb_write(REG_DESC_NRX, 32'hFFFF_FFF0 | 32'(p.desc.n_rx));
   apb_check(REG_DESC_ID, 32'(p.desc.pkt_id), "DESC_ID with reserved bits written");
+  apb_check(REG_DESC_NRX, 32'(p.desc.n_rx), "DESC_NRX with reserved bits written");
   apb_check(REG_DESC_NSC, 32'(p.desc.n_sc), "DESC_NSC with reserved bits written");
   apb_check(REG_DESC_NSYM, 32'(p.desc.n_sym), "DESC_NSYM with reserved bits written");
   apb_check(REG_DESC_STREAMS, streams_word(p.desc), "DESC_STREAMS with reserved bits written");
@@ -261,7 +268,7 @@ task automatic test_registers();
     end
   end
   $display("figures: %0d unmapped words read and written, %0d answered wrongly", unmapped, wrong);
-  require(unmapped == 1024 - 21 - BB_EVENTS, $sformatf("%0d unmapped words", unmapped));
+  require(unmapped == 1024 - 22 - BB_EVENTS, $sformatf("%0d unmapped words", unmapped));
   read_mapped(after);
   foreach (saved[word])
     require(after.exists(word) && after[word] === saved[word], $sformatf(

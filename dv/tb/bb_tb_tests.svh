@@ -639,6 +639,7 @@ task automatic test_accuracy();
     d.n_sc      = n_sc[BB_NSC_W-1:0];
     d.n_sym     = 1;
     d.n_streams = n_s[2:0];
+    d.n_rx      = BB_NRX_4;
     for (int j = 0; j < BB_STREAMS; j++) d.mods[j] = mods[j][BB_MOD_W-1:0];
     d.g        = g[BB_G_W-1:0];
     d.g_exp    = g_exp[BB_G_EXP_W-1:0];
