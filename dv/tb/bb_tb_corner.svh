@@ -517,6 +517,13 @@ task automatic corner_watch();
 endtask
 
 task automatic corner_start(input string name);
+  corner_begin();
+  corner_load_named(name);
+endtask
+
+// figures cleared and the best-path check running, for packets from a file
+// or from the bench's own generator
+task automatic corner_begin();
   corner_checked        = 0;
   corner_llrs           = 0;
   corner_extrinsic      = 0;
@@ -529,7 +536,6 @@ task automatic corner_start(input string name);
   corner_saturated_ytil = 0;
   corner_saturated_keys = 0;
   corner_orders.delete();
-  corner_load_named(name);
   fork
     corner_watch();
   join_none

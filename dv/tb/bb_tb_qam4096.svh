@@ -108,28 +108,33 @@ task automatic test_qam4096_shapes();
   layout_finish("qam4096_shapes", vectors);
 endtask
 
+// the model's channel-memory row of one subcarrier of a packet
+function automatic bb_chan_row_t packet_row(input bb_packet p, input int unsigned sc);
+  bb_qr_req_t request;
+  bit [$bits(bb_chan_row_t)-1:0] row_bits;
+  request           = '0;
+  request.n_streams = p.desc.n_streams;
+  request.n_rx      = p.desc.n_rx;
+  request.mods      = p.desc.mods;
+  request.g         = p.desc.g;
+  request.g_exp     = p.desc.g_exp;
+  request.addr      = sc[BB_SC_W-1:0];
+  for (int col = 0; col < int'(p.n_s); col++)
+    for (int ant = 0; ant < int'(p.n_rx); ant++)
+      request.h[col][ant] = {16'(p.h_im[p.hidx(sc, ant, col)]), 16'(p.h_re[p.hidx(sc, ant, col)])};
+  bb_model_qr(request, row_bits);
+  return bb_chan_row_t'(row_bits);
+endfunction
+
 // R of every subcarrier from the model's QR, against the range of its words
 function automatic int r_headroom(input bb_packet p, output int largest);
   int saturated;
   saturated = 0;
   largest   = 0;
   for (int unsigned sc = 0; sc < p.n_sc; sc++) begin
-    bb_qr_req_t request;
-    bit [$bits(bb_chan_row_t)-1:0] row_bits;
     bb_chan_row_t row;
     int parts[$];
-    request           = '0;
-    request.n_streams = p.desc.n_streams;
-    request.n_rx      = p.desc.n_rx;
-    request.mods      = p.desc.mods;
-    request.g         = p.desc.g;
-    request.g_exp     = p.desc.g_exp;
-    request.addr      = sc[BB_SC_W-1:0];
-    for (int col = 0; col < int'(p.n_s); col++)
-      for (int ant = 0; ant < int'(p.n_rx); ant++)
-        request.h[col][ant] = {16'(p.h_im[p.hidx(sc, ant, col)]), 16'(p.h_re[p.hidx(sc, ant, col)])};
-    bb_model_qr(request, row_bits);
-    row = bb_chan_row_t'(row_bits);
+    row = packet_row(p, sc);
     for (int k = 0; k < int'(p.n_s); k++) parts.push_back(int'($signed(row.r_diag[k])));
     for (int n = 0; n < BB_OFFDIAG; n++) begin
       parts.push_back(int'($signed(row.r_off[n][BB_R_W-1:0])));

@@ -1229,6 +1229,7 @@ endtask
 `include "bb_tb_regs.svh"
 `include "bb_tb_spec.svh"
 `include "bb_tb_qam4096.svh"
+`include "bb_tb_8rx.svh"
 
 // Every test runs in a process of its own, so that Verilator writes it as a
 // coroutine of its own. Called directly, all the tests and their tasks are
@@ -1284,6 +1285,18 @@ task automatic run_test(input string name);
     "qam4096_ties":     fork test_qam4096_ties(); join
     "g_max":            fork test_g_max(); join
     "desc_codes":       fork test_desc_codes(); join
+    "rx8_shapes":       fork test_rx8_shapes(); join
+    "rx_alternate":     fork test_rx_alternate(); join
+    "full_rate_8x4":    fork test_full_rate_8x4(); join
+    "qr_time_8rx":      fork test_qr_time_8rx(); join
+    "rx8_rank_deficient": fork test_rx8_rank_deficient(); join
+    "rx8_saturation":   fork test_rx8_saturation(); join
+    "absent_entries":   fork test_absent_entries(); join
+    "rx8_reset_half_column": fork test_rx8_reset_half_column(); join
+    "rx8_group_check":  fork test_rx8_group_check(); join
+    "antenna_codes":    fork test_antenna_codes(); join
+    "apriori_8x4":      fork test_apriori_8x4(); join
+    "mixed_8x4_50db":   fork test_mixed_8x4_50db(); join
     "deadline_edge", "deadline_edge_skip", "event_order", "queue_leave", "queue_leave_skip",
     "event_edges", "prior_wrap", "prior_wait_write",
     "time_wide", "reset_held", "deadline_push",
