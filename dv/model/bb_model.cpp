@@ -206,17 +206,38 @@ uint32_t settings_to_register(const Settings& settings) {
 
 // sorted CORDIC QR
 
+// Column k's Givens rounds over rows k..rows-1. A round pairs the first and
+// second rows of the list, the third and fourth and so on; the first row of
+// a pair stays in the list and an unpaired last row stays.
+std::vector<std::vector<GivensPair>> givens_rounds(int column, int rows) {
+  std::vector<int> list;
+  for (int i = column; i < rows; ++i) list.push_back(i);
+  std::vector<std::vector<GivensPair>> rounds;
+  while (list.size() > 1) {
+    std::vector<GivensPair> round;
+    std::vector<int> stay;
+    for (size_t n = 0; n < list.size(); n += 2) {
+      stay.push_back(list[n]);
+      if (n + 1 < list.size()) round.push_back({list[n], list[n + 1]});
+    }
+    rounds.push_back(round);
+    list.swap(stay);
+  }
+  return rounds;
+}
+
 ChanRow qr(const QrReq& req) {
   unsigned n = clamp_streams(req.n_streams);
+  int present = static_cast<int>(std::min<unsigned>(req.n_rx, kAntennas));
 
-  // scaling
-  int64_t a_re[kStreams][kStreams] = {};  // [column][antenna]
-  int64_t a_im[kStreams][kStreams] = {};
+  // scaling, absent antennas zero
+  int64_t a_re[kStreams][kAntennas] = {};  // [column][antenna]
+  int64_t a_im[kStreams][kAntennas] = {};
   for (unsigned j = 0; j < n; ++j) {
     unsigned extra = gc_extra(req.mods[j]);
     int64_t gc = (int64_t{req.g} * qam_norm(req.mods[j]) + (1 << (15 - extra))) >> (16 - extra);
     unsigned shift = kScaleShift + extra - req.g_exp;
-    for (int i = 0; i < kStreams; ++i) {
+    for (int i = 0; i < present; ++i) {
       a_re[j][i] = sat(round_shift(req.h_re[j][i] * gc, shift), kAWidth);
       a_im[j][i] = sat(round_shift(req.h_im[j][i] * gc, shift), kAWidth);
     }
@@ -226,49 +247,47 @@ ChanRow qr(const QrReq& req) {
   int64_t norm[kStreams] = {};
   unsigned perm[kStreams] = {0, 1, 2, 3};
   for (unsigned j = 0; j < n; ++j)
-    for (int i = 0; i < kStreams; ++i) norm[j] += a_re[j][i] * a_re[j][i] + a_im[j][i] * a_im[j][i];
+    for (int i = 0; i < kAntennas; ++i) norm[j] += a_re[j][i] * a_re[j][i] + a_im[j][i] * a_im[j][i];
   std::stable_sort(perm, perm + n, [&](unsigned x, unsigned y) { return norm[x] < norm[y]; });
 
   // working matrix, rows by antenna
-  int64_t w_re[kStreams][8] = {};
-  int64_t w_im[kStreams][8] = {};
-  for (int i = 0; i < kStreams; ++i) {
+  int64_t w_re[kAntennas][kWorkColumns] = {};
+  int64_t w_im[kAntennas][kWorkColumns] = {};
+  for (int i = 0; i < kAntennas; ++i) {
     for (unsigned k = 0; k < n; ++k) {
       w_re[i][k] = a_re[perm[k]][i] * (1 << kCordicGuard);
       w_im[i][k] = a_im[perm[k]][i] * (1 << kCordicGuard);
     }
-    w_re[i][4 + i] = int64_t{1} << kIdentityFrac;
+    w_re[i][kStreams + i] = int64_t{1} << kIdentityFrac;
   }
 
-  struct Pair {
-    int p, q;
-  };
-  static const std::vector<Pair> givens[kStreams] = {
-      {{0, 1}, {2, 3}, {0, 2}}, {{1, 2}, {1, 3}}, {{2, 3}}, {}};
-
+  // Absent rows are skipped, not vectored as (x, 0): the CORDIC gain
+  // correction would change them.
   for (int k = 0; k < kStreams; ++k) {
     // phase
-    for (int i = k; i < kStreams; ++i) {
+    for (int i = k; i < present; ++i) {
       Steps steps;
       int64_t x = cordic_vector(w_re[i][k], w_im[i][k], steps);
       w_re[i][k] = x;
       w_im[i][k] = 0;
-      for (int j = k + 1; j < 8; ++j) cordic_rotate(w_re[i][j], w_im[i][j], steps);
+      for (int j = k + 1; j < kWorkColumns; ++j) cordic_rotate(w_re[i][j], w_im[i][j], steps);
     }
 
-    // Givens steps
-    for (const Pair& pair : givens[k]) {
-      Steps steps;
-      int64_t x = cordic_vector(w_re[pair.p][k], w_re[pair.q][k], steps);
-      w_re[pair.p][k] = x;
-      w_im[pair.p][k] = 0;
-      w_re[pair.q][k] = 0;
-      w_im[pair.q][k] = 0;
-      for (int j = k + 1; j < 8; ++j) {
-        cordic_rotate(w_re[pair.p][j], w_re[pair.q][j], steps);
-        cordic_rotate(w_im[pair.p][j], w_im[pair.q][j], steps);
+    // Givens rounds
+    for (const auto& round : givens_rounds(k, kAntennas))
+      for (const GivensPair& pair : round) {
+        if (pair.p >= present || pair.q >= present) continue;
+        Steps steps;
+        int64_t x = cordic_vector(w_re[pair.p][k], w_re[pair.q][k], steps);
+        w_re[pair.p][k] = x;
+        w_im[pair.p][k] = 0;
+        w_re[pair.q][k] = 0;
+        w_im[pair.q][k] = 0;
+        for (int j = k + 1; j < kWorkColumns; ++j) {
+          cordic_rotate(w_re[pair.p][j], w_re[pair.q][j], steps);
+          cordic_rotate(w_im[pair.p][j], w_im[pair.q][j], steps);
+        }
       }
-    }
   }
 
   ChanRow row;
@@ -277,9 +296,9 @@ ChanRow qr(const QrReq& req) {
     row.r_diag[k] = static_cast<int>(sat(round_shift(w_re[k][k], kCordicGuard), kRWidth));
     row.zero_diag[k] = row.r_diag[k] == 0;
     row.mods[k] = req.mods[perm[k]];
-    for (int i = 0; i < kStreams; ++i) {
-      row.qh_re[k][i] = static_cast<int>(sat(round_shift(w_re[k][4 + i], kQhShift), kQhWidth));
-      row.qh_im[k][i] = static_cast<int>(sat(round_shift(w_im[k][4 + i], kQhShift), kQhWidth));
+    for (int i = 0; i < kAntennas; ++i) {
+      row.qh_re[k][i] = static_cast<int>(sat(round_shift(w_re[k][kStreams + i], kQhShift), kQhWidth));
+      row.qh_im[k][i] = static_cast<int>(sat(round_shift(w_im[k][kStreams + i], kQhShift), kQhWidth));
     }
     for (unsigned j = 0; j < k; ++j) {
       int index = off_index(j, k);
@@ -299,7 +318,7 @@ LaneReq rotate(const Vec& vec, const ChanRow& row_in) {
 
   for (unsigned k = 0; k < n; ++k) {
     int64_t z_re = 0, z_im = 0;
-    for (int i = 0; i < kStreams; ++i) {
+    for (int i = 0; i < kAntennas; ++i) {
       z_re += int64_t{row.qh_re[k][i]} * vec.y_re[i] - int64_t{row.qh_im[k][i]} * vec.y_im[i];
       z_im += int64_t{row.qh_re[k][i]} * vec.y_im[i] + int64_t{row.qh_im[k][i]} * vec.y_re[i];
     }
@@ -554,14 +573,15 @@ constexpr unsigned kQrGExp = kQrBank + 1;
 constexpr unsigned kQrG = kQrGExp + kGExpWidth;
 constexpr unsigned kQrMods = kQrG + kGWidth;
 constexpr unsigned kQrStreams = kQrMods + kStreams * kModWidth;
-constexpr unsigned kQrH = kQrStreams + kStreamsWidth;
-static_assert(kQrH + kStreams * kStreams * kCplxWidth == kQrReqBits, "bb_qr_req_t");
+constexpr unsigned kQrNrx = kQrStreams + kStreamsWidth;
+constexpr unsigned kQrH = kQrNrx + kNrxWidth;
+static_assert(kQrH + kStreams * kAntennas * kCplxWidth == kQrReqBits, "bb_qr_req_t");
 
 // bb_chan_row_t
 constexpr unsigned kRowDiag = 0;
 constexpr unsigned kRowOff = kRowDiag + kStreams * kRWidth;
 constexpr unsigned kRowQh = kRowOff + kOffDiag * 2 * kRWidth;
-constexpr unsigned kRowPerm = kRowQh + kStreams * kStreams * 2 * kQhWidth;
+constexpr unsigned kRowPerm = kRowQh + kStreams * kAntennas * 2 * kQhWidth;
 constexpr unsigned kRowMods = kRowPerm + kStreams * kPermWidth;
 constexpr unsigned kRowZero = kRowMods + kStreams * kModWidth;
 static_assert(kRowZero + kStreams == kRowBits, "bb_chan_row_t");
@@ -577,7 +597,7 @@ constexpr unsigned kVecSettings = kVecStreams + kStreamsWidth;
 constexpr unsigned kVecMeta = kVecSettings + kSettingsBits;
 constexpr unsigned kVecPrior = kVecMeta + kMetaBits;
 constexpr unsigned kVecY = kVecPrior + kLlrBits;
-static_assert(kVecY + kStreams * kCplxWidth == kVecBits, "bb_vec_t");
+static_assert(kVecY + kAntennas * kCplxWidth == kVecBits, "bb_vec_t");
 
 // bb_lane_req_t
 constexpr unsigned kReqMeta = 0;
@@ -598,7 +618,8 @@ constexpr unsigned kDescPkt = 0;
 constexpr unsigned kDescNsc = kDescPkt + kPktWidth;
 constexpr unsigned kDescNsym = kDescNsc + kNscWidth;
 constexpr unsigned kDescStreams = kDescNsym + kNsymWidth;
-constexpr unsigned kDescMods = kDescStreams + kStreamsWidth;
+constexpr unsigned kDescNrx = kDescStreams + kStreamsWidth;
+constexpr unsigned kDescMods = kDescNrx + kNrxWidth;
 constexpr unsigned kDescG = kDescMods + kStreams * kModWidth;
 constexpr unsigned kDescGExp = kDescG + kGWidth;
 constexpr unsigned kDescDeadline = kDescGExp + kGExpWidth;
@@ -633,9 +654,10 @@ QrReq unpack_qr_req(const Bits& bits) {
   for (int j = 0; j < kStreams; ++j)
     req.mods[j] = static_cast<unsigned>(bits.get(kQrMods + kModWidth * j, kModWidth));
   req.n_streams = static_cast<unsigned>(bits.get(kQrStreams, kStreamsWidth));
+  req.n_rx = static_cast<unsigned>(bits.get(kQrNrx, kNrxWidth));
   for (int j = 0; j < kStreams; ++j)
-    for (int i = 0; i < kStreams; ++i)
-      unpack_cplx(bits, kQrH + (kStreams * j + i) * kCplxWidth, kSampleWidth, req.h_re[j][i], req.h_im[j][i]);
+    for (int i = 0; i < kAntennas; ++i)
+      unpack_cplx(bits, kQrH + (kAntennas * j + i) * kCplxWidth, kSampleWidth, req.h_re[j][i], req.h_im[j][i]);
   return req;
 }
 
@@ -647,9 +669,10 @@ Bits pack_qr_req(const QrReq& req) {
   bits.set(kQrG, kGWidth, req.g);
   for (int j = 0; j < kStreams; ++j) bits.set(kQrMods + kModWidth * j, kModWidth, req.mods[j]);
   bits.set(kQrStreams, kStreamsWidth, req.n_streams);
+  bits.set(kQrNrx, kNrxWidth, req.n_rx);
   for (int j = 0; j < kStreams; ++j)
-    for (int i = 0; i < kStreams; ++i)
-      pack_cplx(bits, kQrH + (kStreams * j + i) * kCplxWidth, kSampleWidth, req.h_re[j][i], req.h_im[j][i]);
+    for (int i = 0; i < kAntennas; ++i)
+      pack_cplx(bits, kQrH + (kAntennas * j + i) * kCplxWidth, kSampleWidth, req.h_re[j][i], req.h_im[j][i]);
   return bits;
 }
 
@@ -660,8 +683,8 @@ ChanRow unpack_row(const Bits& bits) {
     row.perm[k] = static_cast<unsigned>(bits.get(kRowPerm + kPermWidth * k, kPermWidth));
     row.mods[k] = static_cast<unsigned>(bits.get(kRowMods + kModWidth * k, kModWidth));
     row.zero_diag[k] = bits.get(kRowZero + k, 1);
-    for (int i = 0; i < kStreams; ++i)
-      unpack_cplx(bits, kRowQh + (kStreams * k + i) * 2 * kQhWidth, kQhWidth, row.qh_re[k][i], row.qh_im[k][i]);
+    for (int i = 0; i < kAntennas; ++i)
+      unpack_cplx(bits, kRowQh + (kAntennas * k + i) * 2 * kQhWidth, kQhWidth, row.qh_re[k][i], row.qh_im[k][i]);
   }
   for (int n = 0; n < kOffDiag; ++n)
     unpack_cplx(bits, kRowOff + 2 * kRWidth * n, kRWidth, row.off_re[n], row.off_im[n]);
@@ -675,8 +698,8 @@ Bits pack_row(const ChanRow& row) {
     bits.set(kRowPerm + kPermWidth * k, kPermWidth, row.perm[k]);
     bits.set(kRowMods + kModWidth * k, kModWidth, row.mods[k]);
     bits.set(kRowZero + k, 1, row.zero_diag[k]);
-    for (int i = 0; i < kStreams; ++i)
-      pack_cplx(bits, kRowQh + (kStreams * k + i) * 2 * kQhWidth, kQhWidth, row.qh_re[k][i], row.qh_im[k][i]);
+    for (int i = 0; i < kAntennas; ++i)
+      pack_cplx(bits, kRowQh + (kAntennas * k + i) * 2 * kQhWidth, kQhWidth, row.qh_re[k][i], row.qh_im[k][i]);
   }
   for (int n = 0; n < kOffDiag; ++n)
     pack_cplx(bits, kRowOff + 2 * kRWidth * n, kRWidth, row.off_re[n], row.off_im[n]);
@@ -694,7 +717,7 @@ Vec unpack_vec(const Bits& bits) {
   vec.settings = unpack_settings(bits, kVecSettings);
   vec.meta = unpack_meta(bits, kVecMeta);
   unpack_llrs(bits, kVecPrior, vec.prior);
-  for (int i = 0; i < kStreams; ++i) unpack_cplx(bits, kVecY + kCplxWidth * i, kSampleWidth, vec.y_re[i], vec.y_im[i]);
+  for (int i = 0; i < kAntennas; ++i) unpack_cplx(bits, kVecY + kCplxWidth * i, kSampleWidth, vec.y_re[i], vec.y_im[i]);
   return vec;
 }
 
@@ -709,7 +732,7 @@ Bits pack_vec(const Vec& vec) {
   pack_settings(bits, kVecSettings, vec.settings);
   pack_meta(bits, kVecMeta, vec.meta);
   pack_llrs(bits, kVecPrior, vec.prior);
-  for (int i = 0; i < kStreams; ++i) pack_cplx(bits, kVecY + kCplxWidth * i, kSampleWidth, vec.y_re[i], vec.y_im[i]);
+  for (int i = 0; i < kAntennas; ++i) pack_cplx(bits, kVecY + kCplxWidth * i, kSampleWidth, vec.y_re[i], vec.y_im[i]);
   return bits;
 }
 
@@ -778,6 +801,7 @@ Desc unpack_desc(const Bits& bits) {
   desc.n_sc = static_cast<unsigned>(bits.get(kDescNsc, kNscWidth));
   desc.n_sym = static_cast<unsigned>(bits.get(kDescNsym, kNsymWidth));
   desc.n_streams = static_cast<unsigned>(bits.get(kDescStreams, kStreamsWidth));
+  desc.n_rx = static_cast<unsigned>(bits.get(kDescNrx, kNrxWidth));
   for (int j = 0; j < kStreams; ++j)
     desc.mods[j] = static_cast<unsigned>(bits.get(kDescMods + kModWidth * j, kModWidth));
   desc.g = static_cast<unsigned>(bits.get(kDescG, kGWidth));
@@ -792,6 +816,7 @@ Bits pack_desc(const Desc& desc) {
   bits.set(kDescNsc, kNscWidth, desc.n_sc);
   bits.set(kDescNsym, kNsymWidth, desc.n_sym);
   bits.set(kDescStreams, kStreamsWidth, desc.n_streams);
+  bits.set(kDescNrx, kNrxWidth, desc.n_rx);
   for (int j = 0; j < kStreams; ++j) bits.set(kDescMods + kModWidth * j, kModWidth, desc.mods[j]);
   bits.set(kDescG, kGWidth, desc.g);
   bits.set(kDescGExp, kGExpWidth, desc.g_exp);
@@ -817,6 +842,11 @@ unsigned user_subcarrier(uint64_t user) { return static_cast<unsigned>(user & 0x
 unsigned user_symbol(uint64_t user) { return static_cast<unsigned>((user >> 12) & 0xFFFu); }
 unsigned user_packet(uint64_t user) { return static_cast<unsigned>((user >> 24) & 0xFFu); }
 bool user_flagged(uint64_t user) { return (user >> 32) & 1u; }
+
+unsigned chan_subcarrier(unsigned user) { return user & 0xFFFu; }
+unsigned chan_column(unsigned user) { return (user >> 12) & 3u; }
+unsigned chan_packet(unsigned user) { return (user >> 14) & 0xFFu; }
+unsigned chan_group(unsigned user) { return (user >> 22) & 1u; }
 
 }  // namespace
 
@@ -895,6 +925,7 @@ int Top::effective_events(int code) const {
 bool Top::desc_valid(const Desc& desc) const {
   if (desc.n_sc == 0 || desc.n_sc > config_.max_subcarriers || desc.n_sym == 0) return false;
   if (desc.n_streams == 0 || desc.n_streams > 4) return false;
+  if (desc.n_rx != 4 && desc.n_rx != 8) return false;
   for (unsigned j = 0; j < desc.n_streams; ++j)
     if (desc.mods[j] > kModMax) return false;
   return true;
@@ -946,10 +977,10 @@ int Top::banks_held() const {
 // A start beat waits for a descriptor ahead, for the enable, and for a FREE
 // bank if it is going to claim one.
 bool Top::chan_start_waits(unsigned user, bool enabled) const {
-  unsigned subcarrier = user & 0xFFFu;
-  unsigned column = (user >> 12) & 3u;
-  unsigned pkt_id = (user >> 14) & 0xFFu;
-  if (chan_mode_ != ChanMode::kIdle || subcarrier != 0 || column != 0) return false;
+  unsigned pkt_id = chan_packet(user);
+  if (chan_mode_ != ChanMode::kIdle || chan_subcarrier(user) != 0 || chan_column(user) != 0 ||
+      chan_group(user) != 0)
+    return false;
   if (!enabled) return true;
   bool any_ahead = false;
   for (const auto& packet : queue_) {
@@ -960,16 +991,17 @@ bool Top::chan_start_waits(unsigned user, bool enabled) const {
   return !any_ahead;
 }
 
-void Top::chan_beat(const int re[kStreams], const int im[kStreams], unsigned user, bool last,
+void Top::chan_beat(const int re[kBeatEntries], const int im[kBeatEntries], unsigned user, bool last,
                     uint64_t cycle, int64_t taken) {
-  unsigned subcarrier = user & 0xFFFu;
-  unsigned column = (user >> 12) & 3u;
-  unsigned pkt_id = (user >> 14) & 0xFFu;
+  unsigned subcarrier = chan_subcarrier(user);
+  unsigned column = chan_column(user);
+  unsigned pkt_id = chan_packet(user);
+  unsigned group = chan_group(user);
   uint64_t taken_cycle = taken < 0 ? cycle + 1 : static_cast<uint64_t>(taken);
 
   switch (chan_mode_) {
     case ChanMode::kOpen:
-      chan_place(re, im, last, cycle);
+      chan_place(re, im, group, last, cycle);
       return;
     case ChanMode::kDropFraming:
       count(kEvFramingDrop);
@@ -983,7 +1015,7 @@ void Top::chan_beat(const int re[kStreams], const int im[kStreams], unsigned use
       break;
   }
 
-  if (subcarrier != 0 || column != 0) {
+  if (subcarrier != 0 || column != 0 || group != 0) {
     count(kEvFramingDrop);
     return;
   }
@@ -1037,29 +1069,45 @@ void Top::chan_beat(const int re[kStreams], const int im[kStreams], unsigned use
   chan_count_ = 0;
   chan_mode_ = ChanMode::kOpen;
   retire();
-  chan_place(re, im, last, cycle);
+  chan_place(re, im, group, last, cycle);
 }
 
-void Top::chan_place(const int re[kStreams], const int im[kStreams], bool last, uint64_t cycle) {
+// Beats are placed by count: group, then column, then subcarrier.
+void Top::chan_place(const int re[kBeatEntries], const int im[kBeatEntries], unsigned group, bool last,
+                     uint64_t cycle) {
   Packet& packet = *chan_packet_;
   unsigned streams = packet.desc.n_streams;
-  unsigned total = streams * packet.desc.n_sc;
-  unsigned subcarrier = chan_count_ / streams;
-  unsigned column = chan_count_ % streams;
-  for (int i = 0; i < kStreams; ++i) {
-    column_re_[column][i] = re[i];
-    column_im_[column][i] = im[i];
+  unsigned groups = packet.desc.n_rx / kBeatEntries;
+  unsigned total = streams * packet.desc.n_sc * groups;
+  unsigned column_count = chan_count_ / groups;
+  unsigned expected_group = chan_count_ % groups;
+  unsigned subcarrier = column_count / streams;
+  unsigned column = column_count % streams;
+
+  // A wrong group ends the packet there as an early TLAST would, and the
+  // rest is dropped through TLAST without FRAMING_DROP.
+  if (group != expected_group) {
+    count(kEvChannelLength);
+    chan_mode_ = last ? ChanMode::kIdle : ChanMode::kDropLate;
+    chan_complete(cycle);
+    return;
+  }
+
+  for (int i = 0; i < kBeatEntries; ++i) {
+    column_re_[column][kBeatEntries * group + i] = re[i];
+    column_im_[column][kBeatEntries * group + i] = im[i];
   }
   ++chan_count_;
 
-  if (column == streams - 1) {
+  if (column == streams - 1 && expected_group == groups - 1) {
     QrReq req;
     for (unsigned j = 0; j < streams; ++j)
-      for (int i = 0; i < kStreams; ++i) {
+      for (unsigned i = 0; i < packet.desc.n_rx; ++i) {
         req.h_re[j][i] = column_re_[j][i];
         req.h_im[j][i] = column_im_[j][i];
       }
     req.n_streams = streams;
+    req.n_rx = packet.desc.n_rx;
     for (int j = 0; j < kStreams; ++j) req.mods[j] = packet.desc.mods[j];
     req.g = packet.desc.g;
     req.g_exp = packet.desc.g_exp;
@@ -1141,7 +1189,7 @@ Admit Top::data_admit(uint64_t user, bool enabled) const {
 
 void Top::data_drop() { count(kEvFramingDrop); }
 
-void Top::rx_beat(const int re[kStreams], const int im[kStreams], uint64_t user, bool last,
+void Top::rx_beat(const int re[kAntennas], const int im[kAntennas], uint64_t user, bool last,
                   uint64_t cycle) {
   Admit admit = data_admit(user, true);
   if (admit != Admit::kTake) {
@@ -1178,7 +1226,7 @@ void Top::rx_beat(const int re[kStreams], const int im[kStreams], uint64_t user,
   rx_join(re, im, user, last, cycle, prior, llr);
 }
 
-void Top::rx_join(const int re[kStreams], const int im[kStreams], uint64_t user, bool last,
+void Top::rx_join(const int re[kAntennas], const int im[kAntennas], uint64_t user, bool last,
                   uint64_t cycle, PriorJoin prior, const int8_t* llr) {
   unsigned subcarrier = user_subcarrier(user);
 
@@ -1210,7 +1258,7 @@ void Top::rx_join(const int re[kStreams], const int im[kStreams], uint64_t user,
 
   auto output = std::make_shared<Output>();
   output->packet = data_packet_;
-  for (int i = 0; i < kStreams; ++i) {
+  for (unsigned i = 0; i < std::min<unsigned>(data_packet_->desc.n_rx, kAntennas); ++i) {
     output->y_re[i] = re[i];
     output->y_im[i] = im[i];
   }
@@ -1296,8 +1344,8 @@ bool Top::pop(OutBeat& beat) {
 
   const Packet& packet = *output->packet;
   Vec vec;
-  std::copy(output->y_re, output->y_re + kStreams, vec.y_re);
-  std::copy(output->y_im, output->y_im + kStreams, vec.y_im);
+  std::copy(output->y_re, output->y_re + kAntennas, vec.y_re);
+  std::copy(output->y_im, output->y_im + kAntennas, vec.y_im);
   std::copy(output->prior, output->prior + kSlots, vec.prior);
   vec.meta = output->meta;
   vec.settings = packet.settings;
@@ -1326,22 +1374,22 @@ void Front::write_ctrl(uint32_t value) {
   top_.write_ctrl(value);
 }
 
-void Front::chan_accept(const int re[kStreams], const int im[kStreams], unsigned user, bool last,
+void Front::chan_accept(const int re[kBeatEntries], const int im[kBeatEntries], unsigned user, bool last,
                         uint64_t cycle) {
   Beat beat;
-  std::copy(re, re + kStreams, beat.re);
-  std::copy(im, im + kStreams, beat.im);
+  std::copy(re, re + kBeatEntries, beat.re);
+  std::copy(im, im + kBeatEntries, beat.im);
   beat.user = user;
   beat.last = last;
   beat.cycle = cycle;
   chan_.push_back(beat);
 }
 
-void Front::rx_accept(const int re[kStreams], const int im[kStreams], uint64_t user, bool last,
+void Front::rx_accept(const int re[kAntennas], const int im[kAntennas], uint64_t user, bool last,
                       uint64_t cycle) {
   Beat beat;
-  std::copy(re, re + kStreams, beat.re);
-  std::copy(im, im + kStreams, beat.im);
+  std::copy(re, re + kAntennas, beat.re);
+  std::copy(im, im + kAntennas, beat.im);
   beat.user = user;
   beat.last = last;
   beat.cycle = cycle;

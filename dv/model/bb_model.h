@@ -10,6 +10,10 @@
 namespace bb {
 
 constexpr int kStreams = 4;
+constexpr int kAntennas = 8;      // receive antennas of the array
+constexpr int kBeatEntries = 4;   // complex entries of a channel beat
+constexpr int kChanGroups = kAntennas / kBeatEntries;
+constexpr int kWorkColumns = kStreams + kAntennas;  // QR working matrix, R then Q^H
 constexpr int kRows = 8;
 constexpr int kOffDiag = 6;
 constexpr int kK = 16;
@@ -18,7 +22,8 @@ constexpr unsigned kMaxSubcarriers = 4096;
 constexpr unsigned kQueueDepth = 4;
 constexpr int kBanks = 2;
 constexpr unsigned kPriorWaitReset = 256;
-constexpr uint32_t kIdValue = 0x424D0200;  // register ID, release 2.0
+constexpr uint32_t kIdValue = 0x424D0300;  // register ID, release 3.0
+constexpr unsigned kNrxReset = 4;          // DESC_NRX after reset
 
 // modulation codes, 0 QPSK to 5 4096-QAM
 constexpr unsigned kModMax = 5;
@@ -37,7 +42,7 @@ constexpr unsigned kAFrac = 10;
 constexpr unsigned kCordicWidth = 28;
 constexpr unsigned kCordicGuard = 4;
 constexpr unsigned kIdentityFrac = 20;  // Q^H half of the working matrix
-constexpr unsigned kRWidth = 20;
+constexpr unsigned kRWidth = 21;
 constexpr unsigned kQhWidth = 16;
 constexpr unsigned kQhFrac = 14;
 constexpr unsigned kTWidth = 16;  // rotated vector before the noise scale
@@ -53,6 +58,7 @@ constexpr unsigned kLlrWidth = 8;
 constexpr unsigned kModWidth = 3;
 constexpr unsigned kPermWidth = 2;
 constexpr unsigned kStreamsWidth = 3;
+constexpr unsigned kNrxWidth = 4;
 constexpr unsigned kScWidth = 12;
 constexpr unsigned kSymWidth = 12;
 constexpr unsigned kPktWidth = 8;
@@ -71,18 +77,18 @@ constexpr unsigned kRecBits = kPamIndexWidth + kParentWidth;
 constexpr unsigned kStageMetricBits = 2 * kMetricWidth + 1;
 
 constexpr unsigned kQrReqBits = kScWidth + 1 + kGExpWidth + kGWidth + kStreams * kModWidth +
-                                kStreamsWidth + kStreams * kStreams * kCplxWidth;
+                                kStreamsWidth + kNrxWidth + kStreams * kAntennas * kCplxWidth;
 constexpr unsigned kRowBits = kStreams * kRWidth + kOffDiag * 2 * kRWidth +
-                              kStreams * kStreams * 2 * kQhWidth + kStreams * kPermWidth +
+                              kStreams * kAntennas * 2 * kQhWidth + kStreams * kPermWidth +
                               kStreams * kModWidth + kStreams;
 constexpr unsigned kVecBits = 3 + kGExpWidth + kGWidth + kStreamsWidth + kSettingsBits + kMetaBits +
-                              kLlrBits + kStreams * kCplxWidth;
+                              kLlrBits + kAntennas * kCplxWidth;
 constexpr unsigned kLaneReqBits = kMetaBits + kSettingsBits + kLlrBits + kRows * kLevelPriorBits +
                                   kStreamsWidth + kStreams * kPermWidth + kStreams +
                                   kStreams * kModWidth + kOffDiag * 2 * kRWidth + kStreams * kRWidth +
                                   kRows * kResWidth;
 constexpr unsigned kLaneRspBits = kMetaBits + kLlrBits;
-constexpr unsigned kDescBits = kPktWidth + kNscWidth + kNsymWidth + kStreamsWidth +
+constexpr unsigned kDescBits = kPktWidth + kNscWidth + kNsymWidth + kStreamsWidth + kNrxWidth +
                                kStreams * kModWidth + kGWidth + kGExpWidth + kTimeWidth;
 
 enum Flag : unsigned {
@@ -144,9 +150,10 @@ struct Meta {
 };
 
 struct QrReq {
-  int h_re[kStreams][kStreams] = {};  // [column][antenna]
-  int h_im[kStreams][kStreams] = {};
+  int h_re[kStreams][kAntennas] = {};  // [column][antenna]
+  int h_im[kStreams][kAntennas] = {};
   unsigned n_streams = 1;
+  unsigned n_rx = 4;
   unsigned mods[kStreams] = {};  // user order
   unsigned g = 0;
   unsigned g_exp = 0;
@@ -158,16 +165,16 @@ struct ChanRow {
   bool zero_diag[kStreams] = {};
   unsigned mods[kStreams] = {};  // sorted order
   unsigned perm[kStreams] = {};
-  int qh_re[kStreams][kStreams] = {};  // [k][antenna]
-  int qh_im[kStreams][kStreams] = {};
+  int qh_re[kStreams][kAntennas] = {};  // [k][antenna]
+  int qh_im[kStreams][kAntennas] = {};
   int off_re[kOffDiag] = {};
   int off_im[kOffDiag] = {};
   int r_diag[kStreams] = {};
 };
 
 struct Vec {
-  int y_re[kStreams] = {};
-  int y_im[kStreams] = {};
+  int y_re[kAntennas] = {};
+  int y_im[kAntennas] = {};
   int8_t prior[kSlots] = {};
   Meta meta;
   Settings settings;
@@ -218,6 +225,7 @@ struct Desc {
   unsigned n_sc = 1;
   unsigned n_sym = 1;
   unsigned n_streams = 1;
+  unsigned n_rx = 4;
   unsigned mods[kStreams] = {};
   unsigned g = 0;
   unsigned g_exp = 0;
@@ -237,7 +245,14 @@ struct Config {
   unsigned queue_depth = kQueueDepth;
 };
 
+// Givens pair of the QR, rows p and q; q leaves the list
+struct GivensPair {
+  int p;
+  int q;
+};
+
 // arithmetic units
+std::vector<std::vector<GivensPair>> givens_rounds(int column, int rows);
 unsigned bits_per_axis(unsigned mod);
 unsigned qam_norm(unsigned mod);
 unsigned gc_extra(unsigned mod);  // fraction bits of gc beyond those of g
@@ -296,20 +311,20 @@ class Top {
 
   // A channel beat accepted at edge cycle and taken by the ingest at edge
   // taken, by default the next one.
-  void chan_beat(const int re[kStreams], const int im[kStreams], unsigned user, bool last,
+  void chan_beat(const int re[kBeatEntries], const int im[kBeatEntries], unsigned user, bool last,
                  uint64_t cycle, int64_t taken = -1);
   bool chan_start_waits(unsigned user, bool enabled) const;
 
   // transaction level: the vector joins the first offered beat not older than it
   void prior_offer(const int8_t llr[kSlots], unsigned user);
   void prior_flush();
-  void rx_beat(const int re[kStreams], const int im[kStreams], uint64_t user, bool last,
+  void rx_beat(const int re[kAntennas], const int im[kAntennas], uint64_t user, bool last,
                uint64_t cycle);
 
   // cycle level: the join decides, the vector's input cycle is given
   Admit data_admit(uint64_t user, bool enabled) const;
   void data_drop();
-  void rx_join(const int re[kStreams], const int im[kStreams], uint64_t user, bool last,
+  void rx_join(const int re[kAntennas], const int im[kAntennas], uint64_t user, bool last,
                uint64_t cycle, PriorJoin prior, const int8_t* llr);
   void event(int code) { count(code); }
 
@@ -344,8 +359,8 @@ class Top {
 
   struct Output {
     std::shared_ptr<Packet> packet;
-    int y_re[kStreams] = {};
-    int y_im[kStreams] = {};
+    int y_re[kAntennas] = {};
+    int y_im[kAntennas] = {};
     int8_t prior[kSlots] = {};
     Meta meta;
     uint64_t timestamp = 0;
@@ -361,7 +376,8 @@ class Top {
   void count(int code, int amount = 1);
   void retire();
   void resolve_pending(const std::shared_ptr<Packet>& packet);
-  void chan_place(const int re[kStreams], const int im[kStreams], bool last, uint64_t cycle);
+  void chan_place(const int re[kBeatEntries], const int im[kBeatEntries], unsigned group, bool last,
+                  uint64_t cycle);
   void chan_complete(uint64_t cycle);
   bool desc_valid(const Desc& desc) const;
   int banks_held() const;
@@ -375,8 +391,8 @@ class Top {
   ChanMode chan_mode_ = ChanMode::kIdle;
   std::shared_ptr<Packet> chan_packet_;
   unsigned chan_count_ = 0;
-  int column_re_[kStreams][kStreams] = {};
-  int column_im_[kStreams][kStreams] = {};
+  int column_re_[kStreams][kAntennas] = {};
+  int column_im_[kStreams][kAntennas] = {};
 
   uint64_t data_pos_ = 0;
   std::shared_ptr<Packet> data_packet_;
@@ -424,17 +440,17 @@ class Front {
   void write_ctrl(uint32_t value);
   void write_prior_wait(uint32_t value) { prior_wait_ = value & 0xFFFFu; }
   Joined edge(uint64_t cycle);
-  void chan_accept(const int re[kStreams], const int im[kStreams], unsigned user, bool last,
+  void chan_accept(const int re[kBeatEntries], const int im[kBeatEntries], unsigned user, bool last,
                    uint64_t cycle);
-  void rx_accept(const int re[kStreams], const int im[kStreams], uint64_t user, bool last,
+  void rx_accept(const int re[kAntennas], const int im[kAntennas], uint64_t user, bool last,
                  uint64_t cycle);
   void prior_accept(const int8_t llr[kSlots], unsigned user, uint64_t cycle);
   int held(int port) const;  // 0 channel, 1 data, 2 a-priori
 
  private:
   struct Beat {
-    int re[kStreams] = {};
-    int im[kStreams] = {};
+    int re[kAntennas] = {};  // a channel beat fills the first kBeatEntries
+    int im[kAntennas] = {};
     int8_t llr[kSlots] = {};
     uint64_t user = 0;
     bool last = false;

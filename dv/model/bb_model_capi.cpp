@@ -1,4 +1,5 @@
 // Plain C entry points of the reference model for scripts (ctypes)
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -7,32 +8,27 @@
 
 namespace {
 
-bb::QrReq qr_request(const int32_t* h, int n_streams, const int32_t* mods, int g, int g_exp) {
+// h[column][antenna][re, im] with `antennas` entries a column
+bb::QrReq qr_request(const int32_t* h, int antennas, int n_streams, int n_rx, const int32_t* mods, int g,
+                     int g_exp) {
   bb::QrReq req;
   req.n_streams = static_cast<unsigned>(n_streams);
+  req.n_rx = static_cast<unsigned>(n_rx);
   req.g = static_cast<unsigned>(g);
   req.g_exp = static_cast<unsigned>(g_exp);
   for (int j = 0; j < bb::kStreams; ++j) {
     req.mods[j] = static_cast<unsigned>(mods[j]);
-    for (int i = 0; i < bb::kStreams; ++i) {
-      req.h_re[j][i] = h[(bb::kStreams * j + i) * 2];
-      req.h_im[j][i] = h[(bb::kStreams * j + i) * 2 + 1];
+    for (int i = 0; i < antennas; ++i) {
+      req.h_re[j][i] = h[(antennas * j + i) * 2];
+      req.h_im[j][i] = h[(antennas * j + i) * 2 + 1];
     }
   }
   return req;
 }
 
-}  // namespace
-
-extern "C" {
-
-// LLR slots of a beat, the stride of the prior and llr arrays below
-int bb_c_slots() { return bb::kSlots; }
-
-// h[column][antenna][re, im]; out: r_diag[4], r_off[6][re, im],
-// qh[k][antenna][re, im], perm[4], mods[4], zero_diag[4]
-void bb_c_qr_exp(const int32_t* h, int n_streams, const int32_t* mods, int g, int g_exp, int32_t* out) {
-  bb::ChanRow row = bb::qr(qr_request(h, n_streams, mods, g, g_exp));
+// r_diag[4], r_off[6][re, im], qh[k][antenna][re, im] over `antennas`,
+// perm[4], mods[4], zero_diag[4]
+void put_row(const bb::ChanRow& row, int antennas, int32_t* out) {
   int n = 0;
   for (int k = 0; k < bb::kStreams; ++k) out[n++] = row.r_diag[k];
   for (int o = 0; o < bb::kOffDiag; ++o) {
@@ -40,7 +36,7 @@ void bb_c_qr_exp(const int32_t* h, int n_streams, const int32_t* mods, int g, in
     out[n++] = row.off_im[o];
   }
   for (int k = 0; k < bb::kStreams; ++k)
-    for (int i = 0; i < bb::kStreams; ++i) {
+    for (int i = 0; i < antennas; ++i) {
       out[n++] = row.qh_re[k][i];
       out[n++] = row.qh_im[k][i];
     }
@@ -49,22 +45,14 @@ void bb_c_qr_exp(const int32_t* h, int n_streams, const int32_t* mods, int g, in
   for (int k = 0; k < bb::kStreams; ++k) out[n++] = row.zero_diag[k];
 }
 
-// the same with a g exponent of zero
-void bb_c_qr(const int32_t* h, int n_streams, const int32_t* mods, int g, int32_t* out) {
-  bb_c_qr_exp(h, n_streams, mods, g, 0, out);
-}
-
-// count vectors, each with its own channel: h as in bb_c_qr, y[antenna][re, im],
-// prior[count][bb_c_slots()] or null, settings as the SETTINGS register;
-// llr[count][bb_c_slots()] out
-void bb_c_detect_exp(int count, const int32_t* h, const int32_t* y, int n_streams, const int32_t* mods,
-                     int g, int g_exp, uint32_t settings, const int8_t* prior, int8_t* llr) {
-  const int h_words = bb::kStreams * bb::kStreams * 2;
-  const int y_words = bb::kStreams * 2;
+void detect(int count, const int32_t* h, const int32_t* y, int antennas, int n_streams, int n_rx,
+            const int32_t* mods, int g, int g_exp, uint32_t settings, const int8_t* prior, int8_t* llr) {
+  const int h_words = bb::kStreams * antennas * 2;
+  const int y_words = antennas * 2;
   for (int v = 0; v < count; ++v) {
-    bb::QrReq req = qr_request(h + h_words * v, n_streams, mods, g, g_exp);
+    bb::QrReq req = qr_request(h + h_words * v, antennas, n_streams, n_rx, mods, g, g_exp);
     bb::Vec vec;
-    for (int i = 0; i < bb::kStreams; ++i) {
+    for (int i = 0; i < std::min(antennas, n_rx); ++i) {
       vec.y_re[i] = y[y_words * v + 2 * i];
       vec.y_im[i] = y[y_words * v + 2 * i + 1];
     }
@@ -80,6 +68,50 @@ void bb_c_detect_exp(int count, const int32_t* h, const int32_t* y, int n_stream
   }
 }
 
+}  // namespace
+
+extern "C" {
+
+// LLR slots of a beat, the stride of the prior and llr arrays below
+int bb_c_slots() { return bb::kSlots; }
+
+// receive antennas of the array, the antenna stride of the _nrx entry points
+int bb_c_antennas() { return bb::kAntennas; }
+
+// h[column][bb_c_antennas()][re, im], n_rx 4 or 8; out: r_diag[4],
+// r_off[6][re, im], qh[k][bb_c_antennas()][re, im], perm[4], mods[4],
+// zero_diag[4], 92 words
+void bb_c_qr_nrx(const int32_t* h, int n_streams, int n_rx, const int32_t* mods, int g, int g_exp,
+                 int32_t* out) {
+  put_row(bb::qr(qr_request(h, bb::kAntennas, n_streams, n_rx, mods, g, g_exp)), bb::kAntennas, out);
+}
+
+// four antennas: h[column][4][re, im]; out as above with qh[k][4][re, im],
+// 60 words
+void bb_c_qr_exp(const int32_t* h, int n_streams, const int32_t* mods, int g, int g_exp, int32_t* out) {
+  put_row(bb::qr(qr_request(h, bb::kBeatEntries, n_streams, 4, mods, g, g_exp)), bb::kBeatEntries, out);
+}
+
+// the same with a g exponent of zero
+void bb_c_qr(const int32_t* h, int n_streams, const int32_t* mods, int g, int32_t* out) {
+  bb_c_qr_exp(h, n_streams, mods, g, 0, out);
+}
+
+// count vectors, each with its own channel: h[count][column][bb_c_antennas()][re, im],
+// y[count][bb_c_antennas()][re, im], prior[count][bb_c_slots()] or null,
+// settings as the SETTINGS register; llr[count][bb_c_slots()] out. Entries of
+// antennas n_rx and up are ignored.
+void bb_c_detect_nrx(int count, const int32_t* h, const int32_t* y, int n_streams, int n_rx,
+                     const int32_t* mods, int g, int g_exp, uint32_t settings, const int8_t* prior,
+                     int8_t* llr) {
+  detect(count, h, y, bb::kAntennas, n_streams, n_rx, mods, g, g_exp, settings, prior, llr);
+}
+
+// four antennas: h[count][column][4][re, im], y[count][4][re, im]
+void bb_c_detect_exp(int count, const int32_t* h, const int32_t* y, int n_streams, const int32_t* mods,
+                     int g, int g_exp, uint32_t settings, const int8_t* prior, int8_t* llr) {
+  detect(count, h, y, bb::kBeatEntries, n_streams, 4, mods, g, g_exp, settings, prior, llr);
+}
 // The arrays of this older entry point are too short for a beat of
 // bb_c_slots() LLRs, so a caller that has not moved to bb_c_detect_exp
 // stops here instead of having its arrays overrun. The library still loads

@@ -20,15 +20,16 @@ void out_bits(const bb::Bits& bits, svBitVecVal* value) {
   bits.copy_to(reinterpret_cast<uint32_t*>(value));
 }
 
-constexpr unsigned kBeatBits = bb::kStreams * bb::kCplxWidth;
-constexpr unsigned kChanUserBits = 22;
+constexpr unsigned kChanBeatBits = bb::kBeatEntries * bb::kCplxWidth;
+constexpr unsigned kRxBeatBits = bb::kAntennas * bb::kCplxWidth;
+constexpr unsigned kChanUserBits = 23;
 constexpr unsigned kRxUserBits = 33;
 constexpr unsigned kPriorUserBits = 24;
 constexpr unsigned kLlrUserBits = bb::kScWidth + bb::kSymWidth + bb::kPktWidth + bb::kFlagsWidth + bb::kTimeWidth;
 
-void read_samples(const svBitVecVal* data, int re[bb::kStreams], int im[bb::kStreams]) {
-  bb::Bits bits = in_bits(kBeatBits, data);
-  for (int i = 0; i < bb::kStreams; ++i) {
+void read_samples(const svBitVecVal* data, int entries, int* re, int* im) {
+  bb::Bits bits = in_bits(bb::kCplxWidth * entries, data);
+  for (int i = 0; i < entries; ++i) {
     re[i] = static_cast<int>(bits.get_signed(bb::kCplxWidth * i, bb::kSampleWidth));
     im[i] = static_cast<int>(bits.get_signed(bb::kCplxWidth * i + bb::kSampleWidth, bb::kSampleWidth));
   }
@@ -119,8 +120,8 @@ int bb_model_held(int port) { return g_front.held(port); }
 
 void bb_model_chan_beat(const svBitVecVal* data, const svBitVecVal* user, svBit last,
                         unsigned long long cycle) {
-  int re[bb::kStreams], im[bb::kStreams];
-  read_samples(data, re, im);
+  int re[bb::kBeatEntries], im[bb::kBeatEntries];
+  read_samples(data, bb::kBeatEntries, re, im);
   unsigned tuser = static_cast<unsigned>(in_bits(kChanUserBits, user).get(0, kChanUserBits));
   g_front.chan_accept(re, im, tuser, last != 0, cycle);
 }
@@ -136,8 +137,8 @@ void bb_model_prior_beat(const svBitVecVal* data, const svBitVecVal* user,
 
 void bb_model_rx_beat(const svBitVecVal* data, const svBitVecVal* user, svBit last,
                       unsigned long long cycle) {
-  int re[bb::kStreams], im[bb::kStreams];
-  read_samples(data, re, im);
+  int re[bb::kAntennas], im[bb::kAntennas];
+  read_samples(data, bb::kAntennas, re, im);
   g_front.rx_accept(re, im, in_bits(kRxUserBits, user).get(0, kRxUserBits), last != 0, cycle);
 }
 

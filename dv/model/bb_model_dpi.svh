@@ -65,8 +65,9 @@ import "DPI-C" function int bb_model_edge(
 // beats held in the input slice of port 0 (channel), 1 (data), 2 (a-priori)
 import "DPI-C" function int bb_model_held(input int port);
 
+// one channel beat, four antennas of the group in TUSER
 import "DPI-C" function void bb_model_chan_beat(
-  input bit [bb_pkg::BB_ANTENNAS*$bits(bb_pkg::bb_cplx_t)-1:0] data,
+  input bit [bb_pkg::BB_BEAT_ENTRIES*$bits(bb_pkg::bb_cplx_t)-1:0] data,
   input bit [$bits(bb_pkg::bb_chan_user_t)-1:0] user,
   input bit last,
   input longint unsigned cycle

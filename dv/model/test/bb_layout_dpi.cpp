@@ -30,7 +30,7 @@ int put_settings(int* values, int n, const bb::Settings& settings) {
 
 extern "C" {
 
-// r_diag[4], off re/im[6], qh re/im[16], perm[4], mods[4], zero_diag[4]
+// r_diag[4], off re/im[6], qh re/im[4][8], perm[4], mods[4], zero_diag[4]
 int bb_layout_row(const svBitVecVal* bits, int* values) {
   bb::ChanRow row = bb::unpack_row(in_bits(bb::kRowBits, bits));
   int n = 0;
@@ -40,7 +40,7 @@ int bb_layout_row(const svBitVecVal* bits, int* values) {
     values[n++] = row.off_im[o];
   }
   for (int k = 0; k < 4; ++k)
-    for (int i = 0; i < 4; ++i) {
+    for (int i = 0; i < bb::kAntennas; ++i) {
       values[n++] = row.qh_re[k][i];
       values[n++] = row.qh_im[k][i];
     }
@@ -54,7 +54,7 @@ int bb_layout_row(const svBitVecVal* bits, int* values) {
   return n;
 }
 
-// addr, bank, g, g_exp, mods[4], n_streams, h re/im [column][antenna]
+// addr, bank, g, g_exp, mods[4], n_streams, n_rx, h re/im [column][antenna]
 int bb_layout_qr_req(const svBitVecVal* bits, int* values) {
   bb::QrReq req = bb::unpack_qr_req(in_bits(bb::kQrReqBits, bits));
   int n = 0;
@@ -64,15 +64,16 @@ int bb_layout_qr_req(const svBitVecVal* bits, int* values) {
   values[n++] = static_cast<int>(req.g_exp);
   for (int j = 0; j < 4; ++j) values[n++] = static_cast<int>(req.mods[j]);
   values[n++] = static_cast<int>(req.n_streams);
+  values[n++] = static_cast<int>(req.n_rx);
   for (int j = 0; j < 4; ++j)
-    for (int i = 0; i < 4; ++i) {
+    for (int i = 0; i < bb::kAntennas; ++i) {
       values[n++] = req.h_re[j][i];
       values[n++] = req.h_im[j][i];
     }
   return n;
 }
 
-// lane, read_en, bank, g, g_exp, n_streams, settings, meta, prior, y re/im[4]
+// lane, read_en, bank, g, g_exp, n_streams, settings, meta, prior, y re/im[8]
 int bb_layout_vec(const svBitVecVal* bits, int* values) {
   bb::Vec vec = bb::unpack_vec(in_bits(bb::kVecBits, bits));
   int n = 0;
@@ -85,7 +86,7 @@ int bb_layout_vec(const svBitVecVal* bits, int* values) {
   n = put_settings(values, n, vec.settings);
   n = put_meta(values, n, vec.meta);
   for (int s = 0; s < bb::kSlots; ++s) values[n++] = vec.prior[s];
-  for (int i = 0; i < 4; ++i) {
+  for (int i = 0; i < bb::kAntennas; ++i) {
     values[n++] = vec.y_re[i];
     values[n++] = vec.y_im[i];
   }
@@ -119,7 +120,7 @@ int bb_layout_lane_req(const svBitVecVal* bits, int* values) {
   return n;
 }
 
-// pkt_id, n_sc, n_sym, n_streams, mods[4], g, g_exp, deadline low and high words
+// pkt_id, n_sc, n_sym, n_streams, n_rx, mods[4], g, g_exp, deadline low and high words
 int bb_layout_desc(const svBitVecVal* bits, int* values) {
   bb::Desc desc = bb::unpack_desc(in_bits(bb::kDescBits, bits));
   int n = 0;
@@ -127,6 +128,7 @@ int bb_layout_desc(const svBitVecVal* bits, int* values) {
   values[n++] = static_cast<int>(desc.n_sc);
   values[n++] = static_cast<int>(desc.n_sym);
   values[n++] = static_cast<int>(desc.n_streams);
+  values[n++] = static_cast<int>(desc.n_rx);
   for (int j = 0; j < 4; ++j) values[n++] = static_cast<int>(desc.mods[j]);
   values[n++] = static_cast<int>(desc.g);
   values[n++] = static_cast<int>(desc.g_exp);

@@ -96,7 +96,7 @@ module bb_model_layout_tb;
         expected.push_back(int'($signed(row.r_off[o][2*RW-1:RW])));
       end
       for (int k = 0; k < 4; k++)
-        for (int i = 0; i < 4; i++) begin
+        for (int i = 0; i < BB_ANTENNAS; i++) begin
           expected.push_back(int'($signed(row.qh[k][i][QW-1:0])));
           expected.push_back(int'($signed(row.qh[k][i][2*QW-1:QW])));
         end
@@ -114,8 +114,9 @@ module bb_model_layout_tb;
       expected.push_back(int'(qr_req.g_exp));
       for (int j = 0; j < 4; j++) expected.push_back(int'(qr_req.mods[j]));
       expected.push_back(int'(qr_req.n_streams));
+      expected.push_back(int'(qr_req.n_rx));
       for (int j = 0; j < 4; j++)
-        for (int i = 0; i < 4; i++) begin
+        for (int i = 0; i < BB_ANTENNAS; i++) begin
           expected.push_back(int'($signed(qr_req.h[j][i][SW-1:0])));
           expected.push_back(int'($signed(qr_req.h[j][i][2*SW-1:SW])));
         end
@@ -133,7 +134,7 @@ module bb_model_layout_tb;
       push_settings(vec.settings);
       push_meta(vec.meta);
       for (int s = 0; s < BB_SLOTS; s++) expected.push_back(int'($signed(vec.prior[8*s+:8])));
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < BB_ANTENNAS; i++) begin
         expected.push_back(int'($signed(vec.y[i][SW-1:0])));
         expected.push_back(int'($signed(vec.y[i][2*SW-1:SW])));
       end
@@ -174,6 +175,7 @@ module bb_model_layout_tb;
       expected.push_back(int'(desc.n_sc));
       expected.push_back(int'(desc.n_sym));
       expected.push_back(int'(desc.n_streams));
+      expected.push_back(int'(desc.n_rx));
       for (int j = 0; j < 4; j++) expected.push_back(int'(desc.mods[j]));
       expected.push_back(int'(desc.g));
       expected.push_back(int'(desc.g_exp));
