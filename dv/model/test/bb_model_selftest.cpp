@@ -1,8 +1,10 @@
 // Hand-worked cases of the reference model, unit and top level
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <utility>
 #include <vector>
 
 #include "../bb_model.h"
@@ -292,8 +294,8 @@ void rotation() {
 
 // top level
 
-void make_samples(int seed, int re[4], int im[4]) {
-  for (int i = 0; i < 4; ++i) {
+void make_samples(int seed, int re[bb::kAntennas], int im[bb::kAntennas]) {
+  for (int i = 0; i < bb::kAntennas; ++i) {
     re[i] = ((seed * 7919 + i * 104729) % 12000) - 6000;
     im[i] = ((seed * 15485863 + i * 32452843) % 12000) - 6000;
   }
@@ -306,7 +308,7 @@ uint64_t rx_user(unsigned sc, unsigned sym, unsigned pkt, bool flag) {
 unsigned chan_user(unsigned sc, unsigned column, unsigned pkt) { return sc | (column << 12) | (pkt << 14); }
 
 void send_channel(bb::Top& top, const bb::Desc& desc, unsigned pkt, unsigned beats, uint64_t& cycle) {
-  int re[4], im[4];
+  int re[bb::kAntennas], im[bb::kAntennas];
   for (unsigned n = 0; n < beats; ++n) {
     make_samples(static_cast<int>(n + 1), re, im);
     unsigned sc = n / desc.n_streams, column = n % desc.n_streams;
@@ -338,7 +340,7 @@ void top_level() {
   check_eq(top.events(bb::kEvQueueOverflow), 1, "top QUEUE_OVERFLOW");
 
   uint64_t cycle = 0;
-  int re[4], im[4];
+  int re[bb::kAntennas], im[bb::kAntennas];
   make_samples(99, re, im);
 
   // stray channel beat, then channel 2 skips descriptor 1
@@ -472,7 +474,7 @@ void top_tree() {
   check(top.push(desc) && top.push(desc) && !top.push(desc), "top tree queue of two");
   uint64_t cycle = 0;
   send_channel(top, desc, 3, 2, cycle);
-  int re[4], im[4];
+  int re[bb::kAntennas], im[bb::kAntennas];
   make_samples(7, re, im);
   top.rx_beat(re, im, rx_user(0, 0, 3, false), true, cycle + 300);
   bb::OutBeat beat;
@@ -501,7 +503,7 @@ struct Stepper {
     while (cycle < edge) step();
   }
   void vector(unsigned sc, unsigned sym, bool flag, bool last = false) {
-    int re[4], im[4];
+    int re[bb::kAntennas], im[bb::kAntennas];
     make_samples(static_cast<int>(sc + 1), re, im);
     front.rx_accept(re, im, rx_user(sc, sym, 1, flag), last, cycle);
   }
@@ -582,7 +584,7 @@ void front_join() {
   run.front.write_ctrl(0);
   run.top.push(desc);
   run.run_to(30);
-  int re[4], im[4];
+  int re[bb::kAntennas], im[bb::kAntennas];
   make_samples(5, re, im);
   run.front.rx_accept(re, im, rx_user(0, 0, 2, false), false, run.cycle);
   run.run_to(35);
@@ -634,7 +636,7 @@ void event_timing() {
     desc.pkt_id = id;
     check(top.push(desc), "timing push");
   }
-  int re[4], im[4];
+  int re[bb::kAntennas], im[bb::kAntennas];
   make_samples(7, re, im);
   uint64_t cycle = 0;
 
@@ -670,7 +672,7 @@ void queue_leave_push() {
     desc.pkt_id = id;
     check(top.push(desc), "leave push");
   }
-  int re[4], im[4];
+  int re[bb::kAntennas], im[bb::kAntennas];
   make_samples(11, re, im);
   uint64_t cycle = 0;
 
@@ -683,6 +685,235 @@ void queue_leave_push() {
   check(!top.push(desc), "leave push at the leaving edge refused");
   top.mark_edge();
   check(top.push(desc), "leave push at the next edge taken");
+}
+
+// The Givens rounds follow from the row count, and give the table of the
+// specification for eight rows and release 2.0's pairs for four.
+void givens_schedule() {
+  using Rounds = std::vector<std::vector<std::pair<int, int>>>;
+  const Rounds eight[4] = {
+      {{{0, 1}, {2, 3}, {4, 5}, {6, 7}}, {{0, 2}, {4, 6}}, {{0, 4}}},
+      {{{1, 2}, {3, 4}, {5, 6}}, {{1, 3}, {5, 7}}, {{1, 5}}},
+      {{{2, 3}, {4, 5}, {6, 7}}, {{2, 4}}, {{2, 6}}},
+      {{{3, 4}, {5, 6}}, {{3, 5}}, {{3, 7}}},
+  };
+  const Rounds four[4] = {{{{0, 1}, {2, 3}}, {{0, 2}}}, {{{1, 2}}, {{1, 3}}}, {{{2, 3}}}, {}};
+  for (int rows : {8, 4}) {
+    for (int k = 0; k < 4; ++k) {
+      Rounds got;
+      for (const auto& round : bb::givens_rounds(k, rows)) {
+        got.emplace_back();
+        for (const bb::GivensPair& pair : round) got.back().push_back({pair.p, pair.q});
+      }
+      check(got == (rows == 8 ? eight[k] : four[k]), rows == 8 ? "givens table, eight rows" : "givens, four rows");
+    }
+  }
+}
+
+void make_beat(int seed, int re[bb::kBeatEntries], int im[bb::kBeatEntries]) {
+  int all_re[bb::kAntennas], all_im[bb::kAntennas];
+  make_samples(seed, all_re, all_im);
+  std::copy(all_re, all_re + bb::kBeatEntries, re);
+  std::copy(all_im, all_im + bb::kBeatEntries, im);
+}
+
+unsigned group_user(unsigned sc, unsigned column, unsigned pkt, unsigned group) {
+  return chan_user(sc, column, pkt) | (group << 22);
+}
+
+// Channel beats of an 8-antenna packet: beat n has group n % 2, column
+// (n / 2) % N_s and subcarrier n / (2 N_s). bad_beat, if in range, carries
+// the other group; last_beat carries TLAST.
+void send_groups(bb::Top& top, const bb::Desc& desc, unsigned bad_beat, unsigned last_beat, uint64_t& cycle) {
+  int re[bb::kBeatEntries], im[bb::kBeatEntries];
+  for (unsigned n = 0; n <= last_beat; ++n) {
+    make_beat(static_cast<int>(n + 1), re, im);
+    unsigned group = n % 2, column = (n / 2) % desc.n_streams, sc = n / (2 * desc.n_streams);
+    if (n == bad_beat) group ^= 1u;
+    top.chan_beat(re, im, group_user(sc, column, desc.pkt_id, group), n == last_beat, cycle++);
+  }
+}
+
+// the flags of vectors for subcarriers 0 .. n_sc - 1, long after the channel
+std::vector<unsigned> vector_flags(bb::Top& top, const bb::Desc& desc, uint64_t cycle) {
+  int re[bb::kAntennas], im[bb::kAntennas];
+  make_samples(5, re, im);
+  for (unsigned sc = 0; sc < desc.n_sc; ++sc)
+    top.rx_beat(re, im, rx_user(sc, 0, desc.pkt_id, false), sc + 1 == desc.n_sc, cycle + 1000 + sc);
+  std::vector<unsigned> flags;
+  bb::OutBeat beat;
+  while (top.pop(beat)) flags.push_back(beat.flags | (beat.ready_known ? 0u : 0x100u));
+  return flags;
+}
+
+void eight_antenna_framing() {
+  bb::Desc desc;
+  desc.n_sc = 3;
+  desc.n_sym = 1;
+  desc.n_streams = 2;
+  desc.n_rx = 8;
+  desc.g = 3000;
+
+  // antenna counts other than 4 and 8 are refused
+  {
+    bb::Top top;
+    for (unsigned n_rx : {0u, 2u, 5u, 7u, 12u, 15u}) {
+      bb::Desc bad = desc;
+      bad.n_rx = n_rx;
+      check(!top.push(bad), "nrx invalid refused");
+    }
+    check_eq(top.events(bb::kEvDescInvalid), 6, "nrx DESC_INVALID");
+    bb::Desc four = desc;
+    four.n_rx = 4;
+    check(top.push(four) && top.push(desc), "nrx 4 and 8 taken");
+  }
+
+  // a whole packet, then a group-1 beat that would look like a start
+  {
+    bb::Top top;
+    desc.pkt_id = 21;
+    check(top.push(desc), "groups push");
+    uint64_t cycle = 0;
+    int re[bb::kBeatEntries], im[bb::kBeatEntries];
+    make_beat(3, re, im);
+    top.chan_beat(re, im, group_user(0, 0, 21, 1), false, cycle++);
+    check_eq(top.events(bb::kEvFramingDrop), 1, "groups group-1 beat starts nothing");
+    send_groups(top, desc, ~0u, 11, cycle);
+    check_eq(top.events(bb::kEvChannelLength), 0, "groups whole packet");
+    std::vector<unsigned> flags = vector_flags(top, desc, cycle);
+    check(flags == std::vector<unsigned>(3, 0u), "groups whole packet ready");
+  }
+
+  // the example of the specification: only group-0 beats, nothing kept
+  {
+    bb::Top top;
+    desc.pkt_id = 22;
+    check(top.push(desc), "group-0 source push");
+    uint64_t cycle = 0;
+    int re[bb::kBeatEntries], im[bb::kBeatEntries];
+    for (unsigned n = 0; n < 6; ++n) {
+      make_beat(static_cast<int>(n + 1), re, im);
+      top.chan_beat(re, im, group_user(n / 2, n % 2, 22, 0), n == 5, cycle++);
+    }
+    check_eq(top.events(bb::kEvChannelLength), 1, "group-0 source CHANNEL_LENGTH once");
+    check_eq(top.events(bb::kEvFramingDrop), 0, "group-0 source drops without FRAMING_DROP");
+    std::vector<unsigned> flags = vector_flags(top, desc, cycle);
+    check(flags == std::vector<unsigned>(3, bb::kFlagNotReady), "group-0 source every vector not ready");
+    check_eq(top.queue_size(), 0, "group-0 source descriptor left");
+  }
+
+  // a wrong group at beat 6 (subcarrier 1, column 1, group 0): subcarrier 0
+  // is kept, the rest is dropped through TLAST, and the next start is taken
+  {
+    bb::Top top;
+    desc.pkt_id = 23;
+    check(top.push(desc), "mismatch push");
+    bb::Desc next = desc;
+    next.pkt_id = 24;
+    next.n_sc = 1;
+    check(top.push(next), "mismatch push next");
+    uint64_t cycle = 0;
+    send_groups(top, desc, 6, 11, cycle);
+    check_eq(top.events(bb::kEvChannelLength), 1, "mismatch CHANNEL_LENGTH once");
+    check_eq(top.events(bb::kEvFramingDrop), 0, "mismatch no FRAMING_DROP");
+    send_groups(top, next, ~0u, 3, cycle);
+    check_eq(top.events(bb::kEvPacketSkipped), 0, "mismatch next packet starts");
+    std::vector<unsigned> flags = vector_flags(top, desc, cycle);
+    check(flags == std::vector<unsigned>({0u, bb::kFlagNotReady, bb::kFlagNotReady}), "mismatch rows kept");
+    check(vector_flags(top, next, cycle + 100) == std::vector<unsigned>(1, 0u), "mismatch next packet ready");
+  }
+
+  // a wrong group on the TLAST beat ends the packet there, so the beat after
+  // it is a framing drop
+  {
+    bb::Top top;
+    desc.pkt_id = 25;
+    check(top.push(desc), "mismatch last push");
+    uint64_t cycle = 0;
+    send_groups(top, desc, 5, 5, cycle);
+    check_eq(top.events(bb::kEvChannelLength), 1, "mismatch last CHANNEL_LENGTH");
+    int re[bb::kBeatEntries], im[bb::kBeatEntries];
+    make_beat(9, re, im);
+    top.chan_beat(re, im, group_user(1, 1, 25, 0), false, cycle++);
+    check_eq(top.events(bb::kEvFramingDrop), 1, "mismatch last next beat dropped for framing");
+    std::vector<unsigned> flags = vector_flags(top, desc, cycle);
+    check(flags == std::vector<unsigned>({0u, bb::kFlagNotReady, bb::kFlagNotReady}), "mismatch last rows kept");
+  }
+
+  // an early TLAST on group 0 of a column discards the partial subcarrier
+  {
+    bb::Top top;
+    desc.pkt_id = 26;
+    check(top.push(desc), "early last push");
+    uint64_t cycle = 0;
+    send_groups(top, desc, ~0u, 8, cycle);
+    check_eq(top.events(bb::kEvChannelLength), 1, "early last CHANNEL_LENGTH");
+    std::vector<unsigned> flags = vector_flags(top, desc, cycle);
+    check(flags == std::vector<unsigned>({0u, 0u, bb::kFlagNotReady}), "early last rows kept");
+  }
+}
+
+// Detection at the top level equals the unit path: every antenna counts with
+// N_rx = 8, and antennas 4 to 7 of a vector count for nothing with N_rx = 4.
+void eight_antenna_detection() {
+  for (unsigned n_rx : {8u, 4u}) {
+    bb::Top top;
+    bb::Desc desc;
+    desc.pkt_id = 30;
+    desc.n_sc = 1;
+    desc.n_sym = 1;
+    desc.n_streams = 3;
+    desc.n_rx = n_rx;
+    desc.mods[0] = 1;
+    desc.mods[1] = 2;
+    desc.mods[2] = 0;
+    desc.g = 2500;
+    check(top.push(desc), "detection push");
+    bb::QrReq req;
+    req.n_streams = 3;
+    req.n_rx = n_rx;
+    req.g = 2500;
+    std::copy(desc.mods, desc.mods + 4, req.mods);
+    uint64_t cycle = 0;
+    unsigned groups = n_rx / 4;
+    for (unsigned n = 0; n < 3 * groups; ++n) {
+      int re[bb::kBeatEntries], im[bb::kBeatEntries];
+      make_beat(static_cast<int>(40 + n), re, im);
+      unsigned group = n % groups, column = n / groups;
+      for (int i = 0; i < bb::kBeatEntries; ++i) {
+        req.h_re[column][4 * group + i] = re[i];
+        req.h_im[column][4 * group + i] = im[i];
+      }
+      top.chan_beat(re, im, group_user(0, column, 30, group), n + 1 == 3 * groups, cycle++);
+    }
+    bb::Vec vec;
+    make_samples(77, vec.y_re, vec.y_im);
+    top.rx_beat(vec.y_re, vec.y_im, rx_user(0, 0, 30, false), true, cycle + 500);
+    bb::OutBeat beat;
+    check(top.pop(beat) && beat.flags == 0 && beat.ready_known, "detection ready beat");
+    bb::ChanRow row = bb::qr(req);
+    for (int k = 0; k < 3; ++k)
+      for (unsigned i = n_rx; i < bb::kAntennas; ++i)
+        check(row.qh_re[k][i] == 0 && row.qh_im[k][i] == 0, "detection Q^H of absent antennas zero");
+    vec.n_streams = 3;
+    vec.g = 2500;
+    vec.read_en = true;
+    bb::LaneRsp unit = bb::lane(bb::rotate(vec, row));
+    bool any = false;
+    for (int s = 0; s < bb::kSlots; ++s) {
+      check_eq(beat.llr[s], unit.llr[s], "detection top agrees with the units");
+      any |= unit.llr[s] != 0;
+    }
+    check(any, "detection has LLRs");
+    if (n_rx == 8) {
+      // antenna 6 must reach the result
+      bb::Vec other = vec;
+      other.y_re[6] += 4000;
+      bb::LaneReq changed = bb::rotate(other, row), base = bb::rotate(vec, row);
+      check(changed.ytil[0] != base.ytil[0] || changed.ytil[2] != base.ytil[2] || changed.ytil[4] != base.ytil[4],
+            "detection antenna 6 counts");
+    }
+  }
 }
 
 }  // namespace
@@ -702,6 +933,9 @@ int main() {
   front_join();
   top_tree();
   queue_leave_push();
+  givens_schedule();
+  eight_antenna_framing();
+  eight_antenna_detection();
   std::printf("selftest: %d checks, %d failures, CORDIC overflows %llu\n", g_checks, g_failures,
               static_cast<unsigned long long>(bb::cordic_overflows()));
   return g_failures == 0 && g_checks > 0 ? 0 : 1;

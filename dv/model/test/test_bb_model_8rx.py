@@ -1,0 +1,211 @@
+#!/usr/bin/env python3
+"""The model's eight-antenna QR against release 2.0 and a floating-point QR."""
+import ctypes
+import os
+import sys
+
+import numpy as np
+
+ANTENNAS = 8
+STREAMS = 4
+ROW_WORDS = 4 + 12 + STREAMS * ANTENNAS * 2 + 12
+OLD_ROW_WORDS = 4 + 12 + STREAMS * 4 * 2 + 12
+NORM = [46341, 20724, 10112, 5026, 2510, 1254]
+OFF_INDEX = {(0, 1): 0, (0, 2): 1, (0, 3): 2, (1, 2): 3, (1, 3): 4, (2, 3): 5}
+R_FRACTION = 10
+QH_FRACTION = 14
+R20 = 1 << 19
+
+failures = []
+
+
+def check(ok, message):
+    print(("PASS " if ok else "FAIL ") + message)
+    if not ok:
+        failures.append(message)
+
+
+def load(path, names):
+    lib = ctypes.CDLL(path)
+    ints = np.ctypeslib.ndpointer(dtype=np.int32, flags="C_CONTIGUOUS")
+    if "qr_nrx" in names:
+        lib.bb_c_qr_nrx.argtypes = [ints, ctypes.c_int, ctypes.c_int, ints, ctypes.c_int, ctypes.c_int, ints]
+        lib.bb_c_qr_nrx.restype = None
+        lib.bb_c_antennas.restype = ctypes.c_int
+    lib.bb_c_qr_exp.argtypes = [ints, ctypes.c_int, ints, ctypes.c_int, ctypes.c_int, ints]
+    lib.bb_c_qr_exp.restype = None
+    lib.bb_c_cordic_overflows.restype = ctypes.c_uint64
+    return lib
+
+
+def split(out, antennas):
+    """r_diag, r_off parts, qh parts, perm, mods, zero_diag of a row."""
+    qh_end = 16 + STREAMS * antennas * 2
+    return (out[0:4], out[4:16].reshape(6, 2), out[16:qh_end].reshape(STREAMS, antennas, 2),
+            out[qh_end:qh_end + 4], out[qh_end + 4:qh_end + 8], out[qh_end + 8:qh_end + 12])
+
+
+def new_qr(lib, h, n_streams, n_rx, mods, g, g_exp):
+    out = np.zeros(ROW_WORDS, dtype=np.int32)
+    lib.bb_c_qr_nrx(np.ascontiguousarray(h, dtype=np.int32).ravel(), n_streams, n_rx,
+                    np.array(mods, dtype=np.int32), g, g_exp, out)
+    return out
+
+
+def old_qr(lib, h4, n_streams, mods, g, g_exp):
+    out = np.zeros(OLD_ROW_WORDS, dtype=np.int32)
+    lib.bb_c_qr_exp(np.ascontiguousarray(h4, dtype=np.int32).ravel(), n_streams,
+                    np.array(mods, dtype=np.int32), g, g_exp, out)
+    return out
+
+
+def random_case(rng, n_streams, amplitude):
+    mods = [int(m) for m in rng.integers(0, 6, STREAMS)]
+    g = int(rng.integers(1, 1 << 16))
+    g_exp = int(rng.integers(0, 8))
+    h = np.clip(np.rint(rng.standard_normal((STREAMS, ANTENNAS, 2)) * amplitude), -32768, 32767)
+    return h.astype(np.int32), mods, g, g_exp
+
+
+def release2(new, old, rng, count):
+    """N_rx = 4 rows against release 2.0, with noise on the absent antennas."""
+    exact = clipped = differ = 0
+    for trial in range(count):
+        n_streams = 1 + trial % 4
+        amplitude = [300, 3000, 12000, 30000][(trial // 4) % 4]
+        h, mods, g, g_exp = random_case(rng, n_streams, amplitude)
+        got = new_qr(new, h, n_streams, 4, mods, g, g_exp)
+        want = old_qr(old, h[:, :4], n_streams, mods, g, g_exp)
+        r_diag, r_off, qh, perm, sorted_mods, zero = split(got, ANTENNAS)
+        r_parts = np.concatenate([r_diag, r_off.ravel()])
+        if np.any(qh[:, 4:] != 0):
+            differ += 1
+            if differ <= 3:
+                print(f"  trial {trial}: Q^H of an absent antenna is not zero")
+            continue
+        same_rest = (np.array_equal(qh[:, :4].ravel(), want[16:48]) and np.array_equal(perm, want[48:52])
+                     and np.array_equal(sorted_mods, want[52:56]))
+        if np.all(np.abs(r_parts) < R20) and np.all(r_parts >= -R20):
+            ok = same_rest and np.array_equal(got[0:16], want[0:16]) and np.array_equal(zero, want[56:60])
+            exact += ok
+        else:
+            # release 2.0 held R in 20 bits, the rest of the row is unchanged
+            ok = same_rest and np.array_equal(np.clip(got[0:16], -R20, R20 - 1), want[0:16])
+            clipped += ok
+        if not ok:
+            differ += 1
+            if differ <= 3:
+                print(f"  trial {trial}: N_s {n_streams} mods {mods} g {g} e {g_exp} differs from release 2.0")
+    print(f"release 2.0: {count} matrices 4x1 to 4x4, {exact} equal bit for bit, {clipped} with R beyond "
+          f"2^19 equal after the 20-bit clamp, {differ} differ")
+    check(differ == 0 and exact > count // 2, "N_rx = 4 rows equal release 2.0 wherever R stays below 2^19")
+    check(clipped > 0, "the comparison reaches R beyond 2^19")
+
+
+def scaled(h, n_streams, n_rx, mods, g, g_exp):
+    """Columns a[j][i] in units, absent antennas zero."""
+    a = np.zeros((n_streams, ANTENNAS), dtype=complex)
+    for j in range(n_streams):
+        extra = 5 if mods[j] == 5 else 0
+        gc = (g * NORM[mods[j]] + (1 << (15 - extra))) >> (16 - extra)
+        shift = 13 + extra - g_exp
+        for i in range(n_rx):
+            re, im = (min(max((int(h[j, i, part]) * gc + (1 << (shift - 1))) >> shift, -R20), R20 - 1)
+                      for part in range(2))
+            a[j, i] = complex(re, im) / (1 << R_FRACTION)
+    return a
+
+
+def float_qr(a, n_streams):
+    norms = [np.sum(np.abs(np.rint(a[j] * (1 << R_FRACTION))) ** 2) for j in range(n_streams)]
+    perm = sorted(range(n_streams), key=lambda j: (norms[j], j))
+    q, r = np.linalg.qr(a[perm].T, mode="complete")
+    phase = np.ones(ANTENNAS, dtype=complex)
+    for k in range(n_streams):
+        if abs(r[k, k]) > 0:
+            phase[k] = r[k, k] / abs(r[k, k])
+    q = q * phase[None, :]
+    r = np.conj(phase)[:, None] * r
+    return perm, r[:n_streams, :n_streams], np.conj(q.T)[:n_streams]
+
+
+def well_scaled_gain(mod, target):
+    """g and e that put a column entry of RMS 8000 near target LSB after scaling."""
+    product = target / 8000 * 2.0 ** 29 / NORM[mod]
+    g_exp = 0
+    while product / 2 ** g_exp >= 65535:
+        g_exp += 1
+    return int(product / 2 ** g_exp), g_exp
+
+
+def float_agreement(new, rng, count, r_tolerance, qh_tolerance):
+    """8xN_s rows against NumPy's QR of the same scaled columns."""
+    worst_r = worst_qh = 0.0
+    perm_differs = compared = 0
+    for trial in range(count):
+        n_streams = 4 if trial < count // 2 else 1 + trial % 4
+        h, mods, _, _ = random_case(rng, n_streams, 8000)
+        mods = [mods[0]] * STREAMS
+        g, g_exp = well_scaled_gain(mods[0], float(rng.uniform(8000, 40000)))
+        got = new_qr(new, h, n_streams, 8, mods, g, g_exp)
+        r_diag, r_off, qh, perm, _, _ = split(got, ANTENNAS)
+        a = scaled(h, n_streams, 8, mods, g, g_exp)
+        want_perm, r, qh_float = float_qr(a, n_streams)
+        if list(perm[:n_streams]) != want_perm:
+            perm_differs += 1
+            continue
+        r_model = np.zeros((n_streams, n_streams), dtype=complex)
+        for k in range(n_streams):
+            r_model[k, k] = r_diag[k]
+            for j in range(k):
+                r_model[j, k] = complex(*r_off[OFF_INDEX[(j, k)]])
+        r_model /= 1 << R_FRACTION
+        qh_model = (qh[:n_streams, :, 0] + 1j * qh[:n_streams, :, 1]) / (1 << QH_FRACTION)
+        scale = np.max(np.abs(r))
+        worst_r = max(worst_r, np.max(np.abs(r_model - r)) / scale)
+        worst_qh = max(worst_qh, np.max(np.abs(qh_model - qh_float)))
+        compared += 1
+        if np.any(qh[n_streams:] != 0) or np.any(r_diag[n_streams:] != 0):
+            worst_qh = float("inf")
+    print(f"float QR, N_rx = 8: {compared} compared, {perm_differs} with another order, worst R error "
+          f"{worst_r:.2e} of the largest entry, worst Q^H entry error {worst_qh:.2e}")
+    check(perm_differs == 0, "8-antenna column order equals the exact-norm order")
+    check(compared > 0 and worst_r <= r_tolerance, f"8-antenna R within {r_tolerance:.1e} of the largest entry")
+    check(compared > 0 and worst_qh <= qh_tolerance, f"8-antenna Q^H entries within {qh_tolerance:.1e}")
+
+
+def absent_antennas(new, rng, count):
+    """Antennas 4 to 7 of a 4-antenna request change nothing."""
+    differ = 0
+    for trial in range(count):
+        n_streams = 1 + trial % 4
+        h, mods, g, g_exp = random_case(rng, n_streams, 8000)
+        quiet = h.copy()
+        quiet[:, 4:] = 0
+        if not np.array_equal(new_qr(new, h, n_streams, 4, mods, g, g_exp),
+                              new_qr(new, quiet, n_streams, 4, mods, g, g_exp)):
+            differ += 1
+    check(differ == 0, f"N_rx = 4 ignores antennas 4 to 7 ({count} matrices, {differ} differ)")
+
+
+def main():
+    if len(sys.argv) != 3 or not all(os.path.exists(path) for path in sys.argv[1:]):
+        print("FAIL usage: test_bb_model_8rx.py <model library> <release 2.0 model library>, both must exist")
+        return 1
+    new = load(sys.argv[1], ["qr_nrx"])
+    old = load(sys.argv[2], [])
+    check(new.bb_c_antennas() == ANTENNAS, "the model has eight antennas")
+    rng = np.random.default_rng(3008)
+    release2(new, old, rng, 4000)
+    absent_antennas(new, rng, 400)
+    # 16 CORDIC iterations leave an angle of up to atan(2^-15) per step, and
+    # an entry passes up to four phase steps and twelve Givens pairs, so a
+    # relative error of 16 * 2^-15 plus the output LSB (2^-14 for Q^H) bounds both
+    float_agreement(new, rng, 600, 16 * 2.0 ** -15, 16 * 2.0 ** -15 + 2.0 ** -14)
+    check(new.bb_c_cordic_overflows() == 0, "no CORDIC word left its range")
+    print(f"{len(failures)} failures")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
