@@ -982,50 +982,54 @@ task automatic test_settings_bank_wait();
 endtask
 
 // 21. within an open packet the channel is placed by count and the data's
-// symbol and packet id are carried, not checked
+// symbol and packet id are carried, not checked. The antenna group is
+// checked, so the 8-antenna packet keeps it.
 task automatic test_tuser_unchecked();
   bb_packet p;
   bb_beat beats[$];
   longint t;
   longint start;
   int k;
-  p = new_packet(8, 2, 2, '{1, 0, 0, 0});
-  push_packet(p);
+  for (int unsigned n_rx = 4; n_rx <= 8; n_rx += 4) begin
+    p = new_packet(8, 2, 2, '{1, 0, 0, 0}, -1.0, n_rx);
+    push_packet(p);
 
-  // channel beats after the first with other fields, one of them a start beat's
-  p.chan_beats(beats, rng, chan_pace());
-  for (int n = 1; n < beats.size(); n++) begin
-    bb_chan_user_t user;
-    user            = bb_chan_user_t'(beats[n].user[$bits(bb_chan_user_t)-1:0]);
-    user.subcarrier = (n == 5) ? '0 : BB_SC_W'(rng.below(4096));
-    user.column     = (n == 5) ? '0 : 2'(rng.below(4));
-    user.pkt_id     = 8'(rng.below(256));
-    beats[n].user   = 33'(user);
+    // channel beats after the first with other fields, one of them a start beat's
+    beats.delete();
+    p.chan_beats(beats, rng, chan_pace());
+    for (int n = 1; n < beats.size(); n++) begin
+      bb_chan_user_t user;
+      user            = bb_chan_user_t'(beats[n].user[$bits(bb_chan_user_t)-1:0]);
+      user.subcarrier = (n == 5) ? '0 : BB_SC_W'(rng.below(4096));
+      user.column     = (n == 5) ? '0 : 2'(rng.below(4));
+      user.pkt_id     = 8'(rng.below(256));
+      beats[n].user   = 33'(user);
+    end
+    k = chan_tlast_cycles.size();
+    foreach (beats[n]) u_chan_src.push(beats[n]);
+    wait_chan_last(k, t);
+
+    // vectors after the opening one with other symbols and packet ids; the
+    // second symbol starts with symbol 0 as an opening vector would
+    start = qr_ready_cycle(p, t);
+    beats.delete();
+    p.symbol_beats(beats, rng, line_pace(), 0, 0, 1'b0);
+    p.symbol_beats(beats, rng, line_pace(), 1, 1, 1'b0);
+    for (int n = 1; n < beats.size(); n++) begin
+      bb_rx_user_t user;
+      user        = bb_rx_user_t'(beats[n].user);
+      user.symbol = (n == 8) ? '0 : BB_SYM_W'(rng.below(4096));
+      user.pkt_id = 8'(rng.below(256));
+      beats[n].user = 33'(user);
+    end
+    beats[0].at_cycle = start;
+    foreach (beats[n]) u_rx_src.push(beats[n]);
+    drain();
+
+    require(sb.ready_out == 4 * n_rx && sb.not_ready_out == 0 && sb.index_err_out == 0,
+            $sformatf("tuser_unchecked: %0d ready, %0d not ready, %0d index errors of %0d",
+                      sb.ready_out, sb.not_ready_out, sb.index_err_out, 4 * n_rx));
+    for (int n = 0; n < BB_EVENTS; n++) expect_count(n, 0);
+    apb_check(REG_QUEUE_STATUS, 32'h0, "tuser_unchecked: QUEUE_STATUS");
   end
-  k = chan_tlast_cycles.size();
-  foreach (beats[n]) u_chan_src.push(beats[n]);
-  wait_chan_last(k, t);
-
-  // vectors after the opening one with other symbols and packet ids; the
-  // second symbol starts with symbol 0 as an opening vector would
-  start = qr_ready_cycle(p, t);
-  beats.delete();
-  p.symbol_beats(beats, rng, line_pace(), 0, 0, 1'b0);
-  p.symbol_beats(beats, rng, line_pace(), 1, 1, 1'b0);
-  for (int n = 1; n < beats.size(); n++) begin
-    bb_rx_user_t user;
-    user        = bb_rx_user_t'(beats[n].user);
-    user.symbol = (n == 8) ? '0 : BB_SYM_W'(rng.below(4096));
-    user.pkt_id = 8'(rng.below(256));
-    beats[n].user = 33'(user);
-  end
-  beats[0].at_cycle = start;
-  foreach (beats[n]) u_rx_src.push(beats[n]);
-  drain();
-
-  require(sb.ready_out == 16 && sb.not_ready_out == 0 && sb.index_err_out == 0, $sformatf(
-          "tuser_unchecked: %0d ready, %0d not ready, %0d index errors of 16", sb.ready_out,
-          sb.not_ready_out, sb.index_err_out));
-  for (int n = 0; n < BB_EVENTS; n++) expect_count(n, 0);
-  apb_check(REG_QUEUE_STATUS, 32'h0, "tuser_unchecked: QUEUE_STATUS");
 endtask
