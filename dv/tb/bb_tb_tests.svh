@@ -975,9 +975,10 @@ task automatic test_reduced();
           "reduced: second packet not all ready");
   require(sb.apriori_used_out == second.n_sc, "reduced: a-priori beats not all joined");
 
-  // a stall longer than the buffer at full rate drops the rest of the symbol
+  // a stall longer than the buffer at full rate drops the rest of the symbol,
+  // on 8x1 to have both antenna counts in this build
   markers_before = sb.markers;
-  third = new_packet(n_sc, 2, 1, '{2, 0, 0, 0});
+  third = new_packet(n_sc, 2, 1, '{2, 0, 0, 0}, -1.0, 8);
   run_packet(third, full_rate(), full_rate(), start);
   add_stall(start + LATENCY + 3, CFG.skid_depth + 6);
   drain();
