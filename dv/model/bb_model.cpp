@@ -850,6 +850,34 @@ unsigned chan_group(unsigned user) { return (user >> 22) & 1u; }
 
 }  // namespace
 
+namespace {
+
+enum class Build { kProduct, kReduced, kOther };
+
+Build build_of(const Config& config) {
+  if (config.tree.k == 16 && config.tree.window == 16 && config.max_subcarriers == 4096 && config.queue_depth == 4)
+    return Build::kProduct;
+  if (config.tree.k == 2 && config.tree.window == 2 && config.max_subcarriers == 16 && config.queue_depth == 2)
+    return Build::kReduced;
+  return Build::kOther;
+}
+
+}  // namespace
+
+int latency(const Config& config) {
+  switch (build_of(config)) {
+    case Build::kProduct: return 136;
+    case Build::kReduced: return 104;
+    default: return -1;
+  }
+}
+
+// the timestamp is formed two cycles before the output
+int timestamp_delay(const Config& config) {
+  int cycles = latency(config);
+  return cycles < 0 ? -1 : cycles - 2;
+}
+
 Top::Top(const Config& config) : config_(config) { reset(); }
 
 void Top::configure(const Config& config) {

@@ -245,6 +245,11 @@ struct Config {
   unsigned queue_depth = kQueueDepth;
 };
 
+// Latency L and the timestamp delay of the product and the reduced build;
+// -1 for any other configuration, which the specification does not give.
+int latency(const Config& config);
+int timestamp_delay(const Config& config);
+
 // Givens pair of the QR, rows p and q; q leaves the list
 struct GivensPair {
   int p;

@@ -178,4 +178,10 @@ int bb_model_anomalies() { return g_top.anomalies(); }
 
 unsigned int bb_model_id() { return bb::kIdValue; }
 
+int bb_model_latency() { return bb::latency(g_top.config()); }
+
+int bb_model_timestamp_delay() { return bb::timestamp_delay(g_top.config()); }
+
+unsigned int bb_model_nrx_reset() { return bb::kNrxReset; }
+
 }  // extern "C"

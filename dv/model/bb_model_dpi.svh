@@ -108,4 +108,12 @@ import "DPI-C" function int bb_model_anomalies();
 // expected value of the ID register
 import "DPI-C" function int unsigned bb_model_id();
 
+// expected reset value of DESC_NRX
+import "DPI-C" function int unsigned bb_model_nrx_reset();
+
+// L and the timestamp delay of the configured build, -1 for a build that is
+// neither the product nor the reduced one
+import "DPI-C" function int bb_model_latency();
+import "DPI-C" function int bb_model_timestamp_delay();
+
 `endif

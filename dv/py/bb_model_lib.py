@@ -30,10 +30,16 @@ def load():
     bytes_ = np.ctypeslib.ndpointer(dtype=np.int8, flags="C_CONTIGUOUS")
     lib.bb_c_qr_exp.argtypes = [ints, ctypes.c_int, ints, ctypes.c_int, ctypes.c_int, ints]
     lib.bb_c_qr_exp.restype = None
+    lib.bb_c_qr_nrx.argtypes = [ints, ctypes.c_int, ctypes.c_int, ints, ctypes.c_int, ctypes.c_int, ints]
+    lib.bb_c_qr_nrx.restype = None
     lib.bb_c_detect_exp.argtypes = [ctypes.c_int, ints, ints, ctypes.c_int, ints, ctypes.c_int,
                                     ctypes.c_int, ctypes.c_uint32, ctypes.c_void_p, bytes_]
     lib.bb_c_detect_exp.restype = None
+    lib.bb_c_detect_nrx.argtypes = [ctypes.c_int, ints, ints, ctypes.c_int, ctypes.c_int, ints,
+                                    ctypes.c_int, ctypes.c_int, ctypes.c_uint32, ctypes.c_void_p, bytes_]
+    lib.bb_c_detect_nrx.restype = None
     lib.bb_c_slots.restype = ctypes.c_int
+    lib.bb_c_antennas.restype = ctypes.c_int
     lib.bb_c_cordic_overflows.restype = ctypes.c_uint64
     _lib = lib
     return lib
@@ -48,37 +54,64 @@ def slots():
     return int(load().bb_c_slots())
 
 
-def qr(h_parts, n_streams, mods, g, g_exp=0):
-    """One subcarrier; returns the row fields as in the channel memory."""
+def antennas():
+    """Receive antennas of the array, the antenna stride of the model."""
+    return int(load().bb_c_antennas())
+
+
+def _padded(parts, axis, n_rx, column_axis=None):
+    """Antenna axis widened to antennas() and the column axis to four, with zeros."""
+    parts = np.asarray(parts, dtype=np.int32)
+    given = parts.shape[axis]
+    if n_rx not in (4, 8) or given < n_rx or given > antennas():
+        raise ValueError(f"{given} antenna entries do not fit N_rx = {n_rx}")
+    width = [(0, 0)] * parts.ndim
+    width[axis] = (0, antennas() - given)
+    if column_axis is not None:
+        width[column_axis] = (0, 4 - parts.shape[column_axis])
+    return np.ascontiguousarray(np.pad(parts, width), dtype=np.int32)
+
+
+def qr(h_parts, n_streams, mods, g, g_exp=0, n_rx=None):
+    """One subcarrier, h_parts[column][antenna][re, im] with 4 or 8 antennas.
+
+    n_rx defaults to the antenna count of h_parts. Returns the row fields as
+    in the channel memory, qh[k][antenna] over the n_rx antennas.
+    """
     lib = load()
-    out = np.zeros(60, dtype=np.int32)
-    lib.bb_c_qr_exp(np.ascontiguousarray(h_parts, dtype=np.int32).ravel(), n_streams,
-                    mods_array(mods), g, g_exp, out)
-    r_diag = out[0:4]
+    n_rx = np.shape(h_parts)[1] if n_rx is None else n_rx
+    words = 4 + 12 + 4 * antennas() * 2 + 12
+    out = np.zeros(words, dtype=np.int32)
+    lib.bb_c_qr_nrx(_padded(h_parts, 1, n_rx, 0).ravel(), n_streams, n_rx, mods_array(mods), g, g_exp, out)
+    qh_end = 16 + 4 * antennas() * 2
     r_off = out[4:16].reshape(6, 2)
-    qh = out[16:48].reshape(4, 4, 2)
+    qh = out[16:qh_end].reshape(4, antennas(), 2)[:, :n_rx]
     return {
-        "r_diag": r_diag,
+        "r_diag": out[0:4],
         "r_off": r_off[:, 0] + 1j * r_off[:, 1],
         "qh": qh[..., 0] + 1j * qh[..., 1],
-        "perm": list(out[48:52]),
-        "mods": list(out[52:56]),
-        "zero_diag": list(out[56:60]),
+        "perm": list(out[qh_end:qh_end + 4]),
+        "mods": list(out[qh_end + 4:qh_end + 8]),
+        "zero_diag": list(out[qh_end + 8:qh_end + 12]),
     }
 
 
-def detect(h_parts, y_parts, n_streams, mods, g, settings=SETTINGS_RESET, prior=None, g_exp=0):
-    """Vectors with their own channels; returns int8 LLRs [count, slots]."""
+def detect(h_parts, y_parts, n_streams, mods, g, settings=SETTINGS_RESET, prior=None, g_exp=0, n_rx=None):
+    """Vectors with their own channels; returns int8 LLRs [count, slots].
+
+    h_parts[count][column][antenna][re, im] and y_parts[count][antenna][re, im]
+    with 4 or 8 antennas; n_rx defaults to the antenna count of h_parts.
+    """
     lib = load()
     count = h_parts.shape[0]
+    n_rx = h_parts.shape[2] if n_rx is None else n_rx
     llr = np.zeros((count, slots()), dtype=np.int8)
     prior_ptr = None
     if prior is not None:
         prior = np.ascontiguousarray(prior, dtype=np.int8)
         prior_ptr = prior.ctypes.data_as(ctypes.c_void_p)
-    lib.bb_c_detect_exp(count, np.ascontiguousarray(h_parts, dtype=np.int32).ravel(),
-                        np.ascontiguousarray(y_parts, dtype=np.int32).ravel(), n_streams,
-                        mods_array(mods), g, g_exp, settings, prior_ptr, llr)
+    lib.bb_c_detect_nrx(count, _padded(h_parts, 2, n_rx, 1).ravel(), _padded(y_parts, 1, n_rx).ravel(), n_streams,
+                        n_rx, mods_array(mods), g, g_exp, settings, prior_ptr, llr)
     return llr
 
 

@@ -916,6 +916,22 @@ void eight_antenna_detection() {
   }
 }
 
+void build_figures() {
+  bb::Config config;
+  check_eq(bb::latency(config), 136, "product L");
+  check_eq(bb::timestamp_delay(config), 134, "product timestamp delay");
+  config.tree.k = 2;
+  config.tree.window = 2;
+  config.max_subcarriers = 16;
+  config.queue_depth = 2;
+  check_eq(bb::latency(config), 104, "reduced L");
+  check_eq(bb::timestamp_delay(config), 102, "reduced timestamp delay");
+  config.queue_depth = 4;
+  check_eq(bb::latency(config), -1, "no L for another build");
+  check_eq(bb::kIdValue, 0x424D0300, "ID of release 3.0");
+  check_eq(bb::kNrxReset, 4, "DESC_NRX reset");
+}
+
 }  // namespace
 
 int main() {
@@ -934,6 +950,7 @@ int main() {
   top_tree();
   queue_leave_push();
   givens_schedule();
+  build_figures();
   eight_antenna_framing();
   eight_antenna_detection();
   std::printf("selftest: %d checks, %d failures, CORDIC overflows %llu\n", g_checks, g_failures,
