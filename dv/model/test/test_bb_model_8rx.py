@@ -188,6 +188,25 @@ def absent_antennas(new, rng, count):
     check(differ == 0, f"N_rx = 4 ignores antennas 4 to 7 ({count} matrices, {differ} differ)")
 
 
+def full_scale(new, rng, count):
+    """Saturated columns over eight antennas keep every CORDIC word in range."""
+    before = new.bb_c_cordic_overflows()
+    clipped = 0
+    for trial in range(count):
+        n_streams = 1 + trial % 4
+        mods = [int(m) for m in rng.integers(0, 6, STREAMS)]
+        signs = rng.integers(0, 2, (STREAMS, ANTENNAS, 2)) if trial % 3 else np.ones((STREAMS, ANTENNAS, 2), int)
+        if trial % 3 == 1:
+            signs[:] = signs[0]
+        h = np.where(signs == 1, 32767, -32768).astype(np.int32)
+        r_diag = split(new_qr(new, h, n_streams, 8, mods, 65535, 7), ANTENNAS)[0]
+        clipped += int(np.any(r_diag == (1 << 20) - 1))
+    overflows = new.bb_c_cordic_overflows() - before
+    print(f"full scale: {count} 8-antenna matrices at g = 65535 * 2^7, {clipped} with r_diag at the 21-bit limit, "
+          f"{overflows} CORDIC words out of range")
+    check(overflows == 0 and clipped > 0, "full-scale 8-antenna matrices stay in the 28-bit range")
+
+
 def main():
     if len(sys.argv) != 3 or not all(os.path.exists(path) for path in sys.argv[1:]):
         print("FAIL usage: test_bb_model_8rx.py <model library> <release 2.0 model library>, both must exist")
@@ -202,6 +221,7 @@ def main():
     # an entry passes up to four phase steps and twelve Givens pairs, so a
     # relative error of 16 * 2^-15 plus the output LSB (2^-14 for Q^H) bounds both
     float_agreement(new, rng, 600, 16 * 2.0 ** -15, 16 * 2.0 ** -15 + 2.0 ** -14)
+    full_scale(new, rng, 300)
     check(new.bb_c_cordic_overflows() == 0, "no CORDIC word left its range")
     print(f"{len(failures)} failures")
     return 1 if failures else 0

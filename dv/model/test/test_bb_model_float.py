@@ -14,7 +14,7 @@ import bb_qr_float  # noqa: E402
 
 R_FRACTION = 10
 QH_FRACTION = 14
-R_LIMIT = (1 << 19) / float(1 << R_FRACTION)
+R_LIMIT = (1 << 20) / float(1 << R_FRACTION)
 SETTINGS_RESET = 0x00027F20
 
 failures = []
@@ -108,7 +108,7 @@ def qr_agreement(model, count=400):
         residual = max(residual, np.max(np.abs(q_model @ a - r_model)) - 0.02 * scale)
     r_errors, q_errors = np.array(r_errors), np.array(q_errors)
     print(f"QR: {len(q_errors)} compared, {perm_differs} with a different order, "
-          f"{saturated} skipped with R beyond the 20-bit range, g exponents {sorted(exponents)}")
+          f"{saturated} skipped with R beyond the 21-bit range, g exponents {sorted(exponents)}")
     print(f"  R diagonal error with every |R_kk| >= 2.0 ({len(r_errors)} cases): median {np.median(r_errors):.5f}, "
           f"99th percentile {np.percentile(r_errors, 99):.5f}, worst {r_errors.max():.5f}")
     print(f"  Q^H entry error: median {np.median(q_errors):.5f}, worst {q_errors.max():.5f}")
