@@ -32,6 +32,10 @@ def load(path, names):
         lib.bb_c_qr_nrx.argtypes = [ints, ctypes.c_int, ctypes.c_int, ints, ctypes.c_int, ctypes.c_int, ints]
         lib.bb_c_qr_nrx.restype = None
         lib.bb_c_antennas.restype = ctypes.c_int
+        bytes_ = np.ctypeslib.ndpointer(dtype=np.int8, flags="C_CONTIGUOUS")
+        lib.bb_c_detect_nrx.argtypes = [ctypes.c_int, ints, ints, ctypes.c_int, ctypes.c_int, ints, ctypes.c_int,
+                                        ctypes.c_int, ctypes.c_uint32, ctypes.c_void_p, bytes_]
+        lib.bb_c_detect_nrx.restype = None
     lib.bb_c_qr_exp.argtypes = [ints, ctypes.c_int, ints, ctypes.c_int, ctypes.c_int, ints]
     lib.bb_c_qr_exp.restype = None
     lib.bb_c_cordic_overflows.restype = ctypes.c_uint64
@@ -207,6 +211,60 @@ def full_scale(new, rng, count):
     check(overflows == 0 and clipped > 0, "full-scale 8-antenna matrices stay in the 28-bit range")
 
 
+def axis_bits(s, m):
+    """Gray label of an odd-integer point s, first bit the MSB."""
+    p = (s + (1 << m) - 1) // 2
+    gray = p ^ (p >> 1)
+    return [(gray >> (m - 1 - bit)) & 1 for bit in range(m)]
+
+
+def ml_decisions(new, rng, name, mods, n_rx, snr_db, count):
+    """Hard decisions of the model against exhaustive ML on the same float channel."""
+    n_streams = len(mods)
+    bits = [1 + mod for mod in mods]
+    points = [np.arange(-(1 << m) + 1, 1 << m, 2) for m in bits]
+    sigma = np.sqrt(n_streams * 0.02 / 10 ** (snr_db / 10))
+    gain = 256 / sigma
+    g_exp = 0
+    while gain / 2 ** g_exp >= 65535:
+        g_exp += 1
+    g = int(gain / 2 ** g_exp)
+    noise_scale = g * 2 ** g_exp / 256
+    unit = [NORM[mod] / 65536 for mod in mods]
+    grids = np.meshgrid(*([points[u] for u in range(n_streams)] * 2), indexing="ij")
+    symbols = np.stack([g.ravel() for g in grids], axis=1)
+    hypotheses = symbols[:, :n_streams] + 1j * symbols[:, n_streams:]
+    h = np.zeros((count, STREAMS, ANTENNAS, 2), dtype=np.int32)
+    y = np.zeros((count, ANTENNAS, 2), dtype=np.int32)
+    ml = []
+    for v in range(count):
+        channel = (rng.standard_normal((n_rx, n_streams)) + 1j * rng.standard_normal((n_rx, n_streams))) * 0.1
+        sent = hypotheses[rng.integers(0, len(hypotheses))]
+        received = channel @ (sent * unit) + (rng.standard_normal(n_rx) + 1j * rng.standard_normal(n_rx)) * sigma / np.sqrt(2)
+        h_int = np.rint(channel * 32768)
+        y_int = np.clip(np.rint(received * 32768), -32768, 32767)
+        h[v, :n_streams, :n_rx, 0], h[v, :n_streams, :n_rx, 1] = h_int.real.T, h_int.imag.T
+        y[v, :n_rx, 0], y[v, :n_rx, 1] = y_int.real, y_int.imag
+        columns = h_int / 32768 * np.array(unit)[None, :] * noise_scale
+        distance = np.sum(np.abs(y_int / 32768 * noise_scale - hypotheses @ columns.T) ** 2, axis=1)
+        ml.append(hypotheses[int(np.argmin(distance))])
+    if n_rx == 4:
+        h[:, :, 4:] = rng.integers(-30000, 30000, (count, STREAMS, 4, 2))
+        y[:, 4:] = rng.integers(-30000, 30000, (count, 4, 2))
+    llr = np.zeros((count, 48), dtype=np.int8)
+    new.bb_c_detect_nrx(count, h.ravel(), y.ravel(), n_streams, n_rx, np.array(mods + [0] * (4 - n_streams), dtype=np.int32),
+                        g, g_exp, 0x00027F20, None, llr)
+    differ = total = 0
+    for v in range(count):
+        for u in range(n_streams):
+            want = axis_bits(int(ml[v][u].real), bits[u]) + axis_bits(int(ml[v][u].imag), bits[u])
+            got = [int(value < 0) for value in llr[v, 12 * u:12 * u + 2 * bits[u]]]
+            differ += sum(a != b for a, b in zip(want, got))
+            total += len(want)
+    print(f"ML, {name}, N_rx = {n_rx}, {snr_db} dB, g = {g} * 2^{g_exp}: {differ} of {total} bits differ")
+    check(differ == 0, f"{name}: hard decisions equal exhaustive ML")
+
+
 def main():
     if len(sys.argv) != 3 or not all(os.path.exists(path) for path in sys.argv[1:]):
         print("FAIL usage: test_bb_model_8rx.py <model library> <release 2.0 model library>, both must exist")
@@ -222,6 +280,10 @@ def main():
     # relative error of 16 * 2^-15 plus the output LSB (2^-14 for Q^H) bounds both
     float_agreement(new, rng, 600, 16 * 2.0 ** -15, 16 * 2.0 ** -15 + 2.0 ** -14)
     full_scale(new, rng, 300)
+    ml_decisions(new, rng, "QPSK 8x4", [0, 0, 0, 0], 8, 20.0, 200)
+    ml_decisions(new, rng, "16-QAM 8x2", [1, 1], 8, 22.0, 200)
+    ml_decisions(new, rng, "16-QAM and QPSK 8x3", [1, 0, 1], 8, 25.0, 100)
+    ml_decisions(new, rng, "16-QAM 4x2 with noise on antennas 4 to 7", [1, 1], 4, 25.0, 200)
     check(new.bb_c_cordic_overflows() == 0, "no CORDIC word left its range")
     print(f"{len(failures)} failures")
     return 1 if failures else 0
