@@ -261,6 +261,12 @@ ChanRow qr(const QrReq& req) {
     w_re[i][kStreams + i] = int64_t{1} << kIdentityFrac;
   }
 
+  static const auto schedule = [] {
+    std::vector<std::vector<std::vector<GivensPair>>> columns;
+    for (int k = 0; k < kStreams; ++k) columns.push_back(givens_rounds(k, kAntennas));
+    return columns;
+  }();
+
   // Absent rows are skipped, not vectored as (x, 0): the CORDIC gain
   // correction would change them.
   for (int k = 0; k < kStreams; ++k) {
@@ -274,7 +280,7 @@ ChanRow qr(const QrReq& req) {
     }
 
     // Givens rounds
-    for (const auto& round : givens_rounds(k, kAntennas))
+    for (const auto& round : schedule[k])
       for (const GivensPair& pair : round) {
         if (pair.p >= present || pair.q >= present) continue;
         Steps steps;
