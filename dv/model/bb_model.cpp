@@ -261,6 +261,12 @@ ChanRow qr(const QrReq& req) {
     w_re[i][kStreams + i] = int64_t{1} << kIdentityFrac;
   }
 
+  static const auto schedule = [] {
+    std::vector<std::vector<std::vector<GivensPair>>> columns;
+    for (int k = 0; k < kStreams; ++k) columns.push_back(givens_rounds(k, kAntennas));
+    return columns;
+  }();
+
   // Absent rows are skipped, not vectored as (x, 0): the CORDIC gain
   // correction would change them.
   for (int k = 0; k < kStreams; ++k) {
@@ -274,7 +280,7 @@ ChanRow qr(const QrReq& req) {
     }
 
     // Givens rounds
-    for (const auto& round : givens_rounds(k, kAntennas))
+    for (const auto& round : schedule[k])
       for (const GivensPair& pair : round) {
         if (pair.p >= present || pair.q >= present) continue;
         Steps steps;
@@ -849,6 +855,34 @@ unsigned chan_packet(unsigned user) { return (user >> 14) & 0xFFu; }
 unsigned chan_group(unsigned user) { return (user >> 22) & 1u; }
 
 }  // namespace
+
+namespace {
+
+enum class Build { kProduct, kReduced, kOther };
+
+Build build_of(const Config& config) {
+  if (config.tree.k == 16 && config.tree.window == 16 && config.max_subcarriers == 4096 && config.queue_depth == 4)
+    return Build::kProduct;
+  if (config.tree.k == 2 && config.tree.window == 2 && config.max_subcarriers == 16 && config.queue_depth == 2)
+    return Build::kReduced;
+  return Build::kOther;
+}
+
+}  // namespace
+
+int latency(const Config& config) {
+  switch (build_of(config)) {
+    case Build::kProduct: return 136;
+    case Build::kReduced: return 104;
+    default: return -1;
+  }
+}
+
+// the timestamp is formed two cycles before the output
+int timestamp_delay(const Config& config) {
+  int cycles = latency(config);
+  return cycles < 0 ? -1 : cycles - 2;
+}
 
 Top::Top(const Config& config) : config_(config) { reset(); }
 
