@@ -243,6 +243,8 @@ module bb_tb
   // transfers seen
   longint              chan_beats;
   longint              chan_tlast_cycles [        $];
+  longint              chan_first_cycles [        $];  // first beat after a TLAST or reset
+  bit                  chan_in_packet;
   longint              rx_tlast_cycles   [        $];
   longint              prior_beats;
   longint              first_vector_cycle[        $];
@@ -369,6 +371,7 @@ module bb_tb
         either_base  = sb.either_form;
         out_hold     = 1'b0;
         rx_in_symbol = 1'b0;
+        chan_in_packet = 1'b0;
       end
       was_reset = 1'b1;
       if (chan_tready !== 1'b0 || rx_tready !== 1'b0 || prior_tready !== 1'b0 ||
@@ -433,6 +436,8 @@ module bb_tb
       if (chan_tvalid && chan_tready) begin
         bb_model_chan_beat(chan_tdata, chan_tuser, chan_tlast, cyc);
         chan_beats++;
+        if (!chan_in_packet) chan_first_cycles.push_back(cyc);
+        chan_in_packet = !chan_tlast;
         if (chan_tlast) chan_tlast_cycles.push_back(cyc);
         progress_cycle = cyc;
       end
@@ -802,6 +807,7 @@ module bb_tb
     out_hold      = 1'b0;
     was_reset     = 1'b0;
     rx_in_symbol  = 1'b0;
+    chan_in_packet = 1'b0;
     test_done     = 1'b0;
     next_id       = 1;
     host_reset();

@@ -208,15 +208,14 @@ task automatic test_qr_time_8rx();
       longint first_beat_cycle;
       longint last_beat;
       longint start;
-      longint beats_before;
+      int first_index;
       p = new_packet(sizes[z], 1, streams[s], '{5, 0, 3, 1}, -1.0, antennas[s]);
       push_packet(p);
-      k            = chan_tlast_cycles.size();
-      beats_before = chan_beats;
+      k           = chan_tlast_cycles.size();
+      first_index = chan_first_cycles.size();
       queue_chan(p, full_rate());
-      do @(negedge clk); while (chan_beats == beats_before);
-      first_beat_cycle = cyc;
       wait_chan_last(k, last_beat);
+      first_beat_cycle = chan_first_cycles[first_index];
       start       = qr_ready_cycle(p, last_beat);
       first_count = first_vector_cycle.size();
       queue_symbols(p, 0, 1, full_rate(), start);
@@ -412,8 +411,13 @@ task automatic test_rx8_reset_half_column();
   push_packet(cut);
   beats_before = chan_beats;
   queue_chan(cut, full_rate());
-  do @(negedge clk); while (chan_beats == beats_before);
+
+  // The first beat transfers at the edge that asserts the reset.
+  do @(negedge clk); while (!(chan_tvalid && chan_tready));
   do_reset(3);
+  require(chan_beats == beats_before + 1, $sformatf(
+          "rx8_reset_half_column: %0d beats taken before the reset, expected 1",
+          chan_beats - beats_before));
 
   k = chan_tlast_cycles.size();
   push_packet(next);
