@@ -1547,19 +1547,35 @@ time includes the time its jobs waited for a token.
      - 1,116 s
      - 8,731 s
      - passed
-   * - this version
+   * - release 2.0 with the cheaper coverage builds
      - ``taskset -c 0,1 bash .ci/run``, other jobs on the other cores
      - 5,940 s
      - 11,526 s
      - passed, past 90 minutes
+   * - the same
+     - ``taskset -c 0,1 bash .ci/run``, nothing else on the machine
+     - 3,170 s
+     - 6,281 s
+     - passed
+   * - the same
+     - ``bash .ci/run``, eight cores, nothing else on the machine
+     - 1,014 s
+     - 7,632 s
+     - passed
 
-The commands ran as ``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run``, with
-``nproc`` reporting 2. CPU is user plus system time. With other jobs on the
-machine it rose by a fifth to two fifths (compare the release 2.0 runs on
-two and eight cores, and the six- and eight-core runs that follow them).
+The two-core commands ran as ``HOME=$(mktemp -d) taskset -c 0,1 bash
+.ci/run``, with ``nproc`` reporting 2. CPU is user plus system time. With
+other jobs on the machine it rose by about four fifths (compare the two
+two-core runs of the same version), because the jobs then share caches and
+memory bandwidth with the others, so only runs on an otherwise idle machine
+are comparable. On such a machine the version with the cheaper coverage
+builds took 6,281 s of CPU on two cores (coverage 3,549 s, formal 1,172 s,
+test 784 s, mutants 374 s, mutants-prove 200 s, lint 197 s) and passed in
+3,170 s, inside the 90 minutes we keep as a margin under CI's limit of 120.
 
-The two-core run of this version, by target (a target's CPU is that of its
-own jobs, its wall time includes their waits for a token):
+The two-core run of that version with other jobs on the machine, by target
+(a target's CPU is that of its own jobs, its wall time includes their waits
+for a token):
 
 .. list-table::
    :header-rows: 1
