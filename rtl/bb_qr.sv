@@ -1,10 +1,10 @@
 // Sorted CORDIC Givens QR, one matrix every second cycle.
 //
 // The front end scales the columns, computes exact norms and sorts the
-// present columns. The working matrix then passes the nine steps of the
-// fixed Givens schedule as two half-matrices on consecutive cycles, H first
-// and Q^H second, so every rotation cell serves both halves. Each step is a
-// fixed number of stages, so a matrix always takes QR_LATENCY cycles.
+// present columns. The working matrix then passes the QR_OPS steps of the
+// Givens schedule as two half-matrices on consecutive cycles, so every
+// rotation cell serves both halves. Each step is a fixed number of stages,
+// so a matrix always takes QR_LATENCY cycles.
 module bb_qr
   import bb_pkg::*;
   import bb_qr_pkg::*;
@@ -30,6 +30,15 @@ module bb_qr
     $error("bb_qr latency %0d exceeds %0d", QR_LATENCY, BB_QR_MAX_LAT);
   end
 
+  if (!qr_four_row_schedule_ok()) begin : g_schedule_check
+    $error("bb_qr schedule rule does not give the four-row schedule");
+  end
+
+  // the vectored column must travel on the lead cycle
+  if (QR_COLS > QR_HALF) begin : g_half_check
+    $error("bb_qr needs the H columns in the lead half");
+  end
+
   // input handshake: ready drops for the cycle after every accept
   logic ready_q;
   logic accept;
@@ -53,6 +62,7 @@ module bb_qr
   qr_meta_t                scale_meta;
 
   assign in_meta.mods      = in_req.mods;
+  assign in_meta.n_rx      = in_req.n_rx;
   assign in_meta.n_streams = in_req.n_streams;
   assign in_meta.bank      = in_req.bank;
   assign in_meta.addr      = in_req.addr;

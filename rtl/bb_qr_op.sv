@@ -6,13 +6,16 @@
 // directions. The cell at the vectored column computes the vectoring result
 // itself, so on the lead cycle we only clear the entries the step zeroes.
 // Rows outside the step pass through a delay line of the same length.
+// Absent rows (at or above n_rx) must leave every cell unchanged. They
+// always hold their initial values, so their outputs are replaced by those,
+// and a present row paired with an absent one takes its input delayed.
 module bb_qr_op
   import bb_qr_pkg::*;
 #(
-    parameter bit                             PHASE   = 1'b1,
-    parameter int unsigned                    COL     = 0,
-    parameter logic        [QR_ROWS-1:0]      LEAD    = '1,
-    parameter logic        [QR_ROWS-1:0][1:0] PARTNER = '0
+    parameter bit                                    PHASE   = 1'b1,
+    parameter int unsigned                           COL     = 0,
+    parameter logic        [QR_ROWS-1:0]             LEAD    = '1,
+    parameter logic        [QR_ROWS-1:0][QR_IDX_W-1:0] PARTNER = '0
 ) (
     input  logic     clk,
     input  logic     rst_n,
@@ -37,7 +40,7 @@ module bb_qr_op
     return rows;
   endfunction
 
-  function automatic int unsigned lead_of(input logic [1:0] partner);
+  function automatic int unsigned lead_of(input logic [QR_IDX_W-1:0] partner);
     for (int row = 0; row < QR_ROWS; row++) begin
       if (LEAD[row] && PARTNER[row] == partner) return row;
     end
@@ -73,12 +76,22 @@ module bb_qr_op
   assign out_lead    = lead_q[QR_OP_LAT];
   assign out_trail   = trail_q[QR_OP_LAT];
 
+  // rows present and the initial rows, at the output
+  // Only rows that can be absent read these.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [QR_ROWS-1:0] out_present;
+  qr_half_t               initial_rows;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign out_present  = qr_present_rows(out_side.n_rx);
+  assign initial_rows = out_trail ? qr_identity(1'b1) : qr_identity(1'b0);
+
   for (genvar r = 0; r < QR_ROWS; r++) begin : g_row
     if (PHASE && LEAD[r]) begin : g_phase
       // rotate (Re, Im) of every entry of the row
       qr_dir_t                       dir0;
       logic     [QR_STAGES-1:1][1:0] dir_next;
-      qr_pair_t                      result   [QR_COLS];
+      qr_pair_t                      result   [QR_HALF];
       qr_row_t                       row_out;
 
       bb_cordic_vec u_vec (
@@ -91,7 +104,7 @@ module bb_qr_op
           .dir_next(dir_next)
       );
 
-      for (genvar c = 0; c < QR_COLS; c++) begin : g_col
+      for (genvar c = 0; c < QR_HALF; c++) begin : g_col
         qr_pair_t pair;
 
         assign pair.u = in_data[r][c].re;
@@ -112,13 +125,18 @@ module bb_qr_op
       end
 
       always_comb begin
-        for (int c = 0; c < QR_COLS; c++) begin
+        for (int c = 0; c < QR_HALF; c++) begin
           row_out[c].re = result[c].u;
           row_out[c].im = result[c].v;
         end
       end
 
-      assign out_data[r]    = row_out;
+      if (r >= QR_MIN_RX) begin : g_absent
+        assign out_data[r] = out_present[r] ? row_out : initial_rows[r];
+      end else begin : g_present
+        assign out_data[r] = row_out;
+      end
+
       assign partner_row[r] = '0;
 
     end else if (!PHASE && LEAD[r]) begin : g_givens
@@ -127,8 +145,8 @@ module bb_qr_op
 
       qr_dir_t                       dir0;
       logic     [QR_STAGES-1:1][1:0] dir_next;
-      qr_pair_t                      re_result   [QR_COLS];
-      qr_pair_t                      im_result   [QR_COLS];
+      qr_pair_t                      re_result   [QR_HALF];
+      qr_pair_t                      im_result   [QR_HALF];
       qr_row_t                       lead_out;
       qr_row_t                       partner_out;
 
@@ -142,7 +160,7 @@ module bb_qr_op
           .dir_next(dir_next)
       );
 
-      for (genvar c = 0; c < QR_COLS; c++) begin : g_col
+      for (genvar c = 0; c < QR_HALF; c++) begin : g_col
         localparam bit VECTORED = (c == COL);
 
         qr_pair_t re_pair;
@@ -181,7 +199,7 @@ module bb_qr_op
       end
 
       always_comb begin
-        for (int c = 0; c < QR_COLS; c++) begin
+        for (int c = 0; c < QR_HALF; c++) begin
           lead_out[c].re    = re_result[c].u;
           lead_out[c].im    = im_result[c].u;
           partner_out[c].re = re_result[c].v;
@@ -189,11 +207,32 @@ module bb_qr_op
         end
       end
 
-      assign out_data[r]    = lead_out;
-      assign partner_row[r] = partner_out;
+      // n_rx is QR_MIN_RX or QR_ROWS, so a lead row at or above QR_MIN_RX is
+      // absent exactly when its partner is
+      if (Q >= QR_MIN_RX && r < QR_MIN_RX) begin : g_half_present
+        qr_row_t held;
+
+        bb_qr_delay #(
+            .WIDTH($bits(qr_row_t)),
+            .DEPTH(QR_OP_LAT)
+        ) u_held (
+            .clk     (clk),
+            .in_data (in_data[r]),
+            .out_data(held)
+        );
+
+        assign out_data[r]    = out_present[Q] ? lead_out : held;
+        assign partner_row[r] = out_present[Q] ? partner_out : initial_rows[Q];
+      end else if (Q >= QR_MIN_RX) begin : g_absent
+        assign out_data[r]    = out_present[Q] ? lead_out : initial_rows[r];
+        assign partner_row[r] = out_present[Q] ? partner_out : initial_rows[Q];
+      end else begin : g_present
+        assign out_data[r]    = lead_out;
+        assign partner_row[r] = partner_out;
+      end
 
     end else if (!PHASE && ACTIVE[r]) begin : g_partner
-      assign out_data[r]    = partner_row[lead_of(2'(r))];
+      assign out_data[r]    = partner_row[lead_of(QR_IDX_W'(r))];
       assign partner_row[r] = '0;
 
     end else begin : g_idle
@@ -229,6 +268,11 @@ module bb_qr_op
 
   a_out_pairing :
   assert property (@(posedge clk) disable iff (!rst_n) out_lead |=> out_trail);
+
+  // n_rx is one of the two antenna counts
+  a_rx_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_lead || in_trail |-> int'(in_side.n_rx) == QR_MIN_RX || int'(in_side.n_rx) == QR_ROWS);
 `endif
 
 endmodule

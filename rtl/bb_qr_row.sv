@@ -1,9 +1,9 @@
 // Channel-memory row assembly.
 //
-// R leaves the last step on the lead cycle and Q^H on the trail cycle. We
-// load the R fields of the output register first and the Q^H fields one
-// cycle later, and raise the valid with the second load. Entries of sorted
-// positions at or above n_streams are zero.
+// R and the first Q^H columns leave the last step on the lead cycle and the
+// other Q^H columns on the trail cycle. We load each field of the output
+// register from the half that holds it, and raise the valid with the second
+// load. Entries of sorted positions at or above n_streams are zero.
 module bb_qr_row
   import bb_pkg::*;
   import bb_qr_pkg::*;
@@ -13,7 +13,9 @@ module bb_qr_row
     input  logic                       in_lead,
     input  logic                       in_trail,
     input  qr_half_t                   in_data,
+    /* verilator lint_off UNUSEDSIGNAL */  // n_rx has no use here
     input  qr_side_t                   in_side,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                       out_valid,
     output bb_chan_row_t               out_row,
     output logic                       out_bank,
@@ -66,17 +68,18 @@ module bb_qr_row
     end
   end
 
-  // Q^H from the trail half, 14 fraction bits
+  // Q^H, 14 fraction bits, from the half in which each column travels
   logic [BB_STREAMS-1:0][BB_ANTENNAS-1:0][2*BB_QH_W-1:0] qh;
 
   always_comb begin
     for (int k = 0; k < BB_STREAMS; k++) begin
       for (int i = 0; i < BB_ANTENNAS; i++) begin
+        qr_cplx_t entry;
+        entry    = in_data[k][qr_half_pos(QR_COLS + i)];
         qh[k][i] = '0;
         if (present[k]) begin
           qh[k][i] = {
-            qr_round_sat16(in_data[k][i].im, 2 + QR_GUARD),
-            qr_round_sat16(in_data[k][i].re, 2 + QR_GUARD)
+            qr_round_sat16(entry.im, 2 + QR_GUARD), qr_round_sat16(entry.re, 2 + QR_GUARD)
           };
         end
       end
@@ -89,8 +92,12 @@ module bb_qr_row
       row_q.r_off     <= r_off;
       row_q.zero_diag <= zero_diag;
     end
+    for (int k = 0; k < BB_STREAMS; k++) begin
+      for (int i = 0; i < BB_ANTENNAS; i++) begin
+        if (qr_in_trail(QR_COLS + i) ? in_trail : in_lead) row_q.qh[k][i] <= qh[k][i];
+      end
+    end
     if (in_trail) begin
-      row_q.qh   <= qh;
       row_q.perm <= in_side.perm;
       row_q.mods <= in_side.mods;
       bank_q     <= in_side.bank;
@@ -113,10 +120,10 @@ module bb_qr_row
       in_trail && !present[k] |-> in_side.perm[k] == 2'(k) && in_side.mods[k] == '0);
   end
 
-  a_diag_nonnegative :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_lead |-> !in_data[0][0].re[QR_W-1] && !in_data[1][1].re[QR_W-1]
-             && !in_data[2][2].re[QR_W-1] && !in_data[3][3].re[QR_W-1]);
+  for (genvar k = 0; k < BB_STREAMS; k++) begin : g_diag
+    a_diag_nonnegative :
+    assert property (@(posedge clk) disable iff (!rst_n) in_lead |-> !in_data[k][k].re[QR_W-1]);
+  end
 `endif
 
 endmodule

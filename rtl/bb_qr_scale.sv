@@ -4,7 +4,8 @@
 // products on the low and high bytes of the gain. The next stage adds them with
 // the rounding constant of a point that the exponent of g and the gain's own
 // extra fraction bits move, then shifts and saturates to QR_A_W bits. The norm
-// is the exact sum of eight squares. Each square is built from the three
+// is the exact sum of the squares of all real parts of the column, whose
+// absent antennas are cleared on input. Each square is built from the three
 // products of the halves of its word, one stage before they are added, and
 // kept as a low and a high field that are summed separately, so no adder spans
 // the norm.
@@ -63,8 +64,8 @@ module bb_qr_scale
   qr_a_mat_t                                                      a8_q;
   partial_t                                                       pp5_q     [QR_ROWS][QR_COLS] [2];
   square_t                                                        sq6_q     [QR_ROWS][QR_COLS] [2];
-  quad_lo_t                                                       quad_lo7_q[QR_COLS][      2];
-  quad_hi_t                                                       quad_hi7_q[QR_COLS][      2];
+  quad_lo_t                                                       quad_lo7_q[QR_COLS][QR_QUADS];
+  quad_hi_t                                                       quad_hi7_q[QR_COLS][QR_QUADS];
   qr_norm_t  [   QR_COLS-1:0]                                     norm8_q;
   qr_meta_t  [QR_SCALE_LAT:1]                                     meta_q;
 
@@ -86,10 +87,18 @@ module bb_qr_scale
     end
   end
 
-  // stage 1: input register
+  // stage 1: input register, absent antennas cleared
+  logic [QR_ROWS-1:0] present;
+
+  assign present = qr_present_rows(in_meta.n_rx);
+
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      h1_q     <= in_h;
+      for (int j = 0; j < QR_COLS; j++) begin
+        for (int i = 0; i < QR_ROWS; i++) begin
+          h1_q[j][i] <= present[i] ? in_h[j][i] : '0;
+        end
+      end
       g1_q     <= in_g;
       g_exp1_q <= in_g_exp;
     end
@@ -236,18 +245,18 @@ module bb_qr_scale
   end
 
   // stage 7: sums over two antennas, low and high fields apart
-  quad_lo_t quad_lo[QR_COLS][2];
-  quad_hi_t quad_hi[QR_COLS][2];
+  quad_lo_t quad_lo[QR_COLS][QR_QUADS];
+  quad_hi_t quad_hi[QR_COLS][QR_QUADS];
 
   always_comb begin
     for (int j = 0; j < QR_COLS; j++) begin
-      for (int half = 0; half < 2; half++) begin
-        quad_lo[j][half] = '0;
-        quad_hi[j][half] = '0;
-        for (int i = 2 * half; i < 2 * half + 2; i++) begin
+      for (int quad = 0; quad < QR_QUADS; quad++) begin
+        quad_lo[j][quad] = '0;
+        quad_hi[j][quad] = '0;
+        for (int i = 2 * quad; i < 2 * quad + 2 && i < QR_ROWS; i++) begin
           for (int part = 0; part < 2; part++) begin
-            quad_lo[j][half] = quad_lo[j][half] + quad_lo_t'(sq6_q[i][j][part][QR_SQ_LO_W-1:0]);
-            quad_hi[j][half] = quad_hi[j][half]
+            quad_lo[j][quad] = quad_lo[j][quad] + quad_lo_t'(sq6_q[i][j][part][QR_SQ_LO_W-1:0]);
+            quad_hi[j][quad] = quad_hi[j][quad]
                              + quad_hi_t'(sq6_q[i][j][part][QR_SQ_W-1:QR_SQ_LO_W]);
           end
         end
@@ -264,16 +273,24 @@ module bb_qr_scale
   end
 
   // stage 8: norms
+  // The carry of the low field is a few bits, so the high field is one sum
+  // of the quads and that carry.
+  localparam int unsigned LO_SUM_W = QR_QUAD_LO_W + $clog2(QR_QUADS);
+
   qr_norm_t [QR_COLS-1:0] norm;
 
   always_comb begin
-    logic [QR_QUAD_LO_W:0] lo_sum;
-    logic [QR_QUAD_HI_W:0] hi_sum;
+    logic [LO_SUM_W-1:0] lo_sum;
+    logic [QR_NORM_HI_W-1:0] hi_sum;
     for (int j = 0; j < QR_COLS; j++) begin
-      lo_sum     = (QR_QUAD_LO_W + 1)'(quad_lo7_q[j][0]) + (QR_QUAD_LO_W + 1)'(quad_lo7_q[j][1]);
-      hi_sum     = (QR_QUAD_HI_W + 1)'(quad_hi7_q[j][0]) + (QR_QUAD_HI_W + 1)'(quad_hi7_q[j][1]);
+      lo_sum = '0;
+      hi_sum = '0;
+      for (int quad = 0; quad < QR_QUADS; quad++) begin
+        lo_sum = lo_sum + LO_SUM_W'(quad_lo7_q[j][quad]);
+        hi_sum = hi_sum + QR_NORM_HI_W'(quad_hi7_q[j][quad]);
+      end
       norm[j].lo = lo_sum[QR_NORM_LO_W-1:0];
-      norm[j].hi = QR_NORM_HI_W'(hi_sum) + QR_NORM_HI_W'(lo_sum[QR_QUAD_LO_W:QR_NORM_LO_W]);
+      norm[j].hi = hi_sum + QR_NORM_HI_W'(lo_sum[LO_SUM_W-1:QR_NORM_LO_W]);
     end
   end
 
@@ -294,11 +311,11 @@ module bb_qr_scale
   a_valid_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid);
 
-  // a norm never exceeds 8 * 2^(2 QR_A_W - 2)
+  // a norm never exceeds 2 QR_ROWS squares of 2^(2 QR_A_W - 2)
   for (genvar j = 0; j < QR_COLS; j++) begin : g_assert
     a_norm_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> norm8_q[j].hi <= QR_NORM_HI_W'(QR_NORM_HI_MAX));
+      out_valid |-> 64'(norm8_q[j].hi) <= QR_NORM_HI_MAX);
   end
 `endif
 

@@ -3,7 +3,8 @@
 // Every present column gets its rank from six pairwise norm compares, lower
 // column first on a tie. Absent columns keep their own index and are zero in
 // the working matrix. The matrix leaves as two half-matrices: the sorted H
-// columns on the lead cycle and the identity of the Q^H side on the trail.
+// columns and the first Q^H columns on the lead cycle, and the other Q^H
+// columns on the trail. The Q^H side starts as the identity.
 module bb_qr_sort
   import bb_pkg::*;
   import bb_qr_pkg::*;
@@ -90,6 +91,7 @@ module bb_qr_sort
   always_comb begin
     logic [QR_COLS-1:0] select;
     sorted         = '0;
+    side.n_rx      = meta_q.n_rx;
     side.n_streams = meta_q.n_streams;
     side.bank      = meta_q.bank;
     side.addr      = meta_q.addr;
@@ -113,7 +115,7 @@ module bb_qr_sort
   end
 
   always_ff @(posedge clk) begin
-    data_q <= valid_q ? sorted : qr_identity();
+    data_q <= valid_q ? sorted | qr_identity(1'b0) : qr_identity(1'b1);
     if (valid_q) side_q <= side;
   end
 
