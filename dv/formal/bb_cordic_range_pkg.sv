@@ -11,20 +11,39 @@ package bb_cordic_range_pkg;
   // the same word in the working matrix
   localparam longint RANGE_SORTED = RANGE_A << QR_GUARD;
 
-  // Column norm of the working matrix at the input of every step. It holds
-  // sqrt(8) * RANGE_SORTED and the drift of eight steps with room to spare.
-  localparam longint RANGE_NORM = 3 * RANGE_SORTED;
+  // floor(sqrt(value)) of a nonnegative value
+  function automatic longint range_isqrt(input longint value);
+    longint root;
+    root = 0;
+    for (int bit_index = 31; bit_index >= 0; bit_index--) begin
+      longint trial;
+      trial = root | (longint'(1) << bit_index);
+      if (trial * trial <= value) root = trial;
+    end
+    return root;
+  endfunction
+
+  // Column norm of the working matrix at the input of every step. A column
+  // of 2 QR_ROWS saturated parts has norm sqrt(2 QR_ROWS) * RANGE_SORTED, and
+  // we allow a sixteenth more for the drift of the steps.
+  localparam longint RANGE_NORM = (range_isqrt(2 * QR_ROWS * 4096) + 1) * RANGE_SORTED * 17
+                                / (64 * 16);
 
   // largest value of a working word
   localparam longint RANGE_WORD = (longint'(1) << (QR_W - 1)) - 1;
 
-  // Box bound after the pre-rotation and the first n iterations. An
-  // iteration of shift s adds at most ceil(bound / 2^s) to either word.
+  // Bound of the pair norm after the pre-rotation and the first n
+  // iterations, which also bounds each word. An iteration of shift s grows
+  // the norm by sqrt(1 + 4^-s), and the floor of each shifted word adds less
+  // than 1 to each word, so less than 2 to the norm.
   function automatic longint range_after(input int unsigned iterations);
     longint bound;
+    longint square;
     bound = RANGE_NORM;
     for (int unsigned shift = 0; shift < iterations; shift++) begin
-      bound = bound + ((bound + (longint'(1) << shift) - 1) >>> shift);
+      square = bound * bound;
+      square = square + ((square + (longint'(1) << (2 * shift)) - 1) >>> (2 * shift));
+      bound  = range_isqrt(square) + 3;
     end
     return bound;
   endfunction
@@ -39,7 +58,8 @@ package bb_cordic_range_pkg;
   endfunction
 
   function automatic logic range_pair_within(input qr_pair_t pair, input longint bound);
-    return range_within(pair.u, bound) && range_within(pair.v, bound);
+    return longint'(pair.u) * longint'(pair.u) + longint'(pair.v) * longint'(pair.v)
+        <= bound * bound;
   endfunction
 
 endpackage

@@ -11,12 +11,12 @@ module bb_step_range_props
     input qr_half_t out_data
 );
 
-  // Squares of 28-bit words summed over eight of them stay below 2^57.
+  // Squares of 28-bit words summed over a column stay below 2^63.
   function automatic logic columns_within(input qr_half_t data);
     logic   result;
     longint norm;
     result = 1'b1;
-    for (int col = 0; col < QR_COLS; col++) begin
+    for (int col = 0; col < QR_HALF; col++) begin
       norm = 0;
       for (int row = 0; row < QR_ROWS; row++) begin
         norm += longint'(data[row][col].re) * longint'(data[row][col].re);

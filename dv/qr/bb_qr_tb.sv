@@ -22,6 +22,7 @@ module bb_qr_tb;
   localparam int RESET_CYCLES = 3;
   localparam int TIMEOUT = 200_000;
 
+  localparam int RX = BB_ANTENNAS;
   localparam int OFF_J[6] = '{0, 0, 0, 1, 1, 2};
   localparam int OFF_K[6] = '{1, 2, 3, 2, 3, 3};
 
@@ -33,19 +34,20 @@ module bb_qr_tb;
     int g_exp;
     int bank;
     int addr;
+    int n_rx;
     int mods[4];
-    int h[4][4][2];  // [column][antenna][re, im]
+    int h[4][RX][2];  // [column][antenna][re, im]
     // exact row
     int r_diag[4];
     int r_off[6][2];
-    int qh[4][4][2];
+    int qh[4][RX][2];
     int perm[4];
     int mods_sorted[4];
     int zero_diag[4];
     // float reference: sorted a and R in units of 2^-BB_R_FRAC, Q^H in 2^-14
-    real a[4][4][2];
+    real a[RX][4][2];
     real r[4][4][2];
-    real q[4][4][2];
+    real q[4][RX][2];
   } vector_t;
 
   // checks, each counted per case
@@ -58,6 +60,7 @@ module bb_qr_tb;
     CHK_RECON,
     CHK_DIAG,
     CHK_ABSENT,
+    CHK_ABSENT_RX,
     CHK_TAG,
     CHK_COUNT
   } check_e;
@@ -71,6 +74,7 @@ module bb_qr_tb;
       "Q^H A = R",
       "diagonal real and nonnegative",
       "zero beyond n_streams",
+      "Q^H zero on absent antennas",
       "bank, address and order"
   };
 
@@ -124,31 +128,40 @@ module bb_qr_tb;
       vector_t v;
       code = 0;
       code += $fscanf(
-          fd, "%d %d %d %d %d %d %d", v.case_id, v.mode, v.n_streams, v.g, v.g_exp, v.bank, v.addr
+          fd,
+          "%d %d %d %d %d %d %d %d",
+          v.case_id,
+          v.mode,
+          v.n_streams,
+          v.g,
+          v.g_exp,
+          v.bank,
+          v.addr,
+          v.n_rx
       );
       for (int j = 0; j < 4; j++) code += $fscanf(fd, "%d", v.mods[j]);
       for (int j = 0; j < 4; j++)
-      for (int i = 0; i < 4; i++)
+      for (int i = 0; i < RX; i++)
       for (int p = 0; p < 2; p++) code += $fscanf(fd, "%d", v.h[j][i][p]);
       for (int k = 0; k < 4; k++) code += $fscanf(fd, "%d", v.r_diag[k]);
       for (int x = 0; x < 6; x++)
       for (int p = 0; p < 2; p++) code += $fscanf(fd, "%d", v.r_off[x][p]);
       for (int k = 0; k < 4; k++)
-      for (int i = 0; i < 4; i++)
+      for (int i = 0; i < RX; i++)
       for (int p = 0; p < 2; p++) code += $fscanf(fd, "%d", v.qh[k][i][p]);
       for (int k = 0; k < 4; k++) code += $fscanf(fd, "%d", v.perm[k]);
       for (int k = 0; k < 4; k++) code += $fscanf(fd, "%d", v.mods_sorted[k]);
       for (int k = 0; k < 4; k++) code += $fscanf(fd, "%d", v.zero_diag[k]);
-      for (int i = 0; i < 4; i++)
+      for (int i = 0; i < RX; i++)
       for (int k = 0; k < 4; k++)
       for (int p = 0; p < 2; p++) code += $fscanf(fd, "%f", v.a[i][k][p]);
       for (int k = 0; k < 4; k++)
       for (int j = 0; j < 4; j++)
       for (int p = 0; p < 2; p++) code += $fscanf(fd, "%f", v.r[k][j][p]);
       for (int k = 0; k < 4; k++)
-      for (int i = 0; i < 4; i++)
+      for (int i = 0; i < RX; i++)
       for (int p = 0; p < 2; p++) code += $fscanf(fd, "%f", v.q[k][i][p]);
-      if (code != 7 + 4 + 32 + 4 + 12 + 32 + 12 + 32 + 32 + 32) begin
+      if (code != 8 + 4 + 8 * RX + 4 + 12 + 8 * RX + 12 + 8 * RX + 32 + 8 * RX) begin
         $fatal(1, "%s: matrix %0d is short (%0d fields)", path, m, code);
       end
       vectors.push_back(v);
@@ -159,13 +172,14 @@ module bb_qr_tb;
   function automatic bb_qr_req_t to_request(vector_t v);
     bb_qr_req_t req;
     req.n_streams = 3'(v.n_streams);
+    req.n_rx      = BB_NRX_W'(v.n_rx);
     req.g         = 16'(v.g);
     req.g_exp     = BB_G_EXP_W'(v.g_exp);
     req.bank      = v.bank[0];
     req.addr      = BB_SC_W'(v.addr);
     for (int j = 0; j < 4; j++) begin
       req.mods[j] = 3'(v.mods[j]);
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < RX; i++) begin
         req.h[j][i] = {16'(v.h[j][i][1]), 16'(v.h[j][i][0])};
       end
     end
@@ -227,7 +241,7 @@ module bb_qr_tb;
     vector_t v;
     v = vectors[idx];
     if (failures[v.case_id][check] < 3) begin
-      $display("  mismatch %s matrix %0d (n_streams %0d): %s: %s", case_names[v.case_id], idx,
+      $display("  mismatch %s matrix %0d (%0dx%0d): %s: %s", case_names[v.case_id], idx, v.n_rx,
                v.n_streams, check_name[check], text);
     end
     failures[v.case_id][check]++;
@@ -259,7 +273,7 @@ module bb_qr_tb;
       if (row.zero_diag[k] != v.zero_diag[k][0] || row.mods[k] != 3'(v.mods_sorted[k])) begin
         fail(idx, CHK_EXACT, $sformatf("zero_diag/mods[%0d]", k));
       end
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < RX; i++) begin
         for (int p = 0; p < 2; p++) begin
           if (field(row.qh[k][i], p) != v.qh[k][i][p]) begin
             fail(idx, CHK_EXACT, $sformatf(
@@ -307,8 +321,17 @@ module bb_qr_tb;
           || int'(row.perm[k]) != k) begin
         fail(idx, CHK_ABSENT, $sformatf("position %0d not cleared", k));
       end
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < RX; i++) begin
         if (row.qh[k][i] != 0) fail(idx, CHK_ABSENT, $sformatf("qh[%0d][%0d] not zero", k, i));
+      end
+    end
+
+    // absent antennas
+    for (int k = 0; k < 4; k++) begin
+      for (int i = v.n_rx; i < RX; i++) begin
+        if (row.qh[k][i] != 0) begin
+          fail(idx, CHK_ABSENT_RX, $sformatf("qh[%0d][%0d] not zero", k, i));
+        end
       end
     end
     for (int x = 0; x < 6; x++) begin
@@ -322,7 +345,7 @@ module bb_qr_tb;
     for (int k = 0; k < n; k++) begin
       real norm2;
       norm2 = 0.0;
-      for (int i = 0; i < 4; i++) norm2 += v.a[i][k][0] ** 2 + v.a[i][k][1] ** 2;
+      for (int i = 0; i < RX; i++) norm2 += v.a[i][k][0] ** 2 + v.a[i][k][1] ** 2;
       if ($sqrt(norm2) > amax) amax = $sqrt(norm2);
     end
     rho = 1.0e30;
@@ -353,7 +376,7 @@ module bb_qr_tb;
                ));
         end
       end
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < RX; i++) begin
         real re;
         real im;
         re = real'(field(row.qh[k][i], 0));
@@ -380,7 +403,7 @@ module bb_qr_tb;
         real im;
         re = 0.0;
         im = 0.0;
-        for (int i = 0; i < 4; i++) begin
+        for (int i = 0; i < RX; i++) begin
           real ar;
           real ai;
           real br;
@@ -409,7 +432,7 @@ module bb_qr_tb;
         real ei;
         re = 0.0;
         im = 0.0;
-        for (int i = 0; i < 4; i++) begin
+        for (int i = 0; i < RX; i++) begin
           real qr_;
           real qi;
           qr_ = real'(field(row.qh[k][i], 0)) / 16384.0;
