@@ -200,11 +200,14 @@ module bb_qr_exact_tb;
     )) + (longint'(1) << (15 - extra))) >>> (16 - extra);
     int shift = 15 + 8 + extra - BB_R_FRAC - int'(req.g_exp);
     longint h = longint'($signed(req.h[j][i][16*part+:16]));
+    if (i >= int'(req.n_rx)) return 0;
     return sat((h * gc + (longint'(1) << (shift - 1))) >>> shift, BB_A_W);
   endfunction
 
   // CORDIC QR section worked independently of the model
-  typedef longint w_t[BB_ANTENNAS][2*BB_STREAMS][2];  // row, column, part
+  localparam int WIDE = BB_STREAMS + BB_ANTENNAS;
+
+  typedef longint w_t[BB_ANTENNAS][WIDE][2];  // row, column, part
   typedef bit steps_t[BB_CORDIC_ITER];
 
   localparam int GUARD = BB_CORDIC_GUARD;
@@ -311,7 +314,7 @@ module bb_qr_exact_tb;
     w[p][k][1] = 0;
     w[q][k][0] = 0;
     w[q][k][1] = 0;
-    for (int j = k + 1; j < 2 * BB_STREAMS; j++) begin
+    for (int j = k + 1; j < WIDE; j++) begin
       for (int part = 0; part < 2; part++) begin
         longint u = w[p][j][part];
         longint v = w[q][j][part];
@@ -326,18 +329,24 @@ module bb_qr_exact_tb;
     w_t w;
     bb_chan_row_t row = '0;
     int n_streams = int'(req.n_streams);
+    int n_rx = int'(req.n_rx);
     int pair = 0;
     for (int i = 0; i < BB_ANTENNAS; i++) begin
       for (int k = 0; k < BB_STREAMS; k++) begin
         for (int part = 0; part < 2; part++) begin
           w[i][k][part] = (k < n_streams) ? scaled(req, order[k], i, part) <<< GUARD : 0;
-          w[i][BB_STREAMS+k][part] = (part == 0 && i == k) ? (longint'(1) << (16 + GUARD)) : 0;
+        end
+      end
+      for (int l = 0; l < BB_ANTENNAS; l++) begin
+        for (int part = 0; part < 2; part++) begin
+          w[i][BB_STREAMS+l][part] = (part == 0 && i == l) ? (longint'(1) << (16 + GUARD)) : 0;
         end
       end
     end
     for (int k = 0; k < BB_STREAMS; k++) begin
-      // phase
-      for (int i = k; i < BB_ANTENNAS; i++) begin
+      int rows[$];
+      // phase, present rows only
+      for (int i = k; i < n_rx; i++) begin
         int pre;
         steps_t d;
         longint x = w[i][k][0];
@@ -345,7 +354,7 @@ module bb_qr_exact_tb;
         vectoring(x, y, pre, d);
         w[i][k][0] = x;
         w[i][k][1] = 0;
-        for (int j = k + 1; j < 2 * BB_STREAMS; j++) begin
+        for (int j = k + 1; j < WIDE; j++) begin
           longint u = w[i][j][0];
           longint v = w[i][j][1];
           rotation(u, v, pre, d);
@@ -353,20 +362,17 @@ module bb_qr_exact_tb;
           w[i][j][1] = v;
         end
       end
-      // Givens steps
-      case (k)
-        0: begin
-          givens(w, 0, 1, 0);
-          givens(w, 2, 3, 0);
-          givens(w, 0, 2, 0);
+      // Givens rounds on the list of rows k .. BB_ANTENNAS - 1, pairs with
+      // an absent row skipped
+      for (int i = k; i < BB_ANTENNAS; i++) rows.push_back(i);
+      while (rows.size() > 1) begin
+        int kept[$];
+        for (int x = 0; x < rows.size(); x += 2) begin
+          kept.push_back(rows[x]);
+          if (x + 1 < rows.size() && rows[x+1] < n_rx) givens(w, rows[x], rows[x+1], k);
         end
-        1: begin
-          givens(w, 1, 2, 1);
-          givens(w, 1, 3, 1);
-        end
-        2: givens(w, 2, 3, 2);
-        default: ;
-      endcase
+        rows = kept;
+      end
     end
     for (int k = 0; k < BB_STREAMS; k++) begin
       row.perm[k] = 2'((k < n_streams) ? order[k] : k);
@@ -526,6 +532,10 @@ module bb_qr_exact_tb;
       default: ;
     endcase
     req.g_exp = BB_G_EXP_W'(rng.below(1 << BB_G_EXP_W));
+    // four or eight antennas, the absent ones zero as the source sends them
+    req.n_rx = rng.chance(50) ? BB_NRX_8 : BB_NRX_4;
+    for (int j = 0; j < BB_STREAMS; j++)
+    for (int i = int'(req.n_rx); i < BB_ANTENNAS; i++) req.h[j][i] = '0;
     if (garbage) begin
       for (int j = n_streams; j < BB_STREAMS; j++)
       for (int i = 0; i < BB_ANTENNAS; i++) req.h[j][i] = 32'(rng.next());
@@ -547,6 +557,7 @@ module bb_qr_exact_tb;
   // hand-sized matrices whose rows are easy to follow by hand
   task automatic simple_matrices();
     bb_qr_req_t req = '0;
+    req.n_rx = BB_NRX_4;
     req.g = 16'd256;
     req.n_streams = 3'd1;
     req.h[0][0] = {16'sd0, 16'sd16384};
@@ -559,22 +570,31 @@ module bb_qr_exact_tb;
     req.h[0][1] = {16'sd0, 16'sd16384};
     send("simple_second_antenna_1x1", req);
     req = '0;
+    req.n_rx = BB_NRX_8;
     req.g = 16'd256;
     req.n_streams = 3'd2;
     req.mods = {3'd0, 3'd0, 3'd1, 3'd1};
     req.h[0][0] = {16'sd0, 16'sd8192};
     req.h[1][1] = {16'sd0, 16'sd16384};
-    send("simple_diagonal_2x2", req);
+    send("simple_diagonal_8x2", req);
+    req.h[1][1] = '0;
+    req.h[1][7] = {16'sd0, 16'sd16384};
+    send("simple_last_antenna_8x2", req);
   endtask
 
   task automatic zero_columns();
     bb_rng rng = new(bb_seed("qr_zero_column", run_seed));
-    for (int v = 0; v < 16; v++) begin
-      int n_streams = (v % 4) + 1;
+    // 8x4 with the zero column at each position first
+    for (int v = 0; v < 20; v++) begin
+      int n_streams = (v < 4) ? 4 : (v % 4) + 1;
       bb_qr_req_t req = random_matrix(rng, n_streams, 1'b0);
       int column = rng.below(n_streams);
+      if (v < 4) begin
+        req.n_rx = BB_NRX_8;
+        column   = v;
+      end
       req.h[column] = '0;
-      if (v >= 12) req.h = '0;
+      if (v >= 16) req.h = '0;
       send($sformatf("zero_column_s%0d", n_streams), req);
     end
   endtask
@@ -618,7 +638,22 @@ module bb_qr_exact_tb;
       req.g_exp = (v < 10) ? '1 : BB_G_EXP_W'(rng.below(1 << BB_G_EXP_W));
       if (v % 5 == 0) req.mods = '0;
       if (v % 5 == 1) req.mods = {BB_STREAMS{BB_MOD_W'(BB_QAM4096)}};
+      for (int j = 0; j < BB_STREAMS; j++)
+      for (int i = int'(req.n_rx); i < BB_ANTENNAS; i++) req.h[j][i] = '0;
       send($sformatf("full_scale_s%0d", n_streams), req);
+    end
+    // 8x2 QPSK at the largest g, column 1 at -32768 in every part
+    for (int v = 0; v < 4; v++) begin
+      bb_qr_req_t req = random_matrix(rng, 2, 1'b0);
+      req.n_rx = BB_NRX_8;
+      req.mods = '0;
+      req.g = 16'hFFFF;
+      req.g_exp = '1;
+      for (int i = 0; i < BB_ANTENNAS; i++) begin
+        req.h[0][i] = {16'(rng.next()), 16'(rng.next())};
+        req.h[1][i] = {16'sh8000, 16'sh8000};
+      end
+      send("saturated_column_8x2", req);
     end
   endtask
 
