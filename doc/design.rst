@@ -242,13 +242,54 @@ Sorted QR
 ---------
 
 ``bb_qr`` scales the columns, computes their exact norms and ranks the
-present columns with six pairwise compares. The working matrix then goes
-through the nine steps of the fixed Givens schedule: four phase steps and five
-Givens steps, each a CORDIC vectoring of 16 iterations with rotation cells
-that apply the same directions along the row, followed by a shift-add gain
-correction. A matrix takes 111 cycles from its request to its row (8 for the
-scaling, 2 for the sort, 11 for each step and 2 for the row), within the
-150-cycle limit.
+present columns with six pairwise compares. The working matrix has eight rows,
+one per receive antenna, and goes through the 16 steps of the Givens
+schedule: for each of the four columns a phase step and three Givens rounds.
+Each step is a CORDIC vectoring of 16 iterations with rotation cells that
+apply the same directions along the row, followed by a shift-add gain
+correction. A matrix takes 188 cycles (``QR_LATENCY``) from its request to
+its row (8 for the scaling, 2 for the sort, 11 for each step and 2 for the
+row), within the 190-cycle limit.
+
+The schedule is not written out by hand. Constant functions in ``bb_qr_pkg``
+derive it from the row count ``QR_ROWS``, which is ``BB_ANTENNAS`` of the
+configuration. For column k the rows k and up form an ascending list, and a
+round pairs its first and second rows, its third and fourth, and so on. The
+first row of a pair stays in the list and an unpaired last row stays too.
+In round r the lead rows are therefore k, k + 2^r, k + 2 x 2^r and so on, each
+paired with the row 2^(r-1) below it. ``QR_OPS`` and the tables ``OP_PHASE``,
+``OP_COL``, ``OP_LEAD`` and ``OP_PARTNER`` follow from this rule, and ``bb_qr``
+stops the elaboration if the rule with four rows does not give the nine steps
+of the four-antenna array. With eight rows it gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Phase step on rows
+     - Round 1
+     - Round 2
+     - Round 3
+   * - 0
+     - 0 to 7
+     - (0, 1) (2, 3) (4, 5) (6, 7)
+     - (0, 2) (4, 6)
+     - (0, 4)
+   * - 1
+     - 1 to 7
+     - (1, 2) (3, 4) (5, 6)
+     - (1, 3) (5, 7)
+     - (1, 5)
+   * - 2
+     - 2 to 7
+     - (2, 3) (4, 5) (6, 7)
+     - (2, 4)
+     - (2, 6)
+   * - 3
+     - 3 to 7
+     - (3, 4) (5, 6)
+     - (3, 5)
+     - (3, 7)
 
 The scaling front end (``bb_qr_scale``) has eight stages:
 
@@ -273,9 +314,12 @@ The scaling front end (``bb_qr_scale``) has eight stages:
    * - 7
      - sums over two antennas, low and high fields apart
    * - 8
-     - norms
+     - norms, the sums of the four antenna pairs
 
-The scaled columns and R have 20 bits with 10 fraction bits. The exponent e
+Stage 1 clears the entries of absent antennas (at or above n_rx), so they
+add nothing to the norms and the rows of absent antennas enter the working
+matrix as zeros. The scaled columns have 20 bits and R has 21 bits, both
+with 10 fraction bits. The exponent e
 of the noise scale and the five extra gain bits s_j of 4096-QAM only move the
 rounding point of stage 4. Stage 3 multiplies each sample by the low and
 the high byte of its column gain and keeps both half products, because the
@@ -291,14 +335,18 @@ therefore split as a = a_hi x 2^10 + a_lo, with a signed 10-bit high half and
 an unsigned 10-bit low half. Stage 5 forms a_hi^2, a_hi x a_lo and a_lo^2,
 each about a 10x10 multiply, and stage 6 adds them. The two outer products do
 not overlap and are simply concatenated, so the only add is that of the
-mixed term at bit 11, 28 bits wide. A norm takes 42 bits. It is kept as a
-20-bit low field and a 22-bit high field that are summed apart, so no adder
-of the norm is wider than 23 bits, and the sort compares the two fields in
-parallel.
+mixed term at bit 11, 28 bits wide. A norm is the sum of 16 squares of at
+most 2^38 each and takes 43 bits. A column saturated at -2^19 in all 16 real
+parts reaches 2^42 exactly, and it must still sort as the strongest, so no
+bit can be dropped. The norm is kept as a 20-bit low field and a 23-bit high
+field that are summed apart, so no adder of the norm is wider than 24 bits,
+and the sort compares the two fields in parallel. Stage 7 sums the four
+squares of each antenna pair, and stage 8 the four pair sums with the carry
+of the low field.
 
 We run two CORDIC iterations per pipeline stage. One iteration per stage would
-make each of the nine steps 18 stages long and the QR latency about 174 cycles,
-over the 150-cycle limit. With two, a step is 11 stages.
+make each of the 16 steps 18 stages long and the QR latency 300 cycles,
+over the 190-cycle limit. With two, a step is 11 stages.
 The vectoring cell runs one iteration ahead of the rotation cells, so each
 rotation stage takes its two direction bits from its own registers. Two
 iterations in a row would chain two 28-bit carry-propagate adds in one cycle,
@@ -334,14 +382,34 @@ included, has 129 ps to spare at the slow corner (``make pnr-bb_cordic_rot``),
 so we left it in one stage.
 
 Because the QR only needs one matrix every second cycle, a matrix travels as
-two half-matrices on consecutive cycles, the H columns first and the Q^H
-columns second. Every rotation cell serves both halves with directions that
-the vectoring cell holds for the two cycles. That halves the rotation cells
-(88 instead of 176) and the pipeline registers.
+two half-matrices on consecutive cycles. Every rotation cell serves both
+halves with directions that the vectoring cell holds for the two cycles. The
+working matrix has 12 complex columns (4 of H and 8 of Q^H), so each half has
+six: the lead half holds the H columns and Q^H columns 0 and 1, and the trail
+half Q^H columns 2 to 7. Every vectored column is an H column, so it always
+travels on the lead cycle. An even split needs the fewest cells. Sending the
+four H columns alone on the lead cycle and the eight Q^H columns on the trail
+would size every row of cells for eight columns, which is 560 rotation cells
+instead of the 420 we have (156 in the phase steps, 264 in the 22 Givens
+pairs), with 48 vectoring units. Each field of the output row is loaded from
+the half that carries it.
+
+Rows of absent antennas (n_rx = 4) must come out of every step exactly as
+they went in, because a CORDIC vectoring of (x, 0) is not an identity. Such a
+row is zero in H and holds its own identity entry in Q^H throughout, so the
+cells of a row that can be absent select that initial row at their output
+when n_rx is 4. A Givens pair whose lead row is present and whose partner
+can be absent, (0, 4), (1, 5), (2, 4), (2, 6), (3, 4), (3, 5) and (3, 7), keeps
+the lead row in a delay line of the step's length and selects it instead.
+The n_rx field travels with the row order and the tags, and the select uses
+its copy at the step's output. Rows 0 to 3 of a four-antenna matrix thus
+see only the pairs among themselves, and the Q^H entries of antennas 4 to 7
+stay exactly zero.
 
 The working words are 28 bits. They carry four guard bits below the 20-bit
 scaled entries, and the rest is headroom for the CORDIC gain of 1.65 and a
-column norm of up to sqrt(8) times the largest entry. In an earlier version
+column norm of up to sqrt(16) = 4 times the largest entry, which peaks at
+about 6.6 x 2^23, below the 2^27 of the word. In an earlier version
 without guard bits, every flooring shift lost up to one LSB, small R entries
 came out biased high, and the reference model's bit error rate on 4x4 16-QAM
 was 12 percent above the floating-point K-best at 18 dB (5,000 vectors per
