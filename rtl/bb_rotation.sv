@@ -3,9 +3,10 @@
 // Computes y~ = g * Q^H y per sorted stream from the channel-memory row, with
 // rounding and saturation after the sum and after the scaling, and gathers the
 // a-priori LLRs of each real tree row in sorted order. Each sorted stream has
-// its own datapath of 16 products (bb_rotation_stream), and the lane request
-// travels beside them (bb_rotation_side). The request leaves on the lane
-// chosen at ingest, six cycles after it came in.
+// its own datapath of 32 products over the eight antennas
+// (bb_rotation_stream), and the lane request travels beside them
+// (bb_rotation_side). The request leaves on the lane chosen at ingest, eight
+// cycles after it came in.
 module bb_rotation #(
     parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
     parameter type vec_t = bb_pkg::bb_vec_t,

@@ -1,7 +1,7 @@
 // Lane request of the rotation, beside the y~ datapath
 //
 // Carries the channel row, settings and metadata of each vector through the
-// rotation's six stages, and gathers the a-priori LLRs of each real tree row
+// rotation's eight stages, and gathers the a-priori LLRs of each real tree row
 // in sorted order on the way in. It also delays g, its exponent and N_s to
 // the stages of the streams that use them, and picks the lane chosen at
 // ingest.
@@ -20,9 +20,9 @@ module bb_rotation_side #(
     input row_t in_row,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic [bb_pkg::BB_G_W-1:0]       stream_g,       // stage 4
-    output logic [bb_pkg::BB_G_EXP_W-1:0]   stream_g_exp,   // stage 5
-    output logic [bb_pkg::BB_STREAMS-1:0]   stream_active,  // stage 5
+    output logic [bb_pkg::BB_G_W-1:0]       stream_g,       // stage 6
+    output logic [bb_pkg::BB_G_EXP_W-1:0]   stream_g_exp,   // stage 7
+    output logic [bb_pkg::BB_STREAMS-1:0]   stream_active,  // stage 7
     output logic [1:0]                      lane_valid,
     output req_t                            lane_req        // y~ left zero
 );
@@ -84,19 +84,19 @@ module bb_rotation_side #(
     end
   end
 
-  // g for the multiply of stage 5, its exponent for the shift of stage 6
-  logic [3:0][BB_G_W-1:0] g_q;
-  logic [4:0][BB_G_EXP_W-1:0] g_exp_q;
+  // g for the multiply of stage 7, its exponent for the shift of stage 8
+  logic [STAGES-3:0][BB_G_W-1:0] g_q;
+  logic [STAGES-2:0][BB_G_EXP_W-1:0] g_exp_q;
 
   always_ff @(posedge clk) begin
-    g_q <= {g_q[2:0], in_vec.g};
-    g_exp_q <= {g_exp_q[3:0], in_vec.g_exp};
+    g_q <= {g_q[STAGES-4:0], in_vec.g};
+    g_exp_q <= {g_exp_q[STAGES-3:0], in_vec.g_exp};
   end
 
-  assign stream_g = g_q[3];
-  assign stream_g_exp = g_exp_q[4];
+  assign stream_g = g_q[STAGES-3];
+  assign stream_g_exp = g_exp_q[STAGES-2];
 
-  // streams past N_s give zeros at stage 6
+  // streams past N_s give zeros at stage 8
   always_comb begin
     for (int k = 0; k < BB_STREAMS; k++) begin
       stream_active[k] = 3'(k) < side_q[STAGES-2].n_streams;

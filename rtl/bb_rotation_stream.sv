@@ -2,11 +2,12 @@
 //
 // Computes y~ = g * 2^e * Q^H y for one row of Q^H as its I and Q parts. Each
 // product of the row with y is formed as two halves on the high and low byte of
-// the Q^H entry, and the next stage adds the four halves of each part of a
-// complex product in one sum. The antennas are then summed in a tree of
-// two-input adds, and the rounding constant rides on the last add. That stage
-// also flags per part whether t saturates, and the next one picks z or a limit
-// of t and multiplies it by g. A stream past N_s gives zeros.
+// the Q^H entry. The next stage combines the high halves and the low halves of
+// each part apart, and the one after joins them into the complex product. The
+// eight antennas are then summed in a tree of two-input adds, and the rounding
+// constant rides on the last add. That stage also flags per part whether t
+// saturates, and the next one picks z or a limit of t and multiplies it by g.
+// A stream past N_s gives zeros.
 module bb_rotation_stream #(
     parameter int unsigned ANT = bb_pkg::BB_ANTENNAS
 ) (
@@ -14,9 +15,9 @@ module bb_rotation_stream #(
 
     input logic [ANT-1:0][2*bb_pkg::BB_QH_W-1:0]     qh,      // stage 0
     input logic [ANT-1:0][2*bb_pkg::BB_SAMPLE_W-1:0] y,       // stage 0
-    input logic [bb_pkg::BB_G_W-1:0]                 g,       // stage 4
-    input logic [bb_pkg::BB_G_EXP_W-1:0]             g_exp,   // stage 5
-    input logic                                      active,  // stage 5
+    input logic [bb_pkg::BB_G_W-1:0]                 g,       // stage 6
+    input logic [bb_pkg::BB_G_EXP_W-1:0]             g_exp,   // stage 7
+    input logic                                      active,  // stage 7
 
     output logic [1:0][bb_pkg::BB_RES_W-1:0] ytil  // part 1 = Q
 );
@@ -26,9 +27,11 @@ module bb_rotation_stream #(
   localparam int unsigned PROD_W = 2 * BB_SAMPLE_W;  // 32
   localparam int unsigned LOW_W = 8;  // low byte of a Q^H entry
   localparam int unsigned PART_W = PROD_W - LOW_W;  // one half product
+  localparam int unsigned JOIN_W = PART_W + 1;  // two half products of one byte
   localparam int unsigned PAIR_W = PROD_W + 1;  // one antenna, one part
   localparam int unsigned HALF_W = PROD_W + 2;  // two antennas
-  localparam int unsigned SUM_W = PROD_W + 3;  // four antennas
+  localparam int unsigned QUAD_W = PROD_W + 3;  // four antennas
+  localparam int unsigned SUM_W = PROD_W + 4;  // eight antennas
   localparam int unsigned T_W = 16;
   localparam int unsigned TG_W = T_W + BB_G_W + 1;
   localparam int unsigned Z_SHIFT = 15;
@@ -73,13 +76,26 @@ module bb_rotation_stream #(
     end
   end
 
-  // stage 2: complex product per antenna
-  function automatic logic signed [PAIR_W-1:0] high_half(input logic [PART_W-1:0] half);
-    high_half = PAIR_W'(signed'(half)) <<< LOW_W;
+  // stage 2: halves of one byte
+  function automatic logic signed [JOIN_W-1:0] widen(input logic [PART_W-1:0] half);
+    widen = JOIN_W'(signed'(half));
   endfunction
 
-  function automatic logic signed [PAIR_W-1:0] low_half(input logic [PART_W-1:0] half);
-    low_half = PAIR_W'(signed'(half));
+  logic signed [ANT-1:0][1:0][JOIN_W-1:0] join_re_q;
+  logic signed [ANT-1:0][1:0][JOIN_W-1:0] join_im_q;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ANT; i++) begin
+      for (int h = 0; h < 2; h++) begin
+        join_re_q[i][h] <= widen(prod_rr_q[i][h]) - widen(prod_ii_q[i][h]);
+        join_im_q[i][h] <= widen(prod_ri_q[i][h]) + widen(prod_ir_q[i][h]);
+      end
+    end
+  end
+
+  // stage 3: complex product per antenna
+  function automatic logic signed [PAIR_W-1:0] product(input logic [1:0][JOIN_W-1:0] half);
+    product = (PAIR_W'(signed'(half[1])) <<< LOW_W) + PAIR_W'(signed'(half[0]));
   endfunction
 
   logic signed [ANT-1:0][PAIR_W-1:0] pair_re_q;
@@ -87,54 +103,63 @@ module bb_rotation_stream #(
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < ANT; i++) begin
-      pair_re_q[i] <= high_half(prod_rr_q[i][1]) + low_half(prod_rr_q[i][0])
-                    - high_half(prod_ii_q[i][1]) - low_half(prod_ii_q[i][0]);
-      pair_im_q[i] <= high_half(prod_ri_q[i][1]) + low_half(prod_ri_q[i][0])
-                    + high_half(prod_ir_q[i][1]) + low_half(prod_ir_q[i][0]);
+      pair_re_q[i] <= product(join_re_q[i]);
+      pair_im_q[i] <= product(join_im_q[i]);
     end
   end
 
-  // stage 3: antenna pairs
-  logic signed [1:0][HALF_W-1:0] half_re_q;
-  logic signed [1:0][HALF_W-1:0] half_im_q;
+  // stage 4: antenna pairs
+  logic signed [ANT/2-1:0][HALF_W-1:0] half_re_q;
+  logic signed [ANT/2-1:0][HALF_W-1:0] half_im_q;
 
   always_ff @(posedge clk) begin
-    for (int h = 0; h < 2; h++) begin
+    for (int h = 0; h < ANT / 2; h++) begin
       half_re_q[h] <= HALF_W'(signed'(pair_re_q[2*h])) + HALF_W'(signed'(pair_re_q[2*h+1]));
       half_im_q[h] <= HALF_W'(signed'(pair_im_q[2*h])) + HALF_W'(signed'(pair_im_q[2*h+1]));
     end
   end
 
-  // stage 4: z plus the rounding constant
+  // stage 5: antenna quads
+  logic signed [1:0][QUAD_W-1:0] quad_re_q;
+  logic signed [1:0][QUAD_W-1:0] quad_im_q;
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < 2; h++) begin
+      quad_re_q[h] <= QUAD_W'(signed'(half_re_q[2*h])) + QUAD_W'(signed'(half_re_q[2*h+1]));
+      quad_im_q[h] <= QUAD_W'(signed'(half_im_q[2*h])) + QUAD_W'(signed'(half_im_q[2*h+1]));
+    end
+  end
+
+  // stage 6: z plus the rounding constant
   localparam logic signed [SUM_W-1:0] Z_ROUND = SUM_W'(1) <<< (Z_SHIFT - 1);
   localparam logic signed [SUM_W-1:0] Z_LIMIT = SUM_W'(1) <<< (Z_SHIFT + T_W - 1);
 
   logic signed [1:0][SUM_W-1:0] z_q;
 
   always_ff @(posedge clk) begin
-    z_q[0] <= SUM_W'(signed'(half_re_q[0])) + SUM_W'(signed'(half_re_q[1])) + Z_ROUND;
-    z_q[1] <= SUM_W'(signed'(half_im_q[0])) + SUM_W'(signed'(half_im_q[1])) + Z_ROUND;
+    z_q[0] <= SUM_W'(signed'(quad_re_q[0])) + SUM_W'(signed'(quad_re_q[1])) + Z_ROUND;
+    z_q[1] <= SUM_W'(signed'(quad_im_q[0])) + SUM_W'(signed'(quad_im_q[1])) + Z_ROUND;
   end
 
   // saturation flags of t
-  // We compare the sums here rather than z_q in stage 5, because stage 4 has
+  // We compare the sums here rather than z_q in stage 7, because stage 6 has
   // time to spare and the multiply by g does not. With the rounding constant
   // already in z, t saturates when z is at least 2^30 or below -2^30.
-  function automatic logic signed [SUM_W-1:0] z_sum(input logic [1:0][HALF_W-1:0] half);
-    z_sum = SUM_W'(signed'(half[0])) + SUM_W'(signed'(half[1])) + Z_ROUND;
+  function automatic logic signed [SUM_W-1:0] z_sum(input logic [1:0][QUAD_W-1:0] quad);
+    z_sum = SUM_W'(signed'(quad[0])) + SUM_W'(signed'(quad[1])) + Z_ROUND;
   endfunction
 
   logic [1:0] t_high_q;
   logic [1:0] t_low_q;
 
   always_ff @(posedge clk) begin
-    t_high_q[0] <= z_sum(half_re_q) >= Z_LIMIT;
-    t_high_q[1] <= z_sum(half_im_q) >= Z_LIMIT;
-    t_low_q[0]  <= z_sum(half_re_q) < -Z_LIMIT;
-    t_low_q[1]  <= z_sum(half_im_q) < -Z_LIMIT;
+    t_high_q[0] <= z_sum(quad_re_q) >= Z_LIMIT;
+    t_high_q[1] <= z_sum(quad_im_q) >= Z_LIMIT;
+    t_low_q[0]  <= z_sum(quad_re_q) < -Z_LIMIT;
+    t_low_q[1]  <= z_sum(quad_im_q) < -Z_LIMIT;
   end
 
-  // stage 5: t = sat16(round(z, 15)), then t * g
+  // stage 7: t = sat16(round(z, 15)), then t * g
   logic signed [1:0][TG_W-1:0] tg_q;
 
   always_ff @(posedge clk) begin
@@ -151,7 +176,7 @@ module bb_rotation_stream #(
     end
   end
 
-  // stage 6: y~ = sat22(round(t * g, 12 - e)), zero past N_s
+  // stage 8: y~ = sat22(round(t * g, 12 - e)), zero past N_s
   // We shift by all but the last place first and round on the narrower word,
   // so the exponent only selects the shift and no adder spans the product.
   localparam int unsigned MIN_SHIFT = TG_SHIFT - (2 ** BB_G_EXP_W - 1);
@@ -184,5 +209,10 @@ module bb_rotation_stream #(
   end
 
   assign ytil = ytil_q;
+
+  // the adder tree and the stage count are those of eight antennas
+  if (ANT != 8) begin : g_bad_antennas
+    $error("bb_rotation_stream: the tree sums 8 antennas, not %0d", ANT);
+  end
 
 endmodule
