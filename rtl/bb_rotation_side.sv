@@ -20,7 +20,7 @@ module bb_rotation_side #(
     input row_t in_row,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic [bb_pkg::BB_G_W-1:0]       stream_g,       // stage 6
+    output logic [bb_pkg::BB_G_W-1:0]       stream_g,       // stage 5
     output logic [bb_pkg::BB_G_EXP_W-1:0]   stream_g_exp,   // stage 7
     output logic [bb_pkg::BB_STREAMS-1:0]   stream_active,  // stage 7
     output logic [1:0]                      lane_valid,
@@ -84,16 +84,17 @@ module bb_rotation_side #(
     end
   end
 
-  // g for the multiply of stage 7, its exponent for the shift of stage 8
-  logic [STAGES-3:0][BB_G_W-1:0] g_q;
+  // g for the copies ahead of the multiply of stage 7, its exponent for the
+  // shift of stage 8
+  logic [STAGES-4:0][BB_G_W-1:0] g_q;
   logic [STAGES-2:0][BB_G_EXP_W-1:0] g_exp_q;
 
   always_ff @(posedge clk) begin
-    g_q <= {g_q[STAGES-4:0], in_vec.g};
+    g_q <= {g_q[STAGES-5:0], in_vec.g};
     g_exp_q <= {g_exp_q[STAGES-3:0], in_vec.g_exp};
   end
 
-  assign stream_g = g_q[STAGES-3];
+  assign stream_g = g_q[STAGES-4];
   assign stream_g_exp = g_exp_q[STAGES-2];
 
   // streams past N_s give zeros at stage 8

@@ -1,13 +1,13 @@
 // One sorted stream of the rotation
 //
-// Computes y~ = g * 2^e * Q^H y for one row of Q^H as its I and Q parts. Each
-// product of the row with y is formed as two halves on the high and low byte of
-// the Q^H entry. The next stage combines the high halves and the low halves of
-// each part apart, and the one after joins them into the complex product. The
-// eight antennas are then summed in a tree of two-input adds, and the rounding
-// constant rides on the last add. That stage also flags per part whether t
-// saturates, and the next one picks z or a limit of t and multiplies it by g.
-// A stream past N_s gives zeros.
+// Computes y~ = g * 2^e * Q^H y for one row of Q^H as its I and Q parts. The
+// stream first takes its own copy of y and of its Q^H row. Each product of the
+// row with y is formed as two halves on the high and low byte of the Q^H
+// entry, and the next stage adds the four halves of each part of a complex
+// product in one sum. The eight antennas are then summed in a tree of
+// two-input adds, and the rounding constant rides on the last add. That stage
+// also flags per part whether t saturates, and the next one picks z or a limit
+// of t and multiplies it by g. A stream past N_s gives zeros.
 module bb_rotation_stream #(
     parameter int unsigned ANT = bb_pkg::BB_ANTENNAS
 ) (
@@ -15,7 +15,7 @@ module bb_rotation_stream #(
 
     input logic [ANT-1:0][2*bb_pkg::BB_QH_W-1:0]     qh,      // stage 0
     input logic [ANT-1:0][2*bb_pkg::BB_SAMPLE_W-1:0] y,       // stage 0
-    input logic [bb_pkg::BB_G_W-1:0]                 g,       // stage 6
+    input logic [bb_pkg::BB_G_W-1:0]                 g,       // stage 5
     input logic [bb_pkg::BB_G_EXP_W-1:0]             g_exp,   // stage 7
     input logic                                      active,  // stage 7
 
@@ -27,7 +27,6 @@ module bb_rotation_stream #(
   localparam int unsigned PROD_W = 2 * BB_SAMPLE_W;  // 32
   localparam int unsigned LOW_W = 8;  // low byte of a Q^H entry
   localparam int unsigned PART_W = PROD_W - LOW_W;  // one half product
-  localparam int unsigned JOIN_W = PART_W + 1;  // two half products of one byte
   localparam int unsigned PAIR_W = PROD_W + 1;  // one antenna, one part
   localparam int unsigned HALF_W = PROD_W + 2;  // two antennas
   localparam int unsigned QUAD_W = PROD_W + 3;  // four antennas
@@ -41,11 +40,22 @@ module bb_rotation_stream #(
 
   typedef logic signed [BB_SAMPLE_W-1:0] sample_t;
 
-  // stage 1: half products
-  // We split each multiply over two stages, because in the top stage 1 starts
-  // at the channel memory's output register, whose y bits fan out to all four
-  // streams. Half 1 is the product of the signed high byte of Q^H, half 0 that
-  // of the unsigned low byte.
+  // stage 1: own copy of y and Q^H
+  // In the top y comes from the channel memory's output register and fans out
+  // to all four streams, 16 half products each, so every stream takes it into
+  // a register of its own before any multiply. The copies have the same input,
+  // so synthesis must keep them apart.
+  (* keep *) logic [ANT-1:0][2*BB_SAMPLE_W-1:0] y_q;
+  logic [ANT-1:0][2*BB_QH_W-1:0] qh_q;
+
+  always_ff @(posedge clk) begin
+    y_q  <= y;
+    qh_q <= qh;
+  end
+
+  // stage 2: half products
+  // Half 1 is the product of the signed high byte of Q^H, half 0 that of the
+  // unsigned low byte.
   logic signed [ANT-1:0][1:0][PART_W-1:0] prod_rr_q;
   logic signed [ANT-1:0][1:0][PART_W-1:0] prod_ii_q;
   logic signed [ANT-1:0][1:0][PART_W-1:0] prod_ri_q;
@@ -59,12 +69,12 @@ module bb_rotation_stream #(
       logic signed [LOW_W:0]           qh_im_low;
       sample_t                         y_re;
       sample_t                         y_im;
-      qh_re_high = qh[i][BB_QH_W-1:LOW_W];
-      qh_im_high = qh[i][2*BB_QH_W-1:BB_QH_W+LOW_W];
-      qh_re_low  = {1'b0, qh[i][LOW_W-1:0]};
-      qh_im_low  = {1'b0, qh[i][BB_QH_W+LOW_W-1:BB_QH_W]};
-      y_re       = y[i][BB_SAMPLE_W-1:0];
-      y_im       = y[i][2*BB_SAMPLE_W-1:BB_SAMPLE_W];
+      qh_re_high = qh_q[i][BB_QH_W-1:LOW_W];
+      qh_im_high = qh_q[i][2*BB_QH_W-1:BB_QH_W+LOW_W];
+      qh_re_low  = {1'b0, qh_q[i][LOW_W-1:0]};
+      qh_im_low  = {1'b0, qh_q[i][BB_QH_W+LOW_W-1:BB_QH_W]};
+      y_re       = y_q[i][BB_SAMPLE_W-1:0];
+      y_im       = y_q[i][2*BB_SAMPLE_W-1:BB_SAMPLE_W];
       prod_rr_q[i][1] <= qh_re_high * y_re;
       prod_rr_q[i][0] <= qh_re_low * y_re;
       prod_ii_q[i][1] <= qh_im_high * y_im;
@@ -76,26 +86,13 @@ module bb_rotation_stream #(
     end
   end
 
-  // stage 2: halves of one byte
-  function automatic logic signed [JOIN_W-1:0] widen(input logic [PART_W-1:0] half);
-    widen = JOIN_W'(signed'(half));
+  // stage 3: complex product per antenna
+  function automatic logic signed [PAIR_W-1:0] high_half(input logic [PART_W-1:0] half);
+    high_half = PAIR_W'(signed'(half)) <<< LOW_W;
   endfunction
 
-  logic signed [ANT-1:0][1:0][JOIN_W-1:0] join_re_q;
-  logic signed [ANT-1:0][1:0][JOIN_W-1:0] join_im_q;
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < ANT; i++) begin
-      for (int h = 0; h < 2; h++) begin
-        join_re_q[i][h] <= widen(prod_rr_q[i][h]) - widen(prod_ii_q[i][h]);
-        join_im_q[i][h] <= widen(prod_ri_q[i][h]) + widen(prod_ir_q[i][h]);
-      end
-    end
-  end
-
-  // stage 3: complex product per antenna
-  function automatic logic signed [PAIR_W-1:0] product(input logic [1:0][JOIN_W-1:0] half);
-    product = (PAIR_W'(signed'(half[1])) <<< LOW_W) + PAIR_W'(signed'(half[0]));
+  function automatic logic signed [PAIR_W-1:0] low_half(input logic [PART_W-1:0] half);
+    low_half = PAIR_W'(signed'(half));
   endfunction
 
   logic signed [ANT-1:0][PAIR_W-1:0] pair_re_q;
@@ -103,8 +100,10 @@ module bb_rotation_stream #(
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < ANT; i++) begin
-      pair_re_q[i] <= product(join_re_q[i]);
-      pair_im_q[i] <= product(join_im_q[i]);
+      pair_re_q[i] <= high_half(prod_rr_q[i][1]) + low_half(prod_rr_q[i][0])
+                    - high_half(prod_ii_q[i][1]) - low_half(prod_ii_q[i][0]);
+      pair_im_q[i] <= high_half(prod_ri_q[i][1]) + low_half(prod_ri_q[i][0])
+                    + high_half(prod_ir_q[i][1]) + low_half(prod_ir_q[i][0]);
     end
   end
 
@@ -159,6 +158,16 @@ module bb_rotation_stream #(
     t_low_q[1]  <= z_sum(quad_im_q) < -Z_LIMIT;
   end
 
+  // own copy of g for each part
+  // The one register of the side path fanned out to all eight multiplies by
+  // g, so each multiply takes g from its own register. The copies have the
+  // same input, so synthesis must keep them apart.
+  (* keep *) logic [1:0][BB_G_W-1:0] g_q;
+
+  always_ff @(posedge clk) begin
+    g_q <= {2{g}};
+  end
+
   // stage 7: t = sat16(round(z, 15)), then t * g
   logic signed [1:0][TG_W-1:0] tg_q;
 
@@ -172,7 +181,7 @@ module bb_rotation_stream #(
       end else begin
         t = z_q[part][Z_SHIFT+T_W-1:Z_SHIFT];
       end
-      tg_q[part] <= TG_W'(t) * TG_W'(signed'({1'b0, g}));
+      tg_q[part] <= TG_W'(t) * TG_W'(signed'({1'b0, g_q[part]}));
     end
   end
 
