@@ -7,13 +7,13 @@ module bb_rotation_tb;
   localparam int unsigned VECTORS = 6000;
   localparam int unsigned ANT = BB_ANTENNAS;
 
-  logic         clk;
-  logic         rst_n;
-  logic         in_valid;
-  bb_vec_t      in_vec;
-  bb_chan_row_t in_row;
-  logic [1:0]   lane_valid;
-  bb_lane_req_t lane_req;
+  logic               clk;
+  logic               rst_n;
+  logic               in_valid;
+  bb_vec_t            in_vec;
+  bb_chan_row_t       in_row;
+  logic         [1:0] lane_valid;
+  bb_lane_req_t       lane_req;
 
   bb_rotation u_dut (
       .clk       (clk),
@@ -57,13 +57,15 @@ module bb_rotation_tb;
   // of t, with Q^H row (32767, 1, 1, ...) and all parts real
   function automatic void edge_case(input int present, output logic [ANT-1:0][31:0] y,
                                     output logic [ANT-1:0][31:0] qh);
-    longint target[2];
+    longint target    [2];
     longint first;
     longint rest;
+    int     edge_kind;
     y  = '0;
     qh = '0;
     for (int part = 0; part < 2; part++) begin
-      case ($urandom_range(0, 2))
+      edge_kind = $urandom_range(0, 2);
+      case (edge_kind)
         0: target[part] = (longint'(1) <<< 30) - (longint'(1) <<< 14);
         1: target[part] = -(longint'(1) <<< 30) - (longint'(1) <<< 14);
         default: target[part] = longint'($signed(16'($urandom))) * 32768 + 16384;
@@ -170,8 +172,8 @@ module bb_rotation_tb;
   // check
   always @(negedge clk) begin
     if (rst_n && lane_valid != 0) begin
-      sent_t                                    exp;
-      logic  [BB_ROWS-1:0][BB_RES_W-1:0]        ytil;
+      sent_t                             exp;
+      logic  [BB_ROWS-1:0][BB_RES_W-1:0] ytil;
       if (sent.size() == 0) begin
         $error("lane request with nothing sent");
         errors++;
