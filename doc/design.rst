@@ -27,8 +27,8 @@ Overview
 
 Every vector takes the same path. A vector whose input cycle is c is joined
 at c + 1, leaves the ingest in c + 3, has its channel-memory row in c + 5,
-leaves the rotation in c + 11, leaves its lane in c + 131 and is presented on
-``m_axis_llr`` in c + 134. Nothing after the join waits on data, so the
+leaves the rotation in c + 13, leaves its lane in c + 133 and is presented on
+``m_axis_llr`` in c + 136. Nothing after the join waits on data, so the
 latency is the same for every channel, modulation, stream count and norm. The
 lanes alternate by the parity of the join cycle, and since both have the same
 latency the output never sees two lanes in one cycle.
@@ -49,8 +49,8 @@ latency the output never sees two lanes in one cycle.
      - 2
      - 2
    * - rotation
-     - 6
-     - 6
+     - 8
+     - 8
    * - K-best, 8 levels
      - 112
      - 112 (14 per level)
@@ -61,8 +61,8 @@ latency the output never sees two lanes in one cycle.
      - 3
      - 3
    * - total (limit 160)
-     - 134
-     - 134
+     - 136
+     - 136
 
 All units live in ``rtl/`` and share ``rtl/bb_pkg.sv``. The configuration
 struct ``bb_cfg_t`` holds K, the Schnorr-Euchner window, the level count, the
@@ -190,25 +190,56 @@ single register, and the beat that completes a subcarrier waits until the
 register is empty. That paces a one-stream channel to the QR's rate of one
 matrix every second cycle.
 
-The channel memory (``bb_chan_mem``) has two banks of 4096 rows of 856 bits.
-A row holds the ten R entries (20 bits, 10 fraction bits), the 16 entries of
-Q^H (16 bits per part), and the sorted modulations, order and zero-diagonal
-bits. Each bank is a ``bb_ram_1p`` that the wrapper tiles from
-fakeram7_2048x39 macros, 22 columns of two, so the product has 88 macros. The
-reduced build's banks of 16 rows map to four fakeram7_64x256 macros each.
+The channel memory (``bb_chan_mem``) has two banks of 4096 rows of 1,384
+bits. A row holds the ten R entries (21 bits, 10 fraction bits), the 32
+entries of Q^H over eight antennas (16 bits per part), and the sorted
+modulations, order and zero-diagonal bits. A packet with four antennas
+writes zeros in the Q^H entries of antennas 4 to 7, so the row has one
+layout for both antenna counts. Each bank is a ``bb_ram_1p`` that the wrapper
+tiles from fakeram7_2048x39 macros, 36 columns of two, so the product has 144
+macros. The reduced build's banks of 16 rows map to six fakeram7_64x256
+macros each.
+
+.. list-table:: Macros of the channel memory
+   :header-rows: 1
+
+   * - Build
+     - Macro
+     - Per bank
+     - Total
+     - Macro area
+   * - product
+     - fakeram7_2048x39 (20.33 x 166.6 um)
+     - 2 rows x 36 columns
+     - 144
+     - 0.488 mm2
+   * - reduced
+     - fakeram7_64x256 (33.25 x 46.8 um)
+     - 1 row x 6 columns
+     - 12
+     - 0.019 mm2
+
+The 2048x39 macro is still the densest of the kit's list for a deep bank, at
+0.042 um2 a bit, and the 36 columns leave only 20 of the 1,404 bits unused. The
+256x256 macro has nearly the same density, but it would need 16 macro rows
+and 6 columns a bank (192 macros, 0.536 mm2 with a tenth of the bits
+unused) and a read select over 16 rows. The narrow macros (256x32, 256x34,
+128x64) would need 650 or more a bank. In the reduced build the 64x21 to
+64x28 macros would halve the area but take 100 to 132 macros, so the banks
+keep the 64x256 macro of the other shallow arrays.
 
 A bank is FREE, FILL, READY or ACTIVE. The QR writes only a bank in FILL and
 the rotation reads only a bank in READY or ACTIVE, so one port is enough. A bank returns to FREE when all its rows are written and the data side
 has finished its packet, which covers a packet whose channel came late: its
 vectors are all not ready, and its channel is dropped when it finally comes.
 
-The 88 macros cover half of the channel memory's floorplan, and the clock
-tree that reaches them all is deep (0.8 to 1.0 ns at the slow corner in
-the last run of ``make pnr-bb_chan_mem``). So no input of the unit drives a
-macro pin directly. ``bb_ram_1p`` is built with ``COLUMN_REGS``, which gives every
+In the last layout of the full channel memory, still with the 88 macros of
+the four-antenna row (``make pnr-bb_chan_mem``), the macros covered half of
+the floorplan and the clock tree that reaches them all was 0.8 to 1.0 ns deep
+at the slow corner. So no input of the unit drives a macro pin directly. ``bb_ram_1p`` is built with ``COLUMN_REGS``, which gives every
 macro column its own copy of the enable, write enable and address registers.
 The copies have the same inputs, and they carry a keep attribute so that
-synthesis does not merge them back into one register with a fan-out of 44
+synthesis does not merge them back into one register with a fan-out of 72
 macros. The write data comes from
 one register in front of both banks (``wdata_q``), because each of its bits
 feeds the same column in all four macro rows, and the placer keeps a column's
@@ -226,7 +257,7 @@ cycle.
 Each column also registers which of its macros was read and gives zeros after
 a cycle without a read. A vector that was not ready or had an index error
 therefore gets a row of zeros, and the rows of the two banks are simply ORed
-into ``out_row``. No select signal has to reach all 856 bits.
+into ``out_row``. No select signal has to reach all 1,384 bits.
 
 The release (``bank_release``) leaves from a register too, so no path runs
 from an input of the unit to an output. The bank computes it from
@@ -351,25 +382,55 @@ percent at 18, 20 and 22 dB.
 Rotation
 --------
 
-``bb_rotation`` forms z = Q^H y with 64 products per clock, sums them, rounds
-and saturates, and multiplies by g. Each 16x16 product of Q^H and y is formed
-as two 16x8 half products, on the signed high byte and the unsigned low byte
-of the Q^H entry, and the next stage adds the four shifted half products of
-each part of a complex product in one sum. That takes half of the partial
-products and the final add out of the stage whose inputs come from the
-channel memory's output register, which fans out to all four streams. The
-antenna pairs are then summed in two-input adds. The rounding constant rides
-on the last add, and that stage also records in two flags per part whether t
-saturates, so the multiply by g starts from a choice between the bits of z
-and the limits of t. The product t x g is rounded at 12 - e places to the
-22-bit y~ with 10 fraction bits, and as in the QR's scaling the word is
-shifted by all but the last place first, so the exponent only selects the
-shift. It also gathers the 48 a-priori bits of every tree row in
-sorted order, so each level receives exactly its own a-priori LLRs.
-Each sorted stream has a datapath of its own (``bb_rotation_stream``, 16
-products), and the lane request with its a-priori bits travels beside them in
-``bb_rotation_side``, which also delays g, its exponent and N_s to the
-stages that use them. The four streams are identical, so layout takes one of them.
+``bb_rotation`` forms z = Q^H y with 128 products per clock, sums them over
+the eight antennas, rounds and saturates, and multiplies by g. A packet with
+four antennas needs no case of its own, because the ingest gives zeros for y
+of antennas 4 to 7 and the QR writes zeros in their Q^H entries. The eight
+stages of one sorted stream are:
+
+.. list-table:: Rotation stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - copy of y and of the stream's Q^H row
+   * - 2
+     - 16x8 half products on the signed high and unsigned low byte of each
+       Q^H entry
+   * - 3
+     - complex product per antenna, the four shifted halves of each part in
+       one sum
+   * - 4, 5
+     - antenna pairs, then quads
+   * - 6
+     - z with the rounding constant, and the saturation flags of t
+   * - 7
+     - t x g, t chosen between the bits of z and its limits
+   * - 8
+     - y~ rounded at 12 - e places and saturated to 22 bits, zero past N_s
+
+In the top, y comes from the channel memory's output register, and each of
+its bits feeds 64 half products across the four streams. The first stage
+therefore only copies y into every stream, and its copies carry a keep
+attribute so that synthesis does not merge them. The multiply by g has the
+same problem, so each of its eight multiplies takes g from its own kept
+register, loaded one stage earlier. Without these copies synthesis of the
+rotation missed 480 MHz by 163 ps on the multiply by g, and the input
+paths were 69 ps short.
+
+For y~ the product t x g is shifted by all but the last place first, as in
+the QR's scaling, so the exponent only selects the shift. The rotation may only grow by an even number of cycles, because a
+lane's two-cycle phase is fixed against the join cycle. Eight stages are the
+six of the four-antenna design, one more level of the antenna tree and the
+copy stage.
+
+The rotation also gathers the 48 a-priori bits of every tree row in sorted
+order, so each level receives exactly its own a-priori LLRs. Each sorted
+stream has a datapath of its own (``bb_rotation_stream``, 32 products), and
+the lane request with its a-priori bits travels beside them in
+``bb_rotation_side``, which also delays g, its exponent and N_s to the stages
+that use them. The four streams are identical, so layout takes one of them.
 
 Word formats
 ------------
