@@ -776,8 +776,8 @@ Memories
      - Size
      - Mapping
    * - channel memory
-     - 2 x 4096 x 856
-     - ``bb_ram_1p`` with column registers, 44 macros fakeram7_2048x39 per
+     - 2 x 4096 x 1,384
+     - ``bb_ram_1p`` with column registers, 72 macros fakeram7_2048x39 per
        bank
    * - survivor records, levels 1 to 3
      - 50, 43, 36 x 144 per lane
