@@ -46,7 +46,7 @@ module bb_regs
   localparam int unsigned WORD_ADDR_W = 10;
   localparam int unsigned COUNT_W = 32;
   localparam logic [15:0] ID_BLOCK_CODE = 16'h424D;
-  localparam logic [7:0] ID_VERSION_MAJOR = 8'd2;
+  localparam logic [7:0] ID_VERSION_MAJOR = 8'd3;
   localparam logic [7:0] ID_VERSION_MINOR = 8'd0;
   localparam logic [31:0] ID_VALUE = {ID_BLOCK_CODE, ID_VERSION_MAJOR, ID_VERSION_MINOR};
 
@@ -67,6 +67,7 @@ module bb_regs
   localparam logic [WORD_ADDR_W-1:0] A_DESC_G = 10'h014;
   localparam logic [WORD_ADDR_W-1:0] A_DESC_DEADLINE_LO = 10'h015;
   localparam logic [WORD_ADDR_W-1:0] A_DESC_DEADLINE_HI = 10'h016;
+  localparam logic [WORD_ADDR_W-1:0] A_DESC_NRX = 10'h017;
   localparam logic [WORD_ADDR_W-1:0] A_DESC_PUSH = 10'h018;
   localparam logic [WORD_ADDR_W-1:0] A_QUEUE_STATUS = 10'h019;
   localparam logic [WORD_ADDR_W-1:0] A_STATUS = 10'h020;
@@ -114,6 +115,7 @@ module bb_regs
   logic           [       BB_G_EXP_W-1:0]               desc_g_exp_q;
   logic           [                 31:0]               desc_deadline_lo_q;
   logic           [                 31:0]               desc_deadline_hi_q;
+  logic           [         BB_NRX_W-1:0]               desc_nrx_q;
   logic           [        BB_EVENTS-1:0]               status_q;
   logic           [        BB_EVENTS-1:0]               irq_enable_q;
   bb_last_event_t                                       last_event_q;
@@ -143,7 +145,8 @@ module bb_regs
     case (word)
       A_ID, A_CTRL, A_SETTINGS, A_PRIOR_WAIT, A_TIME_LO, A_TIME_HI, A_TIME_LOAD_LO, A_TIME_LOAD_HI,
       A_TIME_CMD, A_DESC_ID, A_DESC_NSC, A_DESC_NSYM, A_DESC_STREAMS, A_DESC_G, A_DESC_DEADLINE_LO,
-      A_DESC_DEADLINE_HI, A_DESC_PUSH, A_QUEUE_STATUS, A_STATUS, A_IRQ_ENABLE, A_LAST_EVENT:
+      A_DESC_DEADLINE_HI, A_DESC_NRX, A_DESC_PUSH, A_QUEUE_STATUS, A_STATUS, A_IRQ_ENABLE,
+      A_LAST_EVENT:
       mapped = 1'b1;
       default: mapped = count_sel;
     endcase
@@ -230,6 +233,7 @@ module bb_regs
       end
       A_DESC_DEADLINE_LO: read_data = desc_deadline_lo_q;
       A_DESC_DEADLINE_HI: read_data = desc_deadline_hi_q;
+      A_DESC_NRX: read_data[BB_NRX_W-1:0] = desc_nrx_q;
       A_QUEUE_STATUS: read_data[2:0] = queue_count;
       A_STATUS: read_data[BB_EVENTS-1:0] = status_q;
       A_IRQ_ENABLE: read_data[BB_EVENTS-1:0] = irq_enable_q;
@@ -265,6 +269,7 @@ module bb_regs
       desc_g_exp_q <= '0;
       desc_deadline_lo_q <= '0;
       desc_deadline_hi_q <= '0;
+      desc_nrx_q <= BB_NRX_4;
       irq_enable_q <= '0;
       time_load <= 1'b0;
     end else begin
@@ -302,6 +307,7 @@ module bb_regs
           end
           A_DESC_DEADLINE_LO: desc_deadline_lo_q <= pwdata;
           A_DESC_DEADLINE_HI: desc_deadline_hi_q <= pwdata;
+          A_DESC_NRX: desc_nrx_q <= pwdata[BB_NRX_W-1:0];
           A_IRQ_ENABLE: irq_enable_q <= pwdata[BB_EVENTS-1:0];
           default: ;
         endcase
@@ -357,6 +363,7 @@ module bb_regs
           g_exp: desc_g_exp_q,
           g: desc_g_q,
           mods: desc_mods_q,
+          n_rx: desc_nrx_q,
           n_streams: desc_streams_q,
           n_sym: desc_nsym_q,
           n_sc: desc_nsc_q,

@@ -3,7 +3,7 @@ module bb_regs_tb;
   import bb_pkg::*;
 
   localparam int unsigned EVENTS = 11;
-  localparam bit [31:0] ID_VALUE = 32'h424D_0200;
+  localparam bit [31:0] ID_VALUE = 32'h424D_0300;
 
   typedef struct {
     bit [11:0] addr;
@@ -88,7 +88,7 @@ module bb_regs_tb;
   bit  [31:0] m_prior_wait;
   bit  [31:0] m_time_hi;
   bit  [31:0] m_stage                                                  [12'h018 : 12'h01C];
-  bit  [31:0] m_desc                                                   [12'h040 : 12'h058];
+  bit  [31:0] m_desc                                                   [12'h040 : 12'h05C];
   bit  [10:0] m_status;
   bit  [10:0] m_irq_enable;
   bit  [31:0] m_last_event;
@@ -117,8 +117,8 @@ module bb_regs_tb;
     bit [11:0] a = {addr[11:2], 2'b00};
     case (a)
       12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h040,
-      12'h044, 12'h048, 12'h04C, 12'h050, 12'h054, 12'h058, 12'h060, 12'h064, 12'h080, 12'h084,
-      12'h090:
+      12'h044, 12'h048, 12'h04C, 12'h050, 12'h054, 12'h058, 12'h05C, 12'h060, 12'h064, 12'h080,
+      12'h084, 12'h090:
       return 1'b1;
       default: return a >= 12'h0A0 && a <= 12'h0C8;
     endcase
@@ -135,7 +135,7 @@ module bb_regs_tb;
       12'h010: return m_time[31:0];
       12'h014: return m_time_hi;
       12'h018, 12'h01C: return m_stage[a];
-      12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054, 12'h058: return m_desc[a];
+      12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054, 12'h058, 12'h05C: return m_desc[a];
       12'h064: return 32'(queue_count);
       12'h080: return 32'(m_status);
       12'h084: return 32'(m_irq_enable);
@@ -154,6 +154,7 @@ module bb_regs_tb;
       12'h048: return 32'h0000_FFFF;
       12'h04C: return 32'h0007_7777;
       12'h050: return 32'h0007_FFFF;
+      12'h05C: return 32'h0000_000F;
       default: return 32'hFFFF_FFFF;
     endcase
   endfunction
@@ -165,6 +166,7 @@ module bb_regs_tb;
     m_time_hi = '0;
     foreach (m_stage[a]) m_stage[a] = '0;
     foreach (m_desc[a]) m_desc[a] = '0;
+    m_desc[12'h05C] = 32'h4;
     m_status = '0;
     m_irq_enable = '0;
     m_last_event = '0;
@@ -197,7 +199,8 @@ module bb_regs_tb;
           || d.mods[0] !== m_desc[12'h04C][6:4] || d.mods[1] !== m_desc[12'h04C][10:8]
           || d.mods[2] !== m_desc[12'h04C][14:12] || d.mods[3] !== m_desc[12'h04C][18:16]
           || d.g !== m_desc[12'h050][15:0] || d.g_exp !== m_desc[12'h050][18:16]
-          || d.deadline !== {m_desc[12'h058], m_desc[12'h054]})
+          || d.deadline !== {m_desc[12'h058], m_desc[12'h054]}
+          || d.n_rx !== m_desc[12'h05C][3:0])
         fail($sformatf("cycle %0d: pushed descriptor %p", cycle, d));
     end
   endtask
@@ -342,7 +345,7 @@ module bb_regs_tb;
         12'h00C: m_prior_wait = current.data & write_mask(a);
         12'h018, 12'h01C: m_stage[a] = current.data;
         12'h020: m_load_next = current.data[0];
-        12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054, 12'h058:
+        12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054, 12'h058, 12'h05C:
         m_desc[a] = current.data & write_mask(a);
         12'h084: m_irq_enable = current.data[10:0];
         default: ;
@@ -502,7 +505,8 @@ module bb_regs_tb;
     wait_idle();
     repeat (3) step();
 
-    // descriptor push
+    // descriptor push, first with the antenna count at its reset value
+    write_reg(12'h060, 32'h1);
     write_reg(12'h040, 32'h5A);
     write_reg(12'h044, 32'd1234);
     write_reg(12'h048, 32'd7);
@@ -519,6 +523,19 @@ module bb_regs_tb;
     write_reg(12'h04C, 32'h0005_4324);
     write_reg(12'h050, 32'h0007_FFFF);
     write_reg(12'h060, 32'h1);
+    wait_idle();
+
+    // antenna counts: 8, then codes the queue refuses, which the register keeps
+    write_reg(12'h05C, 32'h0000_0008);
+    read_reg(12'h05C);
+    write_reg(12'h060, 32'h1);
+    write_reg(12'h05C, 32'hFFFF_FFF5);
+    read_reg(12'h05C);
+    write_reg(12'h060, 32'h1);
+    write_reg(12'h05C, 32'h0000_0000);
+    write_reg(12'h060, 32'h1);
+    write_reg(12'h05C, 32'h0000_0004);
+    read_reg(12'h05C);
     wait_idle();
 
     // random traffic with an event storm
