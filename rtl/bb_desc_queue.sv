@@ -116,7 +116,8 @@ module bb_desc_queue #(
 
   always_comb begin
     desc_bad = (desc.n_sc == '0) || (desc.n_sc > BB_NSC_W'(CFG.subcarriers)) ||
-        (desc.n_sym == '0) || (desc.n_streams == '0) || (desc.n_streams > 3'(BB_STREAMS));
+        (desc.n_sym == '0) || (desc.n_streams == '0) || (desc.n_streams > 3'(BB_STREAMS)) ||
+        ((desc.n_rx != BB_NRX_4) && (desc.n_rx != BB_NRX_8));
     for (int j = 0; j < BB_STREAMS; j++) begin
       if ((3'(j) < desc.n_streams) && (desc.mods[j] > BB_MOD_MAX)) begin
         desc_bad = 1'b1;
