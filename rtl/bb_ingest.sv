@@ -11,7 +11,9 @@ module bb_ingest #(
     parameter type desc_t = bb_pkg::bb_desc_t,
     localparam int unsigned NSC_W = bb_pkg::BB_NSC_W,
     localparam int unsigned PKT_W = bb_pkg::BB_PKT_W,
-    localparam int unsigned COUNT_W = $clog2(CFG.desc_depth + 1)
+    localparam int unsigned COUNT_W = $clog2(CFG.desc_depth + 1),
+    localparam int unsigned BEAT_W = bb_pkg::BB_BEAT_ENTRIES * 2 * bb_pkg::BB_SAMPLE_W,
+    localparam int unsigned Y_W = CFG.antennas * 2 * bb_pkg::BB_SAMPLE_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,18 +31,18 @@ module bb_ingest #(
     output logic                 [      bb_pkg::BB_EVENTS-1:0][PKT_W-1:0] event_pkt,
 
     // channel stream
-    input  logic                          s_axis_chan_tvalid,
-    output logic                          s_axis_chan_tready,
-    input  logic                  [127:0] s_axis_chan_tdata,
-    input  bb_pkg::bb_chan_user_t         s_axis_chan_tuser,
-    input  logic                          s_axis_chan_tlast,
+    input  logic                               s_axis_chan_tvalid,
+    output logic                               s_axis_chan_tready,
+    input  logic                  [BEAT_W-1:0] s_axis_chan_tdata,
+    input  bb_pkg::bb_chan_user_t              s_axis_chan_tuser,
+    input  logic                               s_axis_chan_tlast,
 
     // received vectors
-    input  logic                        s_axis_rx_tvalid,
-    output logic                        s_axis_rx_tready,
-    input  logic                [127:0] s_axis_rx_tdata,
-    input  bb_pkg::bb_rx_user_t         s_axis_rx_tuser,
-    input  logic                        s_axis_rx_tlast,
+    input  logic                          s_axis_rx_tvalid,
+    output logic                          s_axis_rx_tready,
+    input  logic                [Y_W-1:0] s_axis_rx_tdata,
+    input  bb_pkg::bb_rx_user_t           s_axis_rx_tuser,
+    input  logic                          s_axis_rx_tlast,
 
     // a-priori LLRs, TLAST is not used
     input  logic                                             s_axis_prior_tvalid,
@@ -81,15 +83,15 @@ module bb_ingest #(
 
   // input slices
   typedef struct packed {
-    logic [127:0]  data;
-    bb_chan_user_t user;
-    logic          last;
+    logic [BEAT_W-1:0] data;
+    bb_chan_user_t     user;
+    logic              last;
   } chan_beat_t;
 
   typedef struct packed {
-    logic [127:0] data;
-    bb_rx_user_t  user;
-    logic         last;
+    logic [Y_W-1:0] data;
+    bb_rx_user_t    user;
+    logic           last;
   } rx_beat_t;
 
   typedef struct packed {
@@ -244,7 +246,6 @@ module bb_ingest #(
   );
 
   bb_ingest_chan #(
-      .CFG   (CFG),
       .req_t (req_t),
       .desc_t(desc_t)
   ) u_chan (

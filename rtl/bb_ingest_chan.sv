@@ -2,16 +2,17 @@
 //
 // Takes channel beats from the head of the input slice, frames them by packet
 // id against the descriptor queue, claims a free bank at the start beat and
-// gathers the N_s column beats of each subcarrier into one request for the
-// sorted QR. The QR request is a single register, and the beat that completes
-// a subcarrier waits until it is empty, which paces the input to the QR rate.
-// Length errors end the packet early or discard the beats past its end.
+// gathers the beats of each subcarrier (N_s columns of N_rx / 4 antenna
+// groups) into one request for the sorted QR. The QR request is a single
+// register, and the beat that completes a subcarrier waits until it is empty,
+// which paces the input to the QR rate. Length errors and a beat of the wrong
+// antenna group end the packet early or discard the beats past its end.
 module bb_ingest_chan #(
-    parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
     parameter type req_t = bb_pkg::bb_qr_req_t,
     parameter type desc_t = bb_pkg::bb_desc_t,
     localparam int unsigned NSC_W = bb_pkg::BB_NSC_W,
-    localparam int unsigned PKT_W = bb_pkg::BB_PKT_W
+    localparam int unsigned PKT_W = bb_pkg::BB_PKT_W,
+    localparam int unsigned BEAT_W = bb_pkg::BB_BEAT_ENTRIES * 2 * bb_pkg::BB_SAMPLE_W
 ) (
     input logic clk,
     // the assertions use rst_n in disable iff
@@ -23,11 +24,11 @@ module bb_ingest_chan #(
     input bb_pkg::bb_settings_t settings,
 
     // channel stream, head of the input slice
-    input  logic                          chan_valid,
-    output logic                          chan_ready,
-    input  logic                  [127:0] chan_data,
-    input  bb_pkg::bb_chan_user_t         chan_user,
-    input  logic                          chan_last,
+    input  logic                               chan_valid,
+    output logic                               chan_ready,
+    input  logic                  [BEAT_W-1:0] chan_data,
+    input  bb_pkg::bb_chan_user_t              chan_user,
+    input  logic                               chan_last,
 
     // descriptor queue
     output logic  [PKT_W-1:0] probe_id,
@@ -66,7 +67,8 @@ module bb_ingest_chan #(
 
   import bb_pkg::*;
 
-  localparam int unsigned BEAT_W = CFG.antennas * 2 * BB_SAMPLE_W;
+  // beats of a subcarrier held until the one that completes it
+  localparam int unsigned HELD = BB_STREAMS * BB_CHAN_GROUPS - 1;
 
   typedef enum logic [1:0] {
     CHAN_IDLE    = 2'd0,
@@ -88,7 +90,9 @@ module bb_ingest_chan #(
   logic        [     PKT_W-1:0]               pkt_q;
   logic        [           1:0]               column_q;
   logic        [     NSC_W-1:0]               index_q;
-  logic        [BB_STREAMS-2:0][  BEAT_W-1:0] columns_q;
+  logic                                       eight_q;
+  logic                                       group_q;
+  logic        [      HELD-1:0][  BEAT_W-1:0] held_q;
 
   // current beat in packet terms
   logic                                       beat;
@@ -105,7 +109,11 @@ module bb_ingest_chan #(
   logic        [     PKT_W-1:0]               cur_pkt;
   logic        [           1:0]               cur_column;
   logic        [     NSC_W-1:0]               cur_index;
+  logic                                       cur_eight;
+  logic                                       cur_group;
+  logic                                       group_ok;
   logic                                       last_column;
+  logic                                       completes;
   logic                                       last_beat;
 
   logic                                       req_valid_q;
@@ -113,7 +121,10 @@ module bb_ingest_chan #(
   logic                                       issue;
 
   assign beat = chan_valid && chan_ready;
-  assign start_beat = (chan_user.subcarrier == '0) && (chan_user.column == '0);
+  // A beat of group 1 never starts a packet, so the second half of a column
+  // that runs on across a reset is not taken for a start.
+  assign start_beat = (chan_user.subcarrier == '0) && (chan_user.column == '0) &&
+      (chan_user.group == 1'b0);
   assign first_free = !bank_free[0];
   assign probe_id = chan_user.pkt_id;
 
@@ -129,6 +140,8 @@ module bb_ingest_chan #(
       cur_pkt         = queue_hit_desc.pkt_id;
       cur_column      = '0;
       cur_index       = '0;
+      cur_eight       = (queue_hit_desc.n_rx == BB_NRX_8);
+      cur_group       = 1'b0;
     end else begin
       cur_streams     = streams_q;
       cur_subcarriers = subcarriers_q;
@@ -139,11 +152,16 @@ module bb_ingest_chan #(
       cur_pkt         = pkt_q;
       cur_column      = column_q;
       cur_index       = index_q;
+      cur_eight       = eight_q;
+      cur_group       = group_q;
     end
   end
 
+  // beat n of a packet carries group n mod 2 with eight antennas, else 0
+  assign group_ok    = (chan_user.group == cur_group);
   assign last_column = ({1'b0, cur_column} == cur_streams - 3'd1);
-  assign last_beat   = last_column && (cur_index == cur_subcarriers - 1'b1);
+  assign completes   = last_column && (cur_group || !cur_eight);
+  assign last_beat   = completes && (cur_index == cur_subcarriers - 1'b1);
 
   // ready and framing
   logic can_open;
@@ -166,14 +184,14 @@ module bb_ingest_chan #(
           take_drop = 1'b1;
           ev_channel_drop = beat;
         end else if (start_beat && queue_hit) begin
-          chan_ready = (|bank_free) && !(last_column && req_valid_q);
+          chan_ready = (|bank_free) && !(completes && req_valid_q);
           open_now = beat;
           take = beat;
         end else begin
           ev_framing_drop = beat;
         end
       end
-      CHAN_OPEN: chan_ready = !(last_column && req_valid_q);
+      CHAN_OPEN: chan_ready = !(completes && group_ok && req_valid_q);
       CHAN_REJECT: ev_framing_drop = beat;
       default: ;
     endcase
@@ -192,12 +210,17 @@ module bb_ingest_chan #(
     chan_end = 1'b0;
     chan_end_rows = '0;
     ev_channel_length = 1'b0;
-    if (in_packet) begin
-      issue = last_column;
+    if (in_packet && !group_ok) begin
+      chan_end = 1'b1;
+      chan_end_rows = cur_index;
+      ev_channel_length = 1'b1;
+      state_next = chan_last ? CHAN_IDLE : CHAN_DISCARD;
+    end else if (in_packet) begin
+      issue = completes;
       state_next = CHAN_OPEN;
       if (chan_last) begin
         chan_end = 1'b1;
-        chan_end_rows = last_column ? cur_index + 1'b1 : cur_index;
+        chan_end_rows = completes ? cur_index + 1'b1 : cur_index;
         ev_channel_length = !last_beat;
         state_next = CHAN_IDLE;
       end else if (last_beat) begin
@@ -241,6 +264,8 @@ module bb_ingest_chan #(
       pkt_q         <= '0;
       column_q      <= '0;
       index_q       <= '0;
+      eight_q       <= 1'b0;
+      group_q       <= 1'b0;
     end else begin
       state_q <= state_next;
       if (open_now) begin
@@ -251,33 +276,52 @@ module bb_ingest_chan #(
         g_exp_q       <= cur_g_exp;
         bank_q        <= cur_bank;
         pkt_q         <= cur_pkt;
+        eight_q       <= cur_eight;
       end
       if (in_packet) begin
-        column_q <= last_column ? '0 : cur_column + 1'b1;
-        index_q  <= last_column ? cur_index + 1'b1 : cur_index;
+        group_q <= cur_eight && !cur_group;
+        if (completes) begin
+          column_q <= '0;
+          index_q  <= cur_index + 1'b1;
+        end else if (cur_group || !cur_eight) begin
+          column_q <= cur_column + 1'b1;
+        end
       end
     end
   end
 
-  // column buffer, data only
+  // held beats by column and group, data only
+  // The beat of column 3 and group 1 always completes its subcarrier, so it
+  // has no place.
+  logic [2:0] cur_place;
+
+  assign cur_place = {cur_column, cur_group};
+
   always_ff @(posedge clk) begin
-    if (in_packet && !last_column) begin
-      columns_q[cur_column] <= chan_data;
+    if (in_packet && !completes) begin
+      held_q[cur_place] <= chan_data;
     end
   end
 
-  // QR request
+  // QR request, absent antennas zero
   req_t req_next;
 
   always_comb begin
     req_next = '0;
     for (int j = 0; j < BB_STREAMS; j++) begin
-      if (2'(j) == cur_column) begin
-        req_next.h[j] = chan_data;
-      end else if (2'(j) < cur_column) begin
-        req_next.h[j] = columns_q[j];
+      for (int g = 0; g < BB_CHAN_GROUPS; g++) begin
+        logic [2:0] place;
+        place = 3'(j * BB_CHAN_GROUPS + g);
+        if ((g == 0) || cur_eight) begin
+          if (place == cur_place) begin
+            req_next.h[j][BB_BEAT_ENTRIES*g+:BB_BEAT_ENTRIES] = chan_data;
+          end else if ((place < cur_place) && (place < 3'(HELD))) begin
+            req_next.h[j][BB_BEAT_ENTRIES*g+:BB_BEAT_ENTRIES] = held_q[place];
+          end
+        end
       end
     end
+    req_next.n_rx = cur_eight ? BB_NRX_8 : BB_NRX_4;
     req_next.n_streams = cur_streams;
     req_next.mods = cur_mods;
     req_next.g = cur_g;
@@ -337,6 +381,16 @@ module bb_ingest_chan #(
 
   a_take_hit :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> queue_hit);
+
+  a_issue_group :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> group_ok);
+
+  a_held_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_packet && !completes |-> cur_place < 3'(HELD));
+
+  a_group_four :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == CHAN_OPEN && !eight_q |-> !group_q);
 `endif
 
 endmodule

@@ -5,6 +5,7 @@
 // flagged vector with its a-priori beat in (symbol, subcarrier) order, or
 // alone once it has waited PRIOR_WAIT cycles with no beat, and checks each
 // joined vector against N_sc and the state of its bank in the join cycle.
+// Entries of antennas past the packet's N_rx are zeroed at the join.
 // Every joined vector leaves two cycles later as a bb_vec_t, in the lane
 // given by the cycle parity, and its channel-memory read leaves one cycle
 // ahead of it so that the memory can register the read.
@@ -14,7 +15,8 @@ module bb_ingest_data #(
     parameter type desc_t = bb_pkg::bb_desc_t,
     localparam int unsigned NSC_W = bb_pkg::BB_NSC_W,
     localparam int unsigned PKT_W = bb_pkg::BB_PKT_W,
-    localparam int unsigned TAG_W = $clog2(2 * CFG.desc_depth)
+    localparam int unsigned TAG_W = $clog2(2 * CFG.desc_depth),
+    localparam int unsigned Y_W = CFG.antennas * 2 * bb_pkg::BB_SAMPLE_W
 ) (
     input logic clk,
     // the assertions use rst_n in disable iff
@@ -27,11 +29,11 @@ module bb_ingest_data #(
     input logic [bb_pkg::BB_PRIOR_WAIT_W-1:0] prior_wait,
 
     // received vectors, head of the input slice
-    input  logic                        rx_valid,
-    output logic                        rx_ready,
-    input  logic                [127:0] rx_data,
-    input  bb_pkg::bb_rx_user_t         rx_user,
-    input  logic                        rx_last,
+    input  logic                          rx_valid,
+    output logic                          rx_ready,
+    input  logic                [Y_W-1:0] rx_data,
+    input  bb_pkg::bb_rx_user_t           rx_user,
+    input  logic                          rx_last,
 
     // a-priori LLRs, head of the input slice
     input  logic                                             prior_valid,
@@ -82,8 +84,6 @@ module bb_ingest_data #(
 
   import bb_pkg::*;
 
-  localparam int unsigned Y_W = BB_ANTENNAS * 2 * BB_SAMPLE_W;
-
   // open packet
   logic                 open_q;
   logic [    NSC_W-1:0] subcarriers_q;
@@ -93,6 +93,7 @@ module bb_ingest_data #(
   logic [   BB_G_W-1:0] g_q;
   logic [BB_G_EXP_W-1:0] g_exp_q;
   logic [    PKT_W-1:0] pkt_q;
+  logic                 eight_q;
 
   // framing
   logic                 start_vec;
@@ -169,6 +170,7 @@ module bb_ingest_data #(
   logic [BB_G_W-1:0] cur_g;
   logic [BB_G_EXP_W-1:0] cur_g_exp;
   logic [ PKT_W-1:0] cur_pkt;
+  logic              cur_eight;
   logic              cur_has_bank;
   logic              cur_bank;
   logic [ TAG_W-1:0] cur_tag;
@@ -181,6 +183,7 @@ module bb_ingest_data #(
       cur_g           = g_q;
       cur_g_exp       = g_exp_q;
       cur_pkt         = pkt_q;
+      cur_eight       = eight_q;
       cur_has_bank    = queue_open_has_bank;
       cur_bank        = queue_open_bank;
       cur_tag         = queue_open_tag;
@@ -191,6 +194,7 @@ module bb_ingest_data #(
       cur_g           = queue_hit_desc.g;
       cur_g_exp       = queue_hit_desc.g_exp;
       cur_pkt         = queue_hit_desc.pkt_id;
+      cur_eight       = (queue_hit_desc.n_rx == BB_NRX_8);
       cur_has_bank    = queue_hit_has_bank;
       cur_bank        = queue_hit_bank;
       cur_tag         = queue_hit_tag;
@@ -210,6 +214,7 @@ module bb_ingest_data #(
       g_q           <= '0;
       g_exp_q       <= '0;
       pkt_q         <= '0;
+      eight_q       <= 1'b0;
     end else begin
       if (take) begin
         open_q        <= 1'b1;
@@ -220,6 +225,7 @@ module bb_ingest_data #(
         g_q           <= queue_hit_desc.g;
         g_exp_q       <= queue_hit_desc.g_exp;
         pkt_q         <= queue_hit_desc.pkt_id;
+        eight_q       <= (queue_hit_desc.n_rx == BB_NRX_8);
       end
       if (accept && rx_last) begin
         symbols_q <= take ? BB_NSYM_W'(1) : symbols_q + 1'b1;
@@ -248,7 +254,10 @@ module bb_ingest_data #(
 
   always_comb begin
     vec_in = '0;
-    vec_in.y = rx_data[Y_W-1:0];
+    vec_in.y = rx_data;
+    if (!cur_eight) begin
+      vec_in.y[BB_ANTENNAS-1:BB_BEAT_ENTRIES] = '0;
+    end
     vec_in.prior = joined ? prior_data : '0;
     vec_in.meta.subcarrier = rx_user.subcarrier;
     vec_in.meta.symbol = rx_user.symbol;
