@@ -20,18 +20,18 @@ module bb_mimo_top_reduced
     output logic irq,
 
     // channel estimates
-    input  logic                             s_axis_chan_tvalid,
-    output logic                             s_axis_chan_tready,
-    input  logic [      4*2*BB_SAMPLE_W-1:0] s_axis_chan_tdata,
-    input  logic [$bits(bb_chan_user_t)-1:0] s_axis_chan_tuser,
-    input  logic                             s_axis_chan_tlast,
+    input  logic                                     s_axis_chan_tvalid,
+    output logic                                     s_axis_chan_tready,
+    input  logic [BB_BEAT_ENTRIES*2*BB_SAMPLE_W-1:0] s_axis_chan_tdata,
+    input  logic [        $bits(bb_chan_user_t)-1:0] s_axis_chan_tuser,
+    input  logic                                     s_axis_chan_tlast,
 
     // received vectors
-    input  logic                           s_axis_rx_tvalid,
-    output logic                           s_axis_rx_tready,
-    input  logic [    4*2*BB_SAMPLE_W-1:0] s_axis_rx_tdata,
-    input  logic [$bits(bb_rx_user_t)-1:0] s_axis_rx_tuser,
-    input  logic                           s_axis_rx_tlast,
+    input  logic                                             s_axis_rx_tvalid,
+    output logic                                             s_axis_rx_tready,
+    input  logic [BB_CFG_REDUCED.antennas*2*BB_SAMPLE_W-1:0] s_axis_rx_tdata,
+    input  logic [                  $bits(bb_rx_user_t)-1:0] s_axis_rx_tuser,
+    input  logic                                             s_axis_rx_tlast,
 
     // a-priori LLRs
     input  logic                              s_axis_prior_tvalid,
