@@ -282,10 +282,12 @@ module bb_ingest_chan #(
         group_q <= cur_eight && !cur_group;
         if (completes) begin
           column_q <= '0;
-          index_q  <= cur_index + 1'b1;
         end else if (cur_group || !cur_eight) begin
           column_q <= cur_column + 1'b1;
+        end else begin
+          column_q <= cur_column;
         end
+        index_q <= completes ? cur_index + 1'b1 : cur_index;
       end
     end
   end
