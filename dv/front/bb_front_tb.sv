@@ -8,6 +8,11 @@ module bb_front_tb;
   localparam int unsigned VEC_LAT = BB_SLICE_LAT + BB_INGEST_LAT + BB_MEM_LAT + BB_ROT_LAT;
   localparam int unsigned QR_LAT = 40;
   localparam int unsigned SLICE_DEPTH = 2;
+  // port transfer of a subcarrier's last channel beat to the QR's acceptance
+  // of its matrix, when the QR is not busy: the slice and the request register
+  localparam int unsigned CHAN_TO_QR = BB_SLICE_LAT + 1;
+  localparam int unsigned BEAT_W = BB_BEAT_ENTRIES * 32;
+  localparam int unsigned Y_W = BB_ANTENNAS * 32;
 
   // clock, reset, time base
   logic clk = 1'b0;
@@ -41,12 +46,12 @@ module bb_front_tb;
   // streams
   logic                                               chan_tvalid;
   logic                                               chan_tready;
-  logic           [              127:0]               chan_tdata;
+  logic           [         BEAT_W-1:0]               chan_tdata;
   bb_chan_user_t                                      chan_tuser;
   logic                                               chan_tlast;
   logic                                               rx_tvalid;
   logic                                               rx_tready;
-  logic           [              127:0]               rx_tdata;
+  logic           [            Y_W-1:0]               rx_tdata;
   bb_rx_user_t                                        rx_tuser;
   logic                                               rx_tlast;
   logic                                               prior_tvalid;
@@ -201,13 +206,13 @@ module bb_front_tb;
 
   // stimulus records
   typedef struct {
-    logic [127:0]  data;
-    bb_chan_user_t user;
-    logic          last;
+    logic [BEAT_W-1:0] data;
+    bb_chan_user_t     user;
+    logic              last;
   } chan_beat_t;
 
   typedef struct {
-    logic [127:0]           data;
+    logic [Y_W-1:0]         data;
     bb_rx_user_t            user;
     logic                   last;
     bit                     out;           // leaves on a lane
@@ -235,9 +240,10 @@ module bb_front_tb;
   } prior_beat_t;
 
 
-  function automatic logic [127:0] random_beat(int amp_bits);
-    logic [127:0] beat;
-    for (int i = 0; i < 8; i++) begin
+  // random parts over all eight antennas
+  function automatic logic [Y_W-1:0] random_beat(int amp_bits);
+    logic [Y_W-1:0] beat;
+    for (int i = 0; i < 2 * BB_ANTENNAS; i++) begin
       int value;
       value = $urandom_range((1 << amp_bits) - 1) - (1 << (amp_bits - 1));
       beat[16*i+:16] = 16'(value);
@@ -245,21 +251,29 @@ module bb_front_tb;
     return beat;
   endfunction
 
+  // entries of antennas past n_rx cleared
+  function automatic logic [Y_W-1:0] present(logic [Y_W-1:0] y, int unsigned n_rx);
+    for (int i = n_rx; i < BB_ANTENNAS; i++) y[32*i+:32] = '0;
+    return y;
+  endfunction
+
   class packet_c;
     int unsigned id;
     int unsigned n_s;
     int unsigned n_sc;
     int unsigned n_sym;
+    int unsigned n_rx;
     logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods;
     logic [15:0] g;
     logic [BB_G_EXP_W-1:0] g_exp;
-    logic [127:0] h[][];
+    logic [Y_W-1:0] h[][];
     bb_settings_t settings;
 
     function new(int unsigned id, int unsigned n_s, int unsigned n_sc, int unsigned n_sym,
                  logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods, logic [15:0] g, int amp_bits,
-                 logic [BB_G_EXP_W-1:0] g_exp = '0);
+                 logic [BB_G_EXP_W-1:0] g_exp = '0, int unsigned n_rx = 4);
       this.id = id;
+      this.n_rx = n_rx;
       this.n_s = n_s;
       this.n_sc = n_sc;
       this.n_sym = n_sym;
@@ -273,16 +287,20 @@ module bb_front_tb;
       end
     endfunction
 
-    function bb_chan_row_t row(int unsigned sc);
-      bb_qr_req_t req;
+    // the QR request of a subcarrier, less its bank
+    function bb_qr_req_t req(int unsigned sc);
       req = '0;
-      for (int j = 0; j < n_s; j++) req.h[j] = h[sc][j];
+      for (int j = 0; j < n_s; j++) req.h[j] = present(h[sc][j], n_rx);
+      req.n_rx = BB_NRX_W'(n_rx);
       req.n_streams = 3'(n_s);
       req.mods = mods;
       req.g = g;
       req.g_exp = g_exp;
       req.addr = BB_SC_W'(sc);
-      return stub_row(req);
+    endfunction
+
+    function bb_chan_row_t row(int unsigned sc);
+      return stub_row(req(sc));
     endfunction
   endclass
 
@@ -299,10 +317,16 @@ module bb_front_tb;
   bit          rx_taken = 0;
   int          rx_waits = 0;
   longint      last_rx_edge = 0;
+  bit          chan_hold = 0;
+  logic [Y_W-1:0] y_expect      [$];  // ingest output, absent antennas zero
+  packet_c     packets          [int];
+  longint      last_chan_edge = 0;
+  longint      last_accept_edge = 0;
+  int          requests = 0;
 
   // drivers, on the falling edge
   always @(negedge clk) begin
-    chan_tvalid <= chan_q.size() > 0;
+    chan_tvalid <= (chan_q.size() > 0) && !chan_hold;
     prior_tvalid <= prior_q.size() > 0;
     rx_tvalid <= (rx_q.size() > 0) && ((rx_tvalid && !rx_taken) || ($urandom_range(
         99
@@ -385,12 +409,16 @@ module bb_front_tb;
     if (cycle > max_cycles) $fatal(1, "FAIL: cycle limit %0d reached", max_cycles);
   end
 
+  // the packet id of the start beat at the head of the channel slice
+  logic [BB_PKT_W-1:0] claim_id;
+
+  assign claim_id = u_ingest.chan_head.user.pkt_id;
+
   // monitor and checker, on the rising edge
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
-      if (race_pkt != null && chan_tvalid && chan_tready && claim &&
-          chan_tuser.pkt_id == BB_PKT_W'(race_pkt.id)) begin
+      if (race_pkt != null && claim && claim_id == BB_PKT_W'(race_pkt.id)) begin
         race_claimed = 1;
         race_bank = claim_bank;
       end
@@ -399,12 +427,23 @@ module bb_front_tb;
         last_row_cycle[race_pkt.id] = cycle;
         race_claimed = 0;
       end
-      if (chan_tvalid && chan_tready && claim) begin
-        bank_pkt[claim_bank] = chan_tuser.pkt_id;
-        seen_row.delete(chan_tuser.pkt_id);
+      if (claim) begin
+        bank_pkt[claim_bank] = claim_id;
+        seen_row.delete(claim_id);
       end
       if (qr_out_valid) seen_row[bank_pkt[qr_out_rsp.bank]][qr_out_rsp.addr] = qr_out_rsp.row;
-      if (chan_tvalid && chan_tready) void'(chan_q.pop_front());
+      if (qr_in_valid && qr_in_ready) begin
+        last_accept_edge = cycle;
+        check_request();
+      end
+      if (vec_valid) begin
+        if (y_expect.size() == 0) fail("ingest gave a vector that never joined");
+        else if (vec.y != y_expect.pop_front()) fail("vector entries differ at the ingest output");
+      end
+      if (chan_tvalid && chan_tready) begin
+        if (chan_q[0].last) last_chan_edge = cycle;
+        void'(chan_q.pop_front());
+      end
       if (prior_tvalid && prior_tready) void'(prior_q.pop_front());
       rx_taken = rx_tvalid && rx_tready;
       if (rx_tvalid && !rx_tready) rx_stalls++;
@@ -438,6 +477,7 @@ module bb_front_tb;
                  beat.wait_cycles
                  ));
           expect_at[input_cycle+VEC_LAT] = beat;
+          if (beat.out) y_expect.push_back(present(beat.data, beat.pkt.n_rx));
         end
       end
       if (events.not_ready) count_ev["not_ready"]++;
@@ -458,6 +498,28 @@ module bb_front_tb;
       check_lanes();
     end
   end
+
+  // every matrix the QR takes, against the packet that owns its bank
+  function automatic void check_request();
+    bb_qr_req_t exp;
+    int id;
+    id = bank_pkt[qr_in_req.bank];
+    requests++;
+    if (!packets.exists(id)) begin
+      fail($sformatf("QR request for unknown packet %0d", id));
+      return;
+    end
+    exp = packets[id].req(qr_in_req.addr);
+    exp.bank = qr_in_req.bank;
+    if (qr_in_req != exp)
+      fail($sformatf(
+           "QR request of packet %0d subcarrier %0d: %h, expected %h",
+           id,
+           qr_in_req.addr,
+           qr_in_req,
+           exp
+           ));
+  endfunction
 
   function automatic void fail(string what);
     $error("cycle %0d: %s", cycle, what);
@@ -512,12 +574,14 @@ module bb_front_tb;
            exp.user.subcarrier,
            exp.user.symbol
            ));
-    if (lane_req.ytil != expect_ytil(exp.row, exp.data, exp.g, exp.g_exp, exp.n_streams))
+    if (lane_req.ytil != expect_ytil(
+            exp.row, present(exp.data, exp.pkt.n_rx), exp.g, exp.g_exp, exp.n_streams
+        ))
       fail($sformatf(
            "ytil %h, expected %h",
            lane_req.ytil,
            expect_ytil(
-               exp.row, exp.data, exp.g, exp.g_exp, exp.n_streams
+               exp.row, present(exp.data, exp.pkt.n_rx), exp.g, exp.g_exp, exp.n_streams
            )
            ));
     if (lane_req.r_diag != exp.row.r_diag || lane_req.r_off != exp.row.r_off ||
@@ -532,7 +596,9 @@ module bb_front_tb;
   endfunction
 
   // stimulus tasks
-  task automatic push(packet_c p, logic [63:0] deadline = '1, logic [2:0] n_s_field = 0);
+  task automatic push(packet_c p, logic [63:0] deadline = '1, logic [2:0] n_s_field = 0,
+                      int n_rx_field = -1);
+    packets[p.id] = p;
     @(negedge clk);
     desc_push <= 1'b1;
     desc.pkt_id <= BB_PKT_W'(p.id);
@@ -543,20 +609,31 @@ module bb_front_tb;
     desc.g <= p.g;
     desc.g_exp <= p.g_exp;
     desc.deadline <= deadline;
+    desc.n_rx <= BB_NRX_W'((n_rx_field >= 0) ? n_rx_field : p.n_rx);
     @(negedge clk);
     desc_push <= 1'b0;
   endtask
 
-  // beats: number of beats to send, -1 for N_s x N_sc; TLAST on the last one sent
-  task automatic send_chan(packet_c p, int beats = -1, int id = -1);
+  // beats: number of beats to send, -1 for N_s x N_sc x N_rx / 4; TLAST on the
+  // last one sent. sent_rx lays the beats out for another antenna count, and
+  // beat flip goes out with its antenna group inverted.
+  task automatic send_chan(packet_c p, int beats = -1, int id = -1, int sent_rx = -1,
+                           int flip = -1);
+    int groups;
     int total;
-    total = (beats < 0) ? p.n_s * p.n_sc : beats;
+    groups = ((sent_rx < 0) ? p.n_rx : sent_rx) / BB_BEAT_ENTRIES;
+    total  = (beats < 0) ? p.n_s * p.n_sc * groups : beats;
     p.settings = settings;
     for (int b = 0; b < total; b++) begin
       chan_beat_t beat;
-      beat.data = p.h[b/p.n_s][b%p.n_s];
-      beat.user.subcarrier = BB_SC_W'(b / p.n_s);
-      beat.user.column = 2'(b % p.n_s);
+      int column;
+      int group;
+      column = b / groups;
+      group = b % groups;
+      beat.data = p.h[column/p.n_s][column%p.n_s][BEAT_W*group+:BEAT_W];
+      beat.user.subcarrier = BB_SC_W'(column / p.n_s);
+      beat.user.column = 2'(column % p.n_s);
+      beat.user.group = 1'(group) ^ (b == flip);
       beat.user.pkt_id = BB_PKT_W'((id < 0) ? p.id : id);
       beat.last = (b == total - 1);
       chan_q.push_back(beat);
@@ -1033,6 +1110,201 @@ module bb_front_tb;
     expect_no_other({"invalid", "overflow"});
   endtask
 
+  task automatic test_eight();
+    packet_c p;
+    packet_c q;
+    packet_c r;
+    $display("eight antennas: 8x1 at full rate, 8x2 and 8x4, with 4-antenna packets between");
+    clear_events();
+    // two beats a matrix: the QR never holds the input off
+    p = new(70, 1, 40, 1, {3'd0, 3'd0, 3'd0, 3'd2}, 16'h0100, 16, 3'd0, 8);
+    push(p);
+    chan_stalls = 0;
+    send_chan(p);
+    drain(2 * p.n_sc + 200);
+    if (chan_stalls != 0) fail($sformatf("8x1 channel stalled %0d cycles", chan_stalls));
+    $display("eight antennas: last channel beat to QR acceptance in %0d cycles",
+             last_accept_edge - last_chan_edge);
+    if (last_accept_edge - last_chan_edge != CHAN_TO_QR)
+      fail($sformatf(
+           "last channel beat to QR acceptance %0d cycles, expected %0d",
+           last_accept_edge - last_chan_edge,
+           CHAN_TO_QR
+           ));
+    rx_stalls = 0;
+    send_data(p, p.n_sc);
+    drain();
+    if (rx_stalls != 0) fail($sformatf("data input stalled %0d cycles", rx_stalls));
+    wait_idle_queue();
+
+    q = new(71, 2, 24, 2, {3'd0, 3'd0, 3'd3, 3'd1}, 16'h0233, 12, 3'd2, 8);
+    r = new(72, 4, 16, 1, {3'd5, 3'd4, 3'd2, 3'd1}, 16'h0180, 10, 3'd1, 8);
+    push(q);
+    push(r);
+    chan_stalls = 0;
+    send_chan(q);
+    send_chan(r);
+    drain(2 * r.n_sc + 200);
+    if (chan_stalls != 0) fail($sformatf("8x2 and 8x4 channels stalled %0d cycles", chan_stalls));
+    send_data(q, q.n_sc);
+    send_data(r, r.n_sc);
+    drain();
+    wait_idle_queue();
+
+    // 4 and 8 antennas in the two banks at once
+    p = new(73, 3, 12, 2, {3'd0, 3'd1, 3'd2, 3'd3}, 16'h0100, 12, 3'd0, 4);
+    q = new(74, 3, 12, 2, {3'd0, 3'd3, 3'd2, 3'd1}, 16'h0100, 12, 3'd0, 8);
+    push(p);
+    push(q);
+    send_chan(p);
+    send_chan(q);
+    drain(2 * q.n_sc + 200);
+    send_data(p, p.n_sc);
+    send_data(q, q.n_sc);
+    drain();
+    wait_idle_queue();
+    expect_no_other({"none"});
+  endtask
+
+  task automatic test_group();
+    packet_c p;
+    packet_c q;
+    int unready;
+    $display("antenna group: wrong groups and early and late TLAST with eight antennas");
+    clear_events();
+    unready = 0;
+    // a 4-antenna source to an 8-antenna descriptor: beat 1 ends the packet, nothing kept
+    p = new(75, 2, 5, 1, '0, 16'h0100, 12, 3'd0, 8);
+    push(p);
+    send_chan(p, -1, -1, 4);
+    drain(2 * p.n_sc + 200);
+    send_data(p, 0);
+    unready += p.n_sc * p.n_sym;
+    drain();
+    wait_idle_queue();
+
+    // group 0 in place of 1 at beat 7, subcarrier 3 of an 8x1 packet: three kept
+    p = new(76, 1, 6, 2, '0, 16'h0100, 12, 3'd0, 8);
+    push(p);
+    send_chan(p, -1, -1, -1, 7);
+    drain(2 * p.n_sc + 200);
+    send_data(p, 3);
+    unready += (p.n_sc - 3) * p.n_sym;
+    drain();
+    wait_idle_queue();
+
+    // group 1 at the first beat of subcarrier 2 of a 4x2 packet: two kept
+    p = new(77, 2, 5, 1, '0, 16'h0100, 12);
+    push(p);
+    send_chan(p, -1, -1, -1, 4);
+    drain(2 * p.n_sc + 200);
+    send_data(p, 2);
+    unready += (p.n_sc - 2) * p.n_sym;
+    drain();
+    wait_idle_queue();
+
+    // the wrong group on the TLAST beat itself, and the next packet right behind
+    p = new(78, 2, 4, 1, '0, 16'h0100, 12, 3'd0, 8);
+    q = new(79, 1, 4, 1, '0, 16'h0100, 12, 3'd0, 8);
+    push(p);
+    push(q);
+    send_chan(p, -1, -1, -1, 15);
+    send_chan(q);
+    drain(2 * q.n_sc + 200);
+    send_data(p, 3);
+    send_data(q, q.n_sc);
+    unready += (p.n_sc - 3) * p.n_sym;
+    drain();
+    wait_idle_queue();
+
+    // early TLAST on group 0 of subcarrier 2, column 1: two kept
+    p = new(81, 2, 4, 1, '0, 16'h0100, 12, 3'd0, 8);
+    push(p);
+    send_chan(p, 11);
+    drain(2 * p.n_sc + 200);
+    send_data(p, 2);
+    unready += (p.n_sc - 2) * p.n_sym;
+    drain();
+    wait_idle_queue();
+
+    // late TLAST: all three kept, three more beats dropped
+    p = new(82, 1, 3, 1, '0, 16'h0100, 12, 3'd0, 8);
+    push(p);
+    send_chan(p, 9);
+    drain(2 * p.n_sc + 200);
+    send_data(p, p.n_sc);
+    drain();
+    wait_idle_queue();
+
+    expect_events("length", 6);
+    expect_events("not_ready", unready);
+    expect_no_other({"length", "not_ready"});
+  endtask
+
+  task automatic test_reset_half_column();
+    packet_c p;
+    packet_c q;
+    int remaining;
+    $display("reset after the first half-column of an 8x1 packet, source running");
+    clear_events();
+    p = new(80, 1, 6, 1, '0, 16'h0100, 12, 3'd0, 8);
+    push(p);
+    send_chan(p);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (chan_q.size() == 2 * p.n_sc);
+    @(negedge clk);
+    rst_n = 1'b0;
+    chan_hold = 1;
+    repeat (3) @(negedge clk);
+    expect_at.delete();
+    rx_held.delete();
+    y_expect.delete();
+    clear_events();
+    remaining = chan_q.size();
+    if (chan_q[0].user.group != 1'b1 || chan_q[0].user.subcarrier != 0)
+      fail("reset did not fall after the first half-column");
+    rst_n = 1'b1;
+    // the same id again, queued before the rest of the old packet comes in
+    q = new(80, 1, 6, 1, '0, 16'h0140, 12, 3'd1, 8);
+    push(q);
+    chan_hold = 0;
+    send_chan(q);
+    drain(2 * q.n_sc + 200);
+    send_data(q, q.n_sc);
+    drain();
+    wait_idle_queue();
+    expect_events("framing_chan", remaining);
+    expect_no_other({"framing_chan"});
+  endtask
+
+  task automatic test_nrx_codes();
+    packet_c p;
+    packet_c q;
+    int codes[$] = '{0, 1, 2, 3, 5, 6, 7, 9, 12, 15};
+    $display("antenna count codes: all but 4 and 8 refused");
+    clear_events();
+    p = new(83, 2, 3, 1, '0, 16'h0100, 12, 3'd0, 8);
+    q = new(84, 1, 3, 1, '0, 16'h0100, 12, 3'd0, 4);
+    foreach (codes[i]) push(p, '1, 3'd0, codes[i]);
+    repeat (3) @(posedge clk);
+    if (queue_count != 0) fail($sformatf("queue count %0d, expected 0", queue_count));
+    push(p);
+    push(q);
+    repeat (3) @(posedge clk);
+    if (queue_count != 2) fail($sformatf("queue count %0d, expected 2", queue_count));
+    send_chan(p);
+    send_chan(q);
+    drain(2 * p.n_sc + 200);
+    send_data(p, p.n_sc);
+    send_data(q, q.n_sc);
+    drain();
+    wait_idle_queue();
+    expect_events("invalid", codes.size());
+    expect_no_other({"invalid"});
+  endtask
+
   task automatic test_reset();
     packet_c p;
     int remaining;
@@ -1047,6 +1319,7 @@ module bb_front_tb;
     repeat (3) @(negedge clk);
     expect_at.delete();
     rx_held.delete();
+    y_expect.delete();
     clear_events();
     remaining = chan_q.size() + rx_q.size();
     rx_q.delete();
@@ -1092,6 +1365,10 @@ module bb_front_tb;
     test_length();
     test_channel_drop();
     test_early_data();
+    test_eight();
+    test_group();
+    test_reset_half_column();
+    test_nrx_codes();
     test_push_errors();
 
     if (checked < 100) fail($sformatf("only %0d vectors checked", checked));

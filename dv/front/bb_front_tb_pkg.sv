@@ -27,7 +27,8 @@ package bb_front_tb_pkg;
     end
     for (int p = 0; p < BB_OFFDIAG; p++) begin
       row.r_off[p] = (2 * BB_R_W)'({8'(req.g_exp), req.h[0][p%BB_ANTENNAS]})
-                   ^ (2 * BB_R_W)'({8'(p), 16'(req.addr), 16'(0)});
+                   ^ (2 * BB_R_W)'({8'(p), 16'(req.addr), 16'(0)})
+                   ^ ((2 * BB_R_W)'(req.n_rx) << (2 * BB_R_W - BB_NRX_W));
     end
     return row;
   endfunction
