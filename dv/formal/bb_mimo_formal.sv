@@ -13,15 +13,15 @@ module bb_mimo_formal
     input logic [ 3:0] pstrb,
     input logic [ 2:0] pprot,
 
-    input logic                             s_axis_chan_tvalid,
-    input logic [      4*2*BB_SAMPLE_W-1:0] s_axis_chan_tdata,
-    input logic [$bits(bb_chan_user_t)-1:0] s_axis_chan_tuser,
-    input logic                             s_axis_chan_tlast,
+    input logic                                     s_axis_chan_tvalid,
+    input logic [BB_BEAT_ENTRIES*2*BB_SAMPLE_W-1:0] s_axis_chan_tdata,
+    input logic [        $bits(bb_chan_user_t)-1:0] s_axis_chan_tuser,
+    input logic                                     s_axis_chan_tlast,
 
-    input logic                           s_axis_rx_tvalid,
-    input logic [    4*2*BB_SAMPLE_W-1:0] s_axis_rx_tdata,
-    input logic [$bits(bb_rx_user_t)-1:0] s_axis_rx_tuser,
-    input logic                           s_axis_rx_tlast,
+    input logic                                             s_axis_rx_tvalid,
+    input logic [BB_CFG_REDUCED.antennas*2*BB_SAMPLE_W-1:0] s_axis_rx_tdata,
+    input logic [                  $bits(bb_rx_user_t)-1:0] s_axis_rx_tuser,
+    input logic                                             s_axis_rx_tlast,
 
     input logic                              s_axis_prior_tvalid,
     input logic [           BB_LLR_BITS-1:0] s_axis_prior_tdata,
