@@ -184,11 +184,35 @@ late release matches nothing.
 
 The channel side (``bb_ingest_chan``) claims a free bank at the start beat and
 copies the shadowed settings into the bank's context in that cycle. It gathers
-the N_s column beats of a subcarrier into one QR request, which also carries
-the packet's g, its exponent and the modulations. The request is a
-single register, and the beat that completes a subcarrier waits until the
-register is empty. That paces a one-stream channel to the QR's rate of one
-matrix every second cycle.
+the beats of a subcarrier into one QR request, which also carries the
+packet's N_rx, g, its exponent and the modulations. With N_rx = 4 a column is
+one beat. With N_rx = 8 it is two, group 0 (antennas 0 to 3) and then group 1
+(antennas 4 to 7), so an 8x4 subcarrier takes eight beats. The side keeps the
+beats of the subcarrier so far in a buffer placed by column and group, and
+the beat that completes the subcarrier goes straight into the request.
+Column 3, group 1 is always the completing beat, so the buffer has seven
+places, not eight. Entries of absent antennas are zero in the request.
+
+The request is a single register, and the beat that completes a subcarrier
+waits until the register is empty. The QR takes a matrix the cycle after it
+is issued and is then busy for one cycle, so a 4x1 channel is paced to one
+beat every second cycle. Every other shape sends at least two beats a
+matrix, and an 8-antenna channel is never held off. The last beat of a
+subcarrier that passes the port at edge t is issued at t + 1 and taken by
+the QR at t + 2, as in release 2.0. For example, with the QR's constant
+latency of 188 cycles from its acceptance to the row write, the last row of
+an 8x1 packet with N_sc = 1 is written 190 cycles after its last beat, and
+the specification allows 202.
+
+A beat of group 1 never starts a packet. Without that rule, a source that
+runs on across a reset could send the second half of column 0 of
+subcarrier 0 first, and it would be taken for a start. Inside a packet the
+side expects group n mod 2 for beat n with N_rx = 8, and group 0 with N_rx =
+4. A beat with the other group ends the packet as an early TLAST would, but
+the beat itself is discarded with the partial subcarrier, and the following
+beats are dropped up to TLAST. For example, a source that sends 4-antenna
+beats to an 8x2 descriptor gets CHANNEL_LENGTH at beat 1 and a bank of zero
+rows.
 
 The channel memory (``bb_chan_mem``) has two banks of 4096 rows of 856 bits.
 A row holds the ten R entries (20 bits, 10 fraction bits), the 16 entries of
@@ -236,7 +260,9 @@ The extra cycle only matters when the channel side waits for a free bank.
 
 The data side (``bb_ingest_data``) checks each joined vector against N_sc
 and the state of its bank in the join cycle, and tags the vector with its
-bank and lane.
+bank and lane. It also zeroes entries 4 to 7 of every vector of a 4-antenna
+packet in its capture stage, so the rotation never sees what a source left
+there.
 
 Sorted QR
 ---------
@@ -699,7 +725,11 @@ it into the QR request, where ``bb_qr_scale`` delays it to its rounding stage,
 and the data side into every vector, where ``bb_rotation_side`` delays it to
 the last stage of the rotation. The descriptor push is decoded in the access cycle, so the queue holds the new
 descriptor from the end of that cycle and an opening vector that waits for it
-is joined at the next edge. PRIOR_WAIT goes straight to the data side without a shadow copy, so
+is joined at the next edge. DESC_NRX is the one staging register that does
+not reset to zero. It resets to 4, so a host written for release 2.0 still
+describes its 4-antenna packets. The register keeps any 4-bit value, and the
+queue refuses a push whose N_rx is neither 4 nor 8, like the other invalid
+fields. PRIOR_WAIT goes straight to the data side without a shadow copy, so
 a new value applies to the vector that is waiting from the edge after the
 write. ``bb_timebase``
 passes a load straight through, so the loaded value is seen in the cycle after
