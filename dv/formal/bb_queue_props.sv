@@ -58,7 +58,8 @@ module bb_queue_props #(
 
   always_comb begin
     desc_valid = (desc.n_sc != '0) && (desc.n_sc <= BB_NSC_W'(CFG.subcarriers)) &&
-        (desc.n_sym != '0) && (desc.n_streams != '0) && (desc.n_streams <= 3'(BB_STREAMS));
+        (desc.n_sym != '0) && (desc.n_streams != '0) && (desc.n_streams <= 3'(BB_STREAMS)) &&
+        ((desc.n_rx == 4'd4) || (desc.n_rx == 4'd8));
     for (int j = 0; j < BB_STREAMS; j++) begin
       if ((3'(j) < desc.n_streams) && (desc.mods[j] > BB_MOD_MAX)) begin
         desc_valid = 1'b0;
