@@ -8,11 +8,12 @@ import random
 LEVELS = 8
 BITS_AXIS = 6  # bits per axis of the widest modulation, code 5
 RES_W = 22  # residual width, 10 fraction bits
-R_W = 20  # R entry width
+R_W = 21  # R entry width
 ONE = 1 << 10  # one noise standard deviation in residual units
 # cases that the scenarios must reach, or the file is not written
 TALLY = ("4096-QAM midpoint next to an outer point", "4096-QAM midpoint at the centre",
-         "4096-QAM search turned by a contrary prior")
+         "4096-QAM search turned by a contrary prior", "diagonal R at 2^19 or above",
+         "off-diagonal R beyond +-2^19")
 OFF_INDEX = {(0, 1): 0, (0, 2): 1, (0, 3): 2, (1, 2): 3, (1, 3): 4, (2, 3): 5}
 
 
@@ -117,6 +118,8 @@ def make_vector(rng, sc):
             r_diag[k] = rng.choice([1024, 2048, 512])
         elif snr == "midpoints":
             r_diag[k] = rng.choice([512, 1024, 2048, 4096])
+        elif snr == "wide":
+            r_diag[k] = rng.randint(1 << (R_W - 2), r_max)
         else:
             base = {"low": 2400, "mid": 6000, "high": 16000}[snr]
             r_diag[k] = rng.randint(base // 2, base * 2)
@@ -126,6 +129,10 @@ def make_vector(rng, sc):
         if k < n_streams:
             if snr == "wild":
                 r_off[idx] = (rng.randint(-r_max - 1, r_max), rng.randint(-r_max - 1, r_max))
+            elif snr == "wide":
+                # the top magnitudes of a 21-bit entry, either sign
+                r_off[idx] = tuple(rng.choice([1, -1]) * rng.randint(1 << (R_W - 2), r_max)
+                                   for _ in range(2))
             elif snr == "ties":
                 r_off[idx] = (rng.choice([-1024, 0, 1024]), rng.choice([-512, 0, 512]))
             elif snr == "midpoints":
@@ -209,6 +216,10 @@ def main():
     for sc in spec["scenarios"]:
         for _ in range(sc["count"]):
             vec = make_vector(rng, sc)
+            if any(r >= 1 << (R_W - 2) for r in vec["r_diag"]):
+                tally["diagonal R at 2^19 or above"] += 1
+            if any(abs(part) > 1 << (R_W - 2) for entry in vec["r_off"] for part in entry):
+                tally["off-diagonal R beyond +-2^19"] += 1
             records, leaf = search(vec, k_best, window, tally)
             if sc["prior"] == "contrary":
                 plain = dict(vec, level_prior=[[0] * BITS_AXIS for _ in range(LEVELS)])
