@@ -580,6 +580,11 @@ example, a 4096-QAM row with b = 62r has the nearest point +61 and the
 children +61, +63, +59, +57 and on down, because the tie between +61 and +63
 goes to the lower point.
 
+R entries have 21 bits. The multiples of r and the products of the update
+(r_jk x s for every odd magnitude) are 28 bits wide, one bit more than
+2^20 x 63 with its sign needs, so no product is cut. The update subtracts at
+29 bits and saturates the result to the 22 bits of a residual.
+
 The level is generic in K (a power of two from 2 to 16) and in the window W
 (1 to K). Each half of the list is K/2 parents. They are ranked in groups of
 two parents (one parent when K = 2), and a group shorter than K is filled up

@@ -1,12 +1,12 @@
 Butterbur-MIMO implementation
 =============================
 
-We implement the block on ASAP7 at 480 MHz. The whole block is about ten
-million cells, because one K-best level alone synthesizes to about 626,000
-and the two lanes hold eight levels each. No single synthesis or layout run
-on our 24 GB machines takes that much, so synthesis runs unit by unit with
-the top taking the K-best levels as black boxes, and layout runs unit by unit,
-some units at the reduced size. The routed netlists are proved equal to
+We implement the block on ASAP7 at 480 MHz. The whole block is about
+fourteen million cells, because one K-best level alone synthesizes to about
+812,000 and the two lanes hold eight levels each. No single synthesis or
+layout run on our 24 GB machines takes that much, so synthesis runs unit by
+unit with the top taking the K-best levels as black boxes, and layout runs
+unit by unit, some units at the reduced size. The routed netlists are proved equal to
 their RTL, and the netlist of the reduced build is simulated. None of these
 targets is part of CI. ``tools/README.rst`` names the tool behind each step.
 
@@ -38,8 +38,9 @@ so a met clock shows only a few picoseconds of slack whatever the logic
 depth. The plain timing report of the same netlists, with ideal clocks and
 no buffers, is negative in most large units (-277 ps in the top, on CORDIC
 stages of the QR whose direction comes from the previous step's gain
-correction, and -214 ps in the K-best level, on its residual stage). Layout has to buffer and resize these paths, and
-only a layout can settle them.
+correction, and -340 ps in the K-best level, on the a-priori cost of every
+point). Layout has to buffer and resize these paths, and only a layout can
+settle them.
 
 .. list-table::
    :header-rows: 1
@@ -58,10 +59,10 @@ only a layout can settle them.
      - 24
    * - ``bb_kbest_level``, one of sixteen
      - ``make synth-level``
-     - 802,044
-     - 92,218
-     - 111,067
-     - 18
+     - 811,825
+     - 92,530
+     - 112,159
+     - 16
    * - ``bb_qr``
      - ``make synth``, alone
      - 682,207
@@ -129,8 +130,12 @@ only a layout can settle them.
      - 49
      - 28
 
-Every row but the time base's is from the RTL of release 2.0, each unit run
-alone with the command of ``make synth``. The time base has not changed
+Every row but those of the K-best level and the time base is from the RTL
+of release 2.0, each unit run alone with the command of ``make synth``. The
+K-best level's row is from release 3.0, in which R has 21 bits. The level
+carries R with its list and builds the multiples of r and the update
+coefficients from it, so it has 9,781 cells and 312 registers more than in
+release 2.0 (802,044 cells, 18 ps to spare). The time base has not changed
 since release 1.0.
 
 The top with the K-best levels as black boxes first missed 480 MHz by
