@@ -114,6 +114,12 @@ module bb_kbest_engine
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> rec_valid[Levels-1])
   else $error("leaf list without its last record");
 
+  // The levels take r_diag as unsigned, so its sign bit must stay clear.
+  for (genvar k = 0; k < BB_STREAMS; k++) begin : g_diag
+    assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !in_req.r_diag[k][BB_R_W-1])
+    else $error("negative diagonal R of stream %0d", k);
+  end
+
   // the leaf list is sorted and led by valid survivors
   for (genvar n = 0; n + 1 < K; n++) begin : g_leaf
     assert property (@(posedge clk) disable iff (!rst_n)
