@@ -305,12 +305,13 @@ it accepts the subcarrier's matrix (the exact figure is QR latency in the
 design description). The last QR row of a packet is written within
 2 N_sc + 200 cycles of its last channel beat, and then the bank is READY.
 
-Length errors raise CHANNEL_LENGTH. With N = N_s x N_sc x N_rx / 4:
+Length errors raise CHANNEL_LENGTH. With N = N_s x N_sc x N_rx / 4, the
+last beat of a packet is beat N - 1, counting from 0 as above:
 
-* TLAST before beat N: the partial subcarrier is discarded, the complete
+* TLAST before beat N - 1: the partial subcarrier is discarded, the complete
   subcarriers are kept, and vectors of the missing subcarriers are not ready.
   The bank becomes READY when the kept rows are written.
-* No TLAST on beat N: the bank becomes READY as usual, and the following
+* No TLAST on beat N - 1: the bank becomes READY as usual, and the following
   beats are dropped up to and including TLAST.
 * A beat whose antenna group differs from the one its count gives (for
   example a source that sends 4-antenna beats to an 8-antenna descriptor):
@@ -318,7 +319,11 @@ Length errors raise CHANNEL_LENGTH. With N = N_s x N_sc x N_rx / 4:
   it belongs to are discarded, the complete subcarriers are kept, vectors of
   the missing subcarriers are not ready, and the beats after it are dropped
   up to and including TLAST (the beat itself, if it carries TLAST). The bank
-  becomes READY when the kept rows are written.
+  becomes READY when the kept rows are written. A mismatch raises
+  CHANNEL_LENGTH once, also on beat N - 1 without TLAST.
+
+Beats dropped after a length error or a group mismatch raise no
+FRAMING_DROP.
 
 For example, an 8x2 packet whose source sends only group-0 beats keeps no
 subcarrier: beat 1 (column 0 of subcarrier 0, expected group 1) carries group
@@ -795,8 +800,8 @@ D, takes effect two edges later and shows to a read set up in cycle D + 3.
      - CHANNEL_LENGTH
      - channel TLAST early or late
      - at which the early TLAST beat, the beat whose antenna group differs
-       from its count, or for a late TLAST beat N_s x N_sc x N_rx / 4,
-       leaves the slice
+       from its count, or for a late TLAST beat N_s x N_sc x N_rx / 4 - 1
+       (from 0), leaves the slice
      - 0
    * - 6
      - APRIORI_ERROR
