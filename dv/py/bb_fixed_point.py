@@ -2,7 +2,6 @@
 """Word sizes and rounding losses of the detector's fixed-point formats at 4096-QAM."""
 import argparse
 import multiprocessing
-import os
 import sys
 
 import numpy as np
@@ -10,27 +9,29 @@ import numpy as np
 import bb_gen
 import bb_kbest_float
 from bb_accuracy_rtl import POINTS
+import bb_qr_fixed
 from bb_gen import NORM, complex_of, noise_scale_value
-from bb_qr_float import qr_in_order, sorted_qr_of
-
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "qr"))
-import qr_ref  # noqa: E402
 
 # limits of the formats in noise units
 FRACTION = 10
 LIMITS = {
     "scaled columns (sat20)": 2.0 ** 19 / 2 ** FRACTION,
-    "R diagonal (sat20)": 2.0 ** 19 / 2 ** FRACTION,
-    "R off-diagonal (sat20)": 2.0 ** 19 / 2 ** FRACTION,
+    "R diagonal (sat21)": 2.0 ** 20 / 2 ** FRACTION,
+    "R off-diagonal (sat21)": 2.0 ** 20 / 2 ** FRACTION,
     "y~ (sat22)": 2.0 ** 21 / 2 ** FRACTION,
     "residuals (sat22)": 2.0 ** 21 / 2 ** FRACTION,
     "|e| (q saturates)": 65536.0 * 4 / 2 ** FRACTION,
     "channel metric c (usat20)": 2.0 ** 20 / 16,
 }
+R_LIMIT = LIMITS["R diagonal (sat21)"]
 PERCENTILES = [50, 99, 99.9, 99.99]
 SHARE_MAX = 0.01
 MIXED = [0, 5, 0, 5]
 QAM4096 = [5, 5, 5, 5]
+
+# (receive antennas, modulation codes) of the size study. Every shape holds a
+# QPSK user, whose column sets the integer bits.
+SHAPES = [(4, MIXED), (8, [0]), (8, [0, 5]), (8, [0, 5, 0]), (8, MIXED)]
 
 
 def exact_columns(data, mods):
@@ -73,21 +74,36 @@ def round_to(values, fraction):
 
 
 def qr_all(columns):
-    perms, rs, qhs = [], [], []
-    for a in columns:
-        perm, r, qh = sorted_qr_of(a)
-        perms.append(perm)
-        rs.append(r)
-        qhs.append(qh)
-    return np.array(perms), np.array(rs), np.array(qhs)
+    """Sorted float QR of every vector's columns [V, stream, antenna]."""
+    norms = np.sum(np.abs(columns) ** 2, axis=2)
+    perm = np.argsort(norms, axis=1, kind="stable")
+    r, qh = qr_in_order(np.take_along_axis(columns, perm[:, :, None], axis=1))
+    return perm, r, qh
+
+
+def qr_in_order(columns):
+    """R with a real non-negative diagonal and Q^H of columns taken in the order given."""
+    count, n, n_rx = columns.shape
+    q, r = np.linalg.qr(np.transpose(columns, (0, 2, 1)), mode="complete")
+    diag = np.diagonal(r[:, :n, :n], axis1=1, axis2=2)
+    phase = np.ones((count, n_rx), dtype=complex)
+    phase[:, :n] = np.where(np.abs(diag) > 0, diag / np.where(np.abs(diag) > 0, np.abs(diag), 1), 1)
+    q = q * phase[:, None, :]
+    r = np.conj(phase)[:, :, None] * r
+    qh = np.conj(np.transpose(q, (0, 2, 1)))
+    return r[:, :n, :n], qh[:, :n]
 
 
 def magnitudes_row(name, values, limit):
     values = np.asarray(values, dtype=float)
+    if values.size == 0:
+        print(f"  {name:28s} (none in this shape)")
+        return 0.0
     top = values.max()
     cells = " ".join(f"{np.percentile(values, p):9.2f}" for p in PERCENTILES)
     headroom = 20 * np.log10(limit / top) if top > 0 else np.inf
     print(f"  {name:28s} {cells} {top:9.2f} {limit:9.1f} {headroom:+7.1f} dB")
+    return top
 
 
 # tree search with a trace
@@ -108,56 +124,63 @@ def tree_trace(ytil, r, mods_sorted, workers):
     return {key: np.concatenate([p[key] for p in parts]) for key in parts[0]}
 
 
+def shape_name(n_rx, mods):
+    return f"{n_rx}x{len(mods)} codes {mods}"
+
+
 # studies
 
-def sizes(snr, vectors, tree_vectors, workers):
-    data = bb_gen.rayleigh("fixed_point", vectors, MIXED, snr)
+def sizes(n_rx, mods, snr, vectors, tree_vectors, workers):
+    """Largest values against each format's limit. Returns the largest R and the largest y~ or b."""
+    data = bb_gen.rayleigh("fixed_point", vectors, mods, snr, n_antennas=n_rx)
+    n = len(mods)
     g_value = noise_scale_value(data["g"], data["g_exp"])
-    print(f"Sizes: 4x4 QPSK + 4096-QAM packet (codes {MIXED}), {snr} dB, {vectors} vectors, "
+    print(f"Sizes: {shape_name(n_rx, mods)}, {snr} dB, {vectors} vectors, "
           f"g = {data['g']} * 2^{data['g_exp']} / 256 = {g_value:.1f}")
-    a = exact_columns(data, MIXED)
+    a = exact_columns(data, mods)
     perm, r, qh = qr_all(a)
     y = complex_of(data["y"]) / 32768.0 * g_value
     ytil = np.einsum("vki,vi->vk", qh, y)
-    diag = np.abs(np.array([np.diagonal(rv).real for rv in r]))
-    upper = np.triu_indices(4, 1)
-    off = np.array([rv[upper] for rv in r])
+    diag = np.abs(np.diagonal(r, axis1=1, axis2=2).real)
+    upper = np.triu_indices(n, 1)
+    off = r[:, upper[0], upper[1]]
     part = lambda z: np.abs(np.concatenate([z.real.ravel(), z.imag.ravel()]))
 
-    mods_sorted = [[MIXED[p] for p in pv] for pv in perm]
+    mods_sorted = [[mods[p] for p in pv] for pv in perm]
     trace = tree_trace(ytil[:tree_vectors], r[:tree_vectors], mods_sorted[:tree_vectors], workers)
 
     print(f"  {'magnitude, noise units':28s} " + " ".join(f"{'p' + str(p):>9s}" for p in PERCENTILES)
           + f" {'max':>9s} {'limit':>9s} {'headroom':>10s}")
     rows = [
         ("scaled columns (sat20)", part(a)),
-        ("R diagonal (sat20)", diag.ravel()),
-        ("R off-diagonal (sat20)", part(off)),
+        ("R diagonal (sat21)", diag.ravel()),
+        ("R off-diagonal (sat21)", part(off)),
         ("y~ (sat22)", part(ytil)),
-        ("residuals (sat22)", trace["residual"]),
+        ("residuals (sat22)", trace.get("residual", [])),
         ("|e| (q saturates)", trace["error"]),
         ("channel metric c (usat20)", trace["metric"]),
     ]
-    for name, values in rows:
-        magnitudes_row(name, values, LIMITS[name])
+    tops = {name: magnitudes_row(name, values, LIMITS[name]) for name, values in rows}
     print(f"  (tree figures from the float K-best on the first {tree_vectors} vectors; |e| and c "
           f"cover every candidate and every kept survivor)")
-    r_top = max(diag.max(), part(off).max())
-    ceiling = snr + 20 * np.log10(LIMITS["R diagonal (sat20)"] / r_top)
-    print(f"  the largest R seen would reach sat20 at about {ceiling:.1f} dB, whatever the input "
-          f"level (g = {g_value * LIMITS['R diagonal (sat20)'] / r_top:.0f} at the test inputs' level, "
-          f"register maximum {noise_scale_value(bb_gen.G_MANT_MAX, bb_gen.G_EXP_MAX):.0f})")
-    return r_top
+    r_top = max(tops["R diagonal (sat21)"], tops["R off-diagonal (sat21)"])
+    ceiling = snr + 20 * np.log10(R_LIMIT / r_top)
+    column_ceiling = snr + 20 * np.log10(LIMITS["scaled columns (sat20)"] / tops["scaled columns (sat20)"])
+    word_top = max(tops["y~ (sat22)"], tops["residuals (sat22)"])
+    word_ceiling = snr + 20 * np.log10(LIMITS["y~ (sat22)"] / word_top)
+    print(f"  the largest value seen would reach its limit at about: scaled columns {column_ceiling:.1f} dB, "
+          f"R {ceiling:.1f} dB, y~ and residuals {word_ceiling:.1f} dB")
+    return r_top, word_top, tops["scaled columns (sat20)"]
 
 
-def shares(snr, vectors, mods, gc_bits):
+def shares(n_rx, snr, vectors, mods, gc_bits):
     """Rounding error power of each step over the unit complex noise power, per tree row."""
-    data = bb_gen.rayleigh("fixed_point", vectors, mods, snr)
+    data = bb_gen.rayleigh("fixed_point", vectors, mods, snr, n_antennas=n_rx)
     g_value = noise_scale_value(data["g"], data["g_exp"])
     x = data["points"]
     exact = exact_columns(data, mods)
     y = complex_of(data["y"]) / 32768.0 * g_value
-    print(f"Rounding shares: codes {mods}, {snr} dB, {vectors} vectors, "
+    print(f"Rounding shares: {shape_name(n_rx, mods)}, {snr} dB, {vectors} vectors, "
           f"g = {data['g']} * 2^{data['g_exp']} / 256, extra gc bits {gc_bits or 'none'}")
     print(f"  {'fraction bits':>13s} {'gc':>8s} {'columns':>8s} {'R':>8s} {'R worst':>8s} "
           f"{'y~':>8s} {'total':>8s}   (percent of the noise variance)")
@@ -198,58 +221,54 @@ def shares(snr, vectors, mods, gc_bits):
     return results
 
 
-def exact_chunk(job):
-    """y~ - R x of the bit-exact QR and rotation, less the rotated noise, per row."""
-    h, y, points, mods, g, g_exp = job
-    g_value = noise_scale_value(g, g_exp)
-    pairs = {(0, 1): 0, (0, 2): 1, (0, 3): 2, (1, 2): 3, (1, 3): 4, (2, 3): 5}
-    errors = np.zeros((h.shape[0], len(mods)), dtype=complex)
-    for v in range(h.shape[0]):
-        columns = [[(int(h[v, j, i, 0]), int(h[v, j, i, 1])) for i in range(4)] for j in range(4)]
-        ref = qr_ref.qr_exact(columns, len(mods), list(mods) + [0] * (4 - len(mods)), g, g_exp)
-        perm = ref["perm"][:len(mods)]
-        r = np.zeros((len(mods), len(mods)), dtype=complex)
-        for k in range(len(mods)):
-            r[k, k] = ref["r_diag"][k]
-            for j in range(k):
-                r[j, k] = complex(*ref["r_off"][pairs[(j, k)]])
-        qh = np.array([[complex(*ref["qh"][k][i]) for i in range(4)] for k in range(len(mods))])
+def exact_share(n_rx, snr, vectors, mods):
+    """Everything the bit-exact QR and rotation add beside the noise, per sorted row.
 
-        # rotation as the detector does it
-        y_int = y[v, :, 0].astype(np.int64) + 1j * y[v, :, 1].astype(np.int64)
-        yt = np.zeros(len(mods), dtype=complex)
-        for k in range(len(mods)):
-            z = sum(complex(qh[k, i]) * complex(y_int[i]) for i in range(4))
-            parts = []
-            for part in (int(z.real), int(z.imag)):
-                t = qr_ref.sat(qr_ref.rnd(part, 15), 16)
-                parts.append(qr_ref.sat(qr_ref.rnd(t * g, 12 - g_exp), 22))
-            yt[k] = complex(*parts)
+    Also counts the R fields that sat21 clipped and gives the largest CORDIC word.
+    """
+    data = bb_gen.rayleigh("fixed_point", vectors, mods, snr, n_antennas=n_rx)
+    n = len(mods)
+    g_value = noise_scale_value(data["g"], data["g_exp"])
+    fields = bb_qr_fixed.sorted_qr(data["h"], mods, data["g"], data["g_exp"])
+    yt_parts, yt_raw = bb_qr_fixed.rotation(fields["qh"], data["y"], n, data["g"], data["g_exp"])
+    perm = fields["perm"][:, :n]
 
-        # the noise as a float QR of the unrounded columns rotates it
-        scale = g_value * np.array([NORM[m] for m in mods]) / 65536.0
-        exact = complex_of(h[v])[:len(mods)] / 32768.0 * scale[:, None]
-        _, qf = qr_in_order(exact, perm)
-        noise = qf @ (complex_of(y[v]) / 32768.0 * g_value - exact.T @ points[v])
-        x_sorted = points[v][perm]
-        errors[v] = (yt - r @ x_sorted) / 2.0 ** FRACTION - noise
-    return errors
+    r = np.zeros((vectors, n, n), dtype=complex)
+    for k in range(n):
+        r[:, k, k] = fields["r_diag"][:, k]
+    for index, (j, k) in enumerate(bb_qr_fixed.PAIRS):
+        if k < n:
+            r[:, j, k] = fields["r_off"][:, index, 0] + 1j * fields["r_off"][:, index, 1]
+    yt = (yt_parts[:, :n, 0] + 1j * yt_parts[:, :n, 1]) / 2.0 ** FRACTION
+    r = r / 2.0 ** FRACTION
 
-
-def exact_share(snr, vectors, mods, workers):
-    """Everything the bit-exact QR and rotation add beside the noise, at the chosen formats."""
-    data = bb_gen.rayleigh("fixed_point", vectors, mods, snr)
-    chunks = np.array_split(np.arange(vectors), 4 * workers)
-    jobs = [(data["h"][c], data["y"][c], data["points"][c], mods, data["g"], data["g_exp"])
-            for c in chunks if c.size]
-    with multiprocessing.Pool(workers) as pool:
-        errors = np.concatenate(pool.map(exact_chunk, jobs))
+    # the noise as a float QR of the unrounded columns in the same order rotates it
+    exact = exact_columns(data, mods)
+    ordered = np.take_along_axis(exact, perm[:, :, None], axis=1)
+    _, qf = qr_in_order(ordered)
+    noise = np.einsum("vki,vi->vk", qf, y_noise(data, exact, g_value))
+    x_sorted = np.take_along_axis(data["points"], perm, axis=1)
+    errors = yt - np.einsum("vkj,vj->vk", r, x_sorted) - noise
     power = np.mean(np.abs(errors) ** 2, axis=0)
-    print(f"Bit-exact QR and rotation: codes {mods}, {snr} dB, {vectors} vectors: "
+
+    limit = 1 << (bb_qr_fixed.R_W - 1)
+    clipped = int(np.sum(np.abs(fields["r_diag_raw"]) >= limit) + np.sum(
+        (fields["r_off_raw"] < -limit) | (fields["r_off_raw"] >= limit)))
+    yt_limit = 1 << (bb_qr_fixed.YT_W - 1)
+    yt_clipped = int(np.sum((yt_raw < -yt_limit) | (yt_raw >= yt_limit)))
+    print(f"Bit-exact QR and rotation: {shape_name(n_rx, mods)}, {snr} dB, {vectors} vectors: "
           f"{100 * power.mean():.3f}% of the noise variance on average, "
           f"{100 * power.max():.3f}% in the worst row (sorted rows "
-          + ", ".join(f"{100 * p:.3f}" for p in power) + ")")
-    return power.max()
+          + ", ".join(f"{100 * p:.3f}" for p in power) + f"); R parts clipped by sat21 {clipped}, "
+          f"y~ parts clipped by sat22 {yt_clipped}, largest CORDIC word 2^"
+          f"{np.log2(max(fields['cordic_top'], 1)):.2f} of 2^{bb_qr_fixed.WORD_W - 1}")
+    return power.max(), clipped + yt_clipped
+
+
+def y_noise(data, exact, g_value):
+    """The received vector less the exact signal, in noise units."""
+    y = complex_of(data["y"]) / 32768.0 * g_value
+    return y - np.einsum("vji,vj->vi", exact, data["points"])
 
 
 def gc_worst(snrs, gc_bits):
@@ -275,36 +294,59 @@ def main():
                         help="default: the highest 4096-QAM point of the accuracy test")
     parser.add_argument("--vectors", type=int, default=20000)
     parser.add_argument("--tree-vectors", type=int, default=1000)
-    parser.add_argument("--exact-vectors", type=int, default=2000)
-    parser.add_argument("--workers", type=int, default=3)
+    parser.add_argument("--exact-vectors", type=int, default=20000)
+    parser.add_argument("--workers", type=int, default=2)
     args = parser.parse_args()
 
-    r_top = sizes(args.snr, args.vectors, args.tree_vectors, args.workers)
+    # sizes of every shape
+    mixed_r_top = 0.0
+    word_top = 0.0
+    for n_rx, mods in SHAPES:
+        r_top, shape_word_top, _ = sizes(n_rx, mods, args.snr, args.vectors, args.tree_vectors,
+                                         args.workers)
+        print()
+        if mods == MIXED:
+            mixed_r_top = max(mixed_r_top, r_top)
+        word_top = max(word_top, shape_word_top)
+
+    # rounding with and without the extra gc bits
     bounds = {}
     for name, gc_bits in (("16-bit gc", {}), ("gc with 5 more bits at 4096-QAM", {5: 5})):
         rest = 0.0
-        for mods in (MIXED, QAM4096):
-            print()
-            row = shares(args.snr, args.vectors, mods, gc_bits)[FRACTION]
-            rest = max(rest, row["total"] - row["gc"])
+        for n_rx in bb_gen.ANTENNA_COUNTS:
+            for mods in (MIXED, QAM4096):
+                row = shares(n_rx, args.snr, args.vectors, mods, gc_bits)[FRACTION]
+                rest = max(rest, row["total"] - row["gc"])
+                print()
         worst_gc = gc_worst((args.snr - 5, args.snr), gc_bits)
         print(f"  gc share at its worst mantissa from {args.snr - 5} to {args.snr} dB, "
               f"4096-QAM packet: {100 * worst_gc:.3f}%")
+        print()
         bounds[name] = rest + worst_gc
-    print()
-    exact = max(exact_share(args.snr, args.exact_vectors, mods, args.workers)
-                for mods in (MIXED, QAM4096))
+
+    exact = 0.0
+    clipped = 0
+    for n_rx in bb_gen.ANTENNA_COUNTS:
+        for mods in (MIXED, QAM4096):
+            share, shape_clipped = exact_share(n_rx, args.snr, args.exact_vectors, mods)
+            exact = max(exact, share)
+            clipped += shape_clipped
 
     print()
-    headroom = 20 * np.log10(LIMITS["R diagonal (sat20)"] / r_top)
-    print(f"R largest {r_top:.1f} of {LIMITS['R diagonal (sat20)']:.0f} ({headroom:.1f} dB headroom)")
+    headroom = 20 * np.log10(R_LIMIT / mixed_r_top)
+    print(f"R largest in the mixed packets {mixed_r_top:.1f} of {R_LIMIT:.0f} ({headroom:.1f} dB headroom)")
+    word_headroom = 20 * np.log10(LIMITS["y~ (sat22)"] / word_top)
+    print(f"y~ and residuals largest {word_top:.1f} of {LIMITS['y~ (sat22)']:.0f} "
+          f"({word_headroom:.1f} dB headroom)")
     for name, bound in bounds.items():
         print(f"{name}: rounding share at {FRACTION} fraction bits up to {100 * bound:.3f}% "
               f"of the noise variance (the rest at its largest plus gc at its worst mantissa)")
-    print(f"bit-exact QR and rotation with the chosen gc: {100 * exact:.3f}% in the worst row")
-    ok = headroom > 0 and max(exact, bounds["gc with 5 more bits at 4096-QAM"]) < SHARE_MAX
-    print(("PASS" if ok else "FAIL") + f" fixed-point: no R saturation at {args.snr} dB, "
-          f"rounding below {100 * SHARE_MAX:.0f}% of the noise variance")
+    print(f"bit-exact QR and rotation with the chosen gc: {100 * exact:.3f}% in the worst row, "
+          f"{clipped} R or y~ parts clipped")
+    ok = (headroom > 0 and word_headroom > 0 and clipped == 0
+          and max(exact, bounds["gc with 5 more bits at 4096-QAM"]) < SHARE_MAX)
+    print(("PASS" if ok else "FAIL") + f" fixed-point: no R, y~ or residual saturation in the mixed "
+          f"packets at {args.snr} dB, rounding below {100 * SHARE_MAX:.0f}% of the noise variance")
     return 0 if ok else 1
 
 

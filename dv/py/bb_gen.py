@@ -22,6 +22,10 @@ GC_EXTRA = [0, 0, 0, 0, 0, 5]
 CHANNEL_AMPLITUDE = 0.08
 
 
+# receive antenna counts N_rx, and the antennas of one channel beat
+ANTENNA_COUNTS = (4, 8)
+BEAT_ENTRIES = 4
+
 # noise scale g = g_mant * 2^g_exp / 256
 G_MANT_MAX = 0xFFFF
 G_EXP_MAX = 7
@@ -98,10 +102,13 @@ def rayleigh(name, count, mods, snr_db, n_antennas=4, rng=None):
 
     snr_db is the received signal power over the complex noise power per
     antenna. Returns a dict with h [count, column, antenna, 2] and y
-    [count, antenna, 2] as int16 parts, the noise scale as g (mantissa, UQ8.8)
+    [count, antenna, 2] as int16 parts (four columns, and four antennas or
+    eight with n_antennas = 8), n_rx, the noise scale as g (mantissa, UQ8.8)
     and g_exp, the points and the bits.
     A running generator can stand in for the named seed.
     """
+    if n_antennas not in ANTENNA_COUNTS:
+        raise ValueError(f"{n_antennas} receive antennas, the detector takes 4 or 8")
     rng = rng_for(name) if rng is None else rng
     n_streams = len(mods)
     h = CHANNEL_AMPLITUDE * (rng.standard_normal((count, n_antennas, n_streams))
@@ -113,13 +120,12 @@ def rayleigh(name, count, mods, snr_db, n_antennas=4, rng=None):
                      + 1j * rng.standard_normal((count, n_antennas))) / np.sqrt(2)
     y = np.einsum("vas,vs->va", h, x) + noise
     g, g_exp = noise_scale(sigma)
-    h_cols = np.zeros((count, 4, 4), dtype=complex)
-    h_cols[:, :n_streams, :n_antennas] = np.transpose(h, (0, 2, 1))
-    y_full = np.zeros((count, 4), dtype=complex)
-    y_full[:, :n_antennas] = y
+    h_cols = np.zeros((count, 4, n_antennas), dtype=complex)
+    h_cols[:, :n_streams] = np.transpose(h, (0, 2, 1))
     return {
         "h": quantize(h_cols),
-        "y": quantize(y_full),
+        "y": quantize(y),
+        "n_rx": n_antennas,
         "g": g,
         "g_exp": g_exp,
         "mods": list(mods),

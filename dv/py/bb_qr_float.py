@@ -9,9 +9,12 @@ COLUMN_LIMIT = 1 << 19
 
 
 def scaled_columns(h_parts, n_streams, mods, g, g_exp=0):
-    """Columns a[j][i] as the detector scales them (integer gc, rounding, saturation), in units."""
+    """Columns a[j][i] as the detector scales them (integer gc, rounding, saturation), in units.
+
+    h_parts holds the antennas of the packet, four or eight.
+    """
     h = np.asarray(h_parts, dtype=np.int64)[:n_streams]
-    a = np.zeros((n_streams, 4), dtype=complex)
+    a = np.zeros((n_streams, h.shape[1]), dtype=complex)
     for j in range(n_streams):
         gc, extra = column_gain(g, mods[j])
         shift = 23 + extra - COLUMN_FRACTION - g_exp
@@ -21,7 +24,7 @@ def scaled_columns(h_parts, n_streams, mods, g, g_exp=0):
 
 
 def sorted_qr_of(a):
-    """perm, R and Q^H of columns a[j][i] (n x 4), sorted by ascending norm."""
+    """perm, R and Q^H of columns a[j][i] (n x N_rx), sorted by ascending norm."""
     norms = np.sum(np.abs(a) ** 2, axis=1)
     perm = sorted(range(a.shape[0]), key=lambda j: (norms[j], j))
     r, qh = qr_in_order(a, perm)
@@ -33,7 +36,7 @@ def qr_in_order(a, perm):
     n_streams = a.shape[0]
     matrix = a[perm].T  # antennas x sorted streams
     q, r = np.linalg.qr(matrix, mode="complete")
-    phase = np.ones(4, dtype=complex)
+    phase = np.ones(matrix.shape[0], dtype=complex)
     for k in range(n_streams):
         if abs(r[k, k]) > 0:
             phase[k] = r[k, k] / abs(r[k, k])
@@ -43,5 +46,5 @@ def qr_in_order(a, perm):
 
 
 def sorted_qr(h_parts, n_streams, mods, g, g_exp=0):
-    """Returns perm, R (n x n, real non-negative diagonal) and Q^H (n x 4)."""
+    """Returns perm, R (n x n, real non-negative diagonal) and Q^H (n x N_rx)."""
     return sorted_qr_of(scaled_columns(h_parts, n_streams, mods, g, g_exp))
