@@ -511,7 +511,7 @@ equivalence-%:
 
 # ---------------------------------------------------------------------------
 # accuracy: RTL bit error rate against the float K-best (outside CI)
-# ACCURACY_ARGS picks points and counts, e.g. '--points 1:25.0 --vectors 200000 --workers 5'
+# ACCURACY_ARGS picks points and counts, e.g. '--points 1:25.0 1:15.0:8 --vectors 200000 --workers 5'
 ACCURACY_ARGS ?=
 .PHONY: accuracy accuracy-run
 accuracy: $(MODEL_LIB)
@@ -521,11 +521,15 @@ accuracy: $(MODEL_LIB)
 accuracy-run: $(MODEL_LIB)
 	$(call top_cmd,accuracy) +STIM=$(STIM) +HARD=$(HARD)
 
-# the float K-best alone at SNRS for modulation code MOD, to place the accuracy points
+# the float K-best alone at SNRS for modulation code MOD and NRX receive antennas,
+# to place the accuracy points
 MOD ?= 1
+NRX ?= 4
+WORKERS ?= 4
 .PHONY: accuracy-sweep
 accuracy-sweep:
-	$(PYTHON) dv/py/bb_accuracy_rtl.py --build $(BUILD)/accuracy --mod $(MOD) --sweep $(SNRS)
+	$(PYTHON) dv/py/bb_accuracy_rtl.py --build $(BUILD)/accuracy --mod $(MOD) --nrx $(NRX) \
+	  --workers $(WORKERS) --sweep $(SNRS)
 
 # fixed-point study: word sizes and rounding losses at 4096-QAM (outside CI)
 .PHONY: fixed-point

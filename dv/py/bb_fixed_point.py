@@ -290,7 +290,7 @@ def gc_worst(snrs, gc_bits):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--snr", type=float, default=max(snr for mod, snr in POINTS if mod == 5),
+    parser.add_argument("--snr", type=float, default=max(snr for mod, snr, _ in POINTS if mod == 5),
                         help="default: the highest 4096-QAM point of the accuracy test")
     parser.add_argument("--vectors", type=int, default=20000)
     parser.add_argument("--tree-vectors", type=int, default=1000)

@@ -137,3 +137,48 @@ def rayleigh(name, count, mods, snr_db, n_antennas=4, rng=None):
 
 def complex_of(parts):
     return parts[..., 0].astype(float) + 1j * parts[..., 1].astype(float)
+
+
+def chan_beat_hex(column, group):
+    """Antennas 4 group to 4 group + 3 of one column [antenna, 2] as a 128-bit channel beat."""
+    word = 0
+    for entry in range(BEAT_ENTRIES):
+        re, im = (int(v) & 0xFFFF for v in column[BEAT_ENTRIES * group + entry])
+        word |= (re | im << 16) << (32 * entry)
+    return f"{word:032x}"
+
+
+def rx_beat_hex(vector):
+    """A received vector [antenna, 2] as a beat of 8 hex digits an antenna.
+
+    The port's beat is 256 bits. A 4-antenna vector gives the low 128 bits,
+    and the upper entries are then zero.
+    """
+    word = 0
+    for antenna, (re, im) in enumerate(vector):
+        word |= ((int(re) & 0xFFFF) | (int(im) & 0xFFFF) << 16) << (32 * antenna)
+    return f"{word:0{8 * len(vector)}x}"
+
+
+def channel_beats(h, n_streams, n_rx, rng=None, gap_max=0):
+    """The channel beats of a packet, h [subcarrier, column, N_rx, 2], in send order.
+
+    Each beat is a dict of the words and TUSER fields a source drives: data
+    (hex), subcarrier, column, group, last, and the idle cycles before it (gap,
+    drawn up to gap_max from rng). Group 1 follows group 0 of every column.
+    """
+    groups = n_rx // BEAT_ENTRIES
+    total = h.shape[0] * n_streams * groups
+    beats = []
+    for sc in range(h.shape[0]):
+        for column in range(n_streams):
+            for group in range(groups):
+                beats.append({
+                    "data": chan_beat_hex(h[sc, column], group),
+                    "subcarrier": sc,
+                    "column": column,
+                    "group": group,
+                    "last": len(beats) == total - 1,
+                    "gap": int(rng.integers(0, gap_max + 1)) if rng is not None else 0,
+                })
+    return beats

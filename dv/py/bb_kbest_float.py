@@ -105,9 +105,13 @@ def list_llrs(final, mods_sorted, perm, n_streams):
 
 
 def detect(h_parts, y_parts, n_streams, mods, g, linf=False, g_exp=0):
-    """Float sorted QR and K-best of one vector; LLRs in user slot order."""
+    """Float sorted QR and K-best of one vector; LLRs in user slot order.
+
+    The antenna count N_rx is that of h_parts [column, antenna, 2]. Entries of y
+    beyond it are ignored, as the detector ignores antennas 4 to 7 with N_rx = 4.
+    """
     perm, r, qh = sorted_qr(h_parts, n_streams, mods, g, g_exp)
-    y = complex_of(y_parts) / 32768.0 * noise_scale_value(g, g_exp)
+    y = complex_of(y_parts)[:qh.shape[1]] / 32768.0 * noise_scale_value(g, g_exp)
     ytil = qh @ y
     mods_sorted = [mods[p] for p in perm]
     final = kbest(ytil, r, mods_sorted, linf=linf)
@@ -131,7 +135,7 @@ def hypotheses_of(mods):
 def ml_llrs(h_parts, y_parts, n_streams, mods, g, g_exp=0):
     """Exhaustive max-log ML over every point of every stream (small sets only)."""
     a = scaled_columns(h_parts, n_streams, mods, g, g_exp).T  # antennas x streams
-    y = complex_of(y_parts) / 32768.0 * noise_scale_value(g, g_exp)
+    y = complex_of(y_parts)[:a.shape[0]] / 32768.0 * noise_scale_value(g, g_exp)
     hypotheses = hypotheses_of(mods[:n_streams])  # [H, n_streams]
     distance = np.sum(np.abs(y[None, :] - hypotheses @ a.T) ** 2, axis=1)
     llr = np.zeros(SLOTS)
