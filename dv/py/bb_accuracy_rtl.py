@@ -23,7 +23,7 @@ ROOT = bb_model_lib.ROOT
 # and at 16-QAM 8x4, found with --sweep (float model alone, 20,000 vectors
 # each) and kept fixed.
 POINTS = [(1, 18.7, 4), (1, 22.0, 4), (1, 25.0, 4), (5, 44.0, 4), (5, 50.0, 4),
-          (1, 12.5, 8), (1, 15.0, 8)]
+          (1, 12.5, 8), (1, 15.5, 8)]
 
 VECTORS = 20000
 PACKET_SC = 4000

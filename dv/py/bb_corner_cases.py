@@ -8,6 +8,7 @@ import numpy as np
 
 import bb_gen
 import bb_model_lib
+import bb_qr_fixed
 from bb_gen import NORM, bits_per_axis, column_gain, noise_scale_value
 from bb_qr_float import sorted_qr
 
@@ -16,6 +17,8 @@ SEEDS = {
     "saturation": 223,
     "ties": 227,
     "shape_switch": 229,
+    "rx8_rank_deficient": 233,
+    "rx8_saturation": 239,
 }
 
 FULL_POSITIVE = 32767
@@ -36,21 +39,22 @@ def noise_scale(snr_db, amplitude=0.12):
 
 
 class Packet:
-    def __init__(self, name, n_s, mods, g, settings, n_sym):
+    def __init__(self, name, n_s, mods, g, settings, n_sym, n_rx=4):
         self.name = name
         self.n_s = n_s
+        self.n_rx = n_rx
         self.mods = list(mods) + [0] * (4 - len(mods))
         self.g = g  # (mantissa, exponent)
         self.settings = settings
         self.n_sym = n_sym
-        self.channels = []  # complex int [n_s][4] per subcarrier
+        self.channels = []  # complex int [n_s][n_rx] per subcarrier
         self.notes = []
-        self.vectors = {}  # (symbol, subcarrier) -> complex int [4]
+        self.vectors = {}  # (symbol, subcarrier) -> complex int [n_rx]
         self.priors = {}  # (symbol, subcarrier) -> a-priori LLR per slot
 
     def add_channel(self, columns, note):
         columns = np.asarray(columns, dtype=complex)
-        assert columns.shape == (self.n_s, 4)
+        assert columns.shape == (self.n_s, self.n_rx)
         for part in (columns.real, columns.imag):
             assert np.all(part == np.round(part)) and part.min() >= -32768 and part.max() <= 32767
         self.channels.append(columns)
@@ -58,8 +62,10 @@ class Packet:
         return len(self.channels) - 1
 
     def row(self, sc):
-        return bb_model_lib.qr(channel_parts(self.channels[sc]), self.n_s, self.mods[:self.n_s],
-                               *self.g)
+        if self.n_rx == 4:
+            return bb_model_lib.qr(channel_parts(self.channels[sc]), self.n_s,
+                                   self.mods[:self.n_s], *self.g)
+        return fixed_row(channel_parts(self.channels[sc]), self.mods[:self.n_s], self.g)
 
     def received(self, rng, sc, points=None):
         """y = H x + noise at the packet's scale, x random unless given."""
@@ -73,12 +79,14 @@ class Packet:
         x = np.array([p * NORM[mod] / 65536.0 for p, mod in zip(points, self.mods)])
         y = (self.channels[sc] / 32768.0).T @ x
         sigma = 1.0 / noise_scale_value(*self.g)
-        y = y + sigma * (rng.standard_normal(4) + 1j * rng.standard_normal(4)) / np.sqrt(2)
+        noise = rng.standard_normal(self.n_rx) + 1j * rng.standard_normal(self.n_rx)
+        y = y + sigma * noise / np.sqrt(2)
         return quantize(y * 32768.0)
 
     def write(self, out):
         out.write(f"packet {self.name} {len(self.channels)} {self.n_sym} {self.n_s} "
-                  + " ".join(str(m) for m in self.mods) + f" {self.g[0]} {self.g[1]} {self.settings:05x}\n")
+                  + " ".join(str(m) for m in self.mods) + f" {self.g[0]} {self.g[1]} {self.settings:05x}"
+                  + ("" if self.n_rx == 4 else f" {self.n_rx}") + "\n")
         for sc, columns in enumerate(self.channels):
             out.write(f"# sc {sc}: {self.notes[sc]}\n")
             for col in range(self.n_s):
@@ -103,9 +111,10 @@ def format_entries(values):
     return " ".join(f"{int(v.real)} {int(v.imag)}" for v in values)
 
 
-def rayleigh_columns(rng, n_s, amplitude=0.12, powers=None):
+def rayleigh_columns(rng, n_s, amplitude=0.12, powers=None, n_rx=4):
     powers = np.ones(n_s) if powers is None else np.asarray(powers)
-    h = amplitude * (rng.standard_normal((n_s, 4)) + 1j * rng.standard_normal((n_s, 4))) / np.sqrt(2)
+    h = amplitude * (rng.standard_normal((n_s, n_rx))
+                     + 1j * rng.standard_normal((n_s, n_rx))) / np.sqrt(2)
     return quantize(h * np.sqrt(powers)[:, None] * 32768.0)
 
 
@@ -145,8 +154,8 @@ def matched_pair(column, mod_from, mod_to, g):
     for mod in (mod_from, mod_to):
         gc, extra = column_gain(g[0], mod)
         shifts.append((gc, 13 + extra - g[1]))
-    pair = [np.zeros(4, dtype=complex), np.zeros(4, dtype=complex)]
-    for i in range(4):
+    pair = [np.zeros(len(column), dtype=complex), np.zeros(len(column), dtype=complex)]
+    for i in range(len(column)):
         for unit in (1, 1j):
             want = int((target[i] / unit).real)
             for value in sorted(range(want - 64, want + 65), key=lambda v: (abs(v - want), v)):
@@ -171,9 +180,10 @@ def float_rank(columns):
 # ---------------------------------------------------------------------------
 # rank-deficient channels
 
-def rank_deficient_packet(rng, name, n_s, mods, snr_db, settings):
+def rank_deficient_packet(rng, name, n_s, mods, snr_db, settings, n_rx=4):
     g = noise_scale(snr_db)
-    packet = Packet(name, n_s, mods, g, settings, 2)
+    packet = Packet(name, n_s, mods, g, settings, 2, n_rx)
+    columns_of = lambda **options: rayleigh_columns(rng, n_s, n_rx=n_rx, **options)
 
     def add_checked(columns, note, zeros, user_at=None):
         index = packet.add_channel(columns, note)
@@ -184,28 +194,52 @@ def rank_deficient_packet(rng, name, n_s, mods, snr_db, settings):
             position, user = user_at
             assert row["perm"][position] == user, f"{name} sc {index}: perm {row['perm']}"
 
-    add_checked(rayleigh_columns(rng, n_s), "regular channel", [])
+    add_checked(columns_of(), "regular channel", [])
+    if n_rx == 8:
+        for group in range(2):
+            columns = columns_of()
+            columns[:, 4 * (1 - group):4 * (2 - group)] = 0
+            add_checked(columns, f"channel on antennas {4 * group} to {4 * group + 3} alone", [])
 
     # one zero column, always sorted first
     for user in range(n_s):
-        columns = rayleigh_columns(rng, n_s)
+        columns = columns_of()
         columns[user] = 0
         add_checked(columns, f"zero column in user {user}", [0], (0, user))
 
     # several zero columns, up to all of them
     for count in range(2, n_s + 1):
         users = sorted(rng.choice(n_s, count, replace=False))
-        columns = rayleigh_columns(rng, n_s)
+        columns = columns_of()
         columns[users] = 0
         add_checked(columns, "zero columns in users " + " ".join(str(u) for u in users),
                     list(range(count)))
 
-    # a column equal after scaling to the one sorted just below it, so the
-    # zero diagonal sits at the higher of the two positions
+    # A column equal after scaling to the one sorted just below it, so the
+    # zero diagonal sits at the higher of the two positions. With eight rows
+    # the CORDIC leaves 2 or 3 LSB there, so those are kept with their diagonal.
     for position in range(1, n_s):
+        if n_rx == 8:
+            for attempt in range(200):
+                columns = columns_of(powers=rng.uniform(0.3, 3.0, n_s))
+                base = sorted_qr(channel_parts(columns), n_s, mods, *g)[0]
+                user = base[position]
+                pair = matched_pair(columns[base[position - 1]], mods[base[position - 1]],
+                                    mods[user], g)
+                if pair is not None and user > base[position - 1]:
+                    break
+            else:
+                sys.exit(f"{name}: no matched pair at sorted position {position}")
+            lower = base[position - 1]
+            columns[lower], columns[user] = pair
+            index = packet.add_channel(columns, f"user {user} equals user {lower} after scaling")
+            row = packet.row(index)
+            packet.notes[index] += (f", sorted {row['perm'][:n_s]}, "
+                                    f"r_diag {list(int(v) for v in row['r_diag'][:n_s])}")
+            continue
         for repeat in range(2):
             for attempt in range(2000):
-                columns = rayleigh_columns(rng, n_s, powers=rng.uniform(0.3, 3.0, n_s))
+                columns = columns_of(powers=rng.uniform(0.3, 3.0, n_s))
                 base = sorted_qr(channel_parts(columns), n_s, mods, *g)[0]
                 lower = base[position - 1]
                 higher = [u for u in base[position:] if u > lower]
@@ -229,7 +263,7 @@ def rank_deficient_packet(rng, name, n_s, mods, snr_db, settings):
 
     # rank-deficient H, with whatever small diagonal the fixed point leaves
     for repeat in range(2):
-        columns = rayleigh_columns(rng, n_s, powers=np.full(n_s, 0.5))
+        columns = columns_of(powers=np.full(n_s, 0.5))
         if n_s == 2:
             columns[1] = 2 * columns[0]
             note = "rank-deficient H, user 1 = 2 x user 0"
@@ -250,10 +284,27 @@ def rank_deficient_packet(rng, name, n_s, mods, snr_db, settings):
 
 def channel_parts(columns):
     n_s = len(columns)
-    h = np.zeros((4, 4, 2), dtype=np.int32)
+    h = np.zeros((4, np.shape(columns)[1], 2), dtype=np.int32)
     h[:n_s, :, 0] = np.real(columns)
     h[:n_s, :, 1] = np.imag(columns)
     return h
+
+
+def fixed_row(h, mods, g):
+    """Row fields of one 8-antenna subcarrier from the NumPy bit-exact QR."""
+    fields = bb_qr_fixed.sorted_qr(h[None], mods, *g)
+    assert fields["cordic_top"] < 1 << (bb_qr_fixed.WORD_W - 1), "CORDIC left the 28-bit range"
+    r_diag = fields["r_diag"][0]
+    qh = fields["qh"][0]
+    perm = [int(u) for u in fields["perm"][0]]
+    return {
+        "r_diag": r_diag,
+        "r_off": fields["r_off"][0, :, 0] + 1j * fields["r_off"][0, :, 1],
+        "qh": qh[..., 0] + 1j * qh[..., 1],
+        "perm": perm,
+        "mods": [(list(mods) + [0] * 4)[u] for u in perm],
+        "zero_diag": [int(k < len(mods) and r_diag[k] == 0) for k in range(4)],
+    }
 
 
 def random_priors(rng, packet):
@@ -291,46 +342,73 @@ def full_scale(rng, shape):
     return parts[..., 0] + 1j * parts[..., 1]
 
 
-def saturation_packet(rng, name, n_s, mods, settings):
-    packet = Packet(name, n_s, mods, G_MAX, settings, 2)
-    hadamard = np.array([[1, 1, 1, 1], [1, -1, 1, -1], [1, 1, -1, -1], [1, -1, -1, 1]])
+def hadamard(size):
+    matrix = np.array([[1]])
+    while matrix.shape[0] < size:
+        matrix = np.block([[matrix, matrix], [matrix, -matrix]])
+    return matrix
+
+
+def saturation_packet(rng, name, n_s, mods, settings, n_rx=4):
+    packet = Packet(name, n_s, mods, G_MAX, settings, 2, n_rx)
+    signs = hadamard(n_rx)
     high = FULL_POSITIVE + 1j * FULL_POSITIVE
     low = FULL_NEGATIVE + 1j * FULL_NEGATIVE
     kinds = [
-        ("random full-scale channel and vector", full_scale(rng, (n_s, 4)), "full"),
-        ("random full-scale channel and vector", full_scale(rng, (n_s, 4)), "full"),
-        ("every channel and vector part +32767", np.full((n_s, 4), high), "high"),
-        ("every channel and vector part -32768", np.full((n_s, 4), low), "low"),
+        ("random full-scale channel and vector", full_scale(rng, (n_s, n_rx)), "full"),
+        ("random full-scale channel and vector", full_scale(rng, (n_s, n_rx)), "full"),
+        ("every channel and vector part +32767", np.full((n_s, n_rx), high), "high"),
+        ("every channel and vector part -32768", np.full((n_s, n_rx), low), "low"),
         ("re +32767 and im -32768 everywhere",
-         np.full((n_s, 4), FULL_POSITIVE + 1j * FULL_NEGATIVE), "mixed"),
+         np.full((n_s, n_rx), FULL_POSITIVE + 1j * FULL_NEGATIVE), "mixed"),
         ("orthogonal full-scale columns, random full-scale vector",
-         np.where(hadamard[:n_s] > 0, high, low), "full"),
+         np.where(signs[:n_s] > 0, high, low), "full"),
         ("orthogonal full-scale real columns, vector -32768",
-         np.where(hadamard[:n_s] > 0, FULL_POSITIVE + 0j, FULL_NEGATIVE + 0j), "low"),
-        ("full-scale channel, zero vector", full_scale(rng, (n_s, 4)), "zero"),
-        ("Rayleigh channel, random full-scale vector", rayleigh_columns(rng, n_s), "full"),
-        ("Rayleigh channel, vector of the outer corner points", rayleigh_columns(rng, n_s),
-         "corner"),
+         np.where(signs[:n_s] > 0, FULL_POSITIVE + 0j, FULL_NEGATIVE + 0j), "low"),
+        ("full-scale channel, zero vector", full_scale(rng, (n_s, n_rx)), "zero"),
+        ("Rayleigh channel, random full-scale vector", rayleigh_columns(rng, n_s, n_rx=n_rx),
+         "full"),
+        ("Rayleigh channel, vector of the outer corner points",
+         rayleigh_columns(rng, n_s, n_rx=n_rx), "corner"),
     ]
+
+    # A column at -32768 in every part saturates every scaled part at -2^19,
+    # the largest norm there is, so it sorts last whatever the other columns.
+    strongest = {}
+    if n_rx == 8:
+        for user in range(n_s):
+            for base, note in ((full_scale(rng, (n_s, n_rx)), "random full-scale channel"),
+                               (rayleigh_columns(rng, n_s, n_rx=n_rx), "Rayleigh channel")):
+                base[user] = low
+                strongest[len(kinds)] = user
+                kinds.append((f"{note}, user {user} at -32768 in every part", base, "full"))
+        for group in range(2):
+            columns = full_scale(rng, (n_s, n_rx))
+            columns[:, 4 * (1 - group):4 * (2 - group)] = 0
+            kinds.append((f"full-scale channel on antennas {4 * group} to {4 * group + 3} alone",
+                          columns, "full"))
     for note, columns, vector in kinds:
         packet.add_channel(columns, note)
     before = bb_model_lib.cordic_overflows()
     for sc in range(len(packet.channels)):
-        packet.row(sc)
+        row = packet.row(sc)
+        if sc in strongest:
+            assert row["perm"][n_s - 1] == strongest[sc], \
+                f"{name} sc {sc}: perm {row['perm']}, user {strongest[sc]} not sorted strongest"
     assert bb_model_lib.cordic_overflows() == before, f"{name}: CORDIC left the 28-bit range"
 
     for sym in range(packet.n_sym):
         for sc, (_, _, vector) in enumerate(kinds):
             if vector == "full":
-                y = full_scale(rng, (4,))
+                y = full_scale(rng, (n_rx,))
             elif vector == "high":
-                y = np.full(4, high)
+                y = np.full(n_rx, high)
             elif vector == "low":
-                y = np.full(4, low)
+                y = np.full(n_rx, low)
             elif vector == "mixed":
-                y = np.full(4, FULL_POSITIVE + 1j * FULL_NEGATIVE)
+                y = np.full(n_rx, FULL_POSITIVE + 1j * FULL_NEGATIVE)
             elif vector == "zero":
-                y = np.zeros(4, dtype=complex)
+                y = np.zeros(n_rx, dtype=complex)
             else:
                 corner = [((1 << bits_per_axis(m)) - 1) * (1 + 1j) * (-1) ** sym
                           for m in packet.mods[:n_s]]
@@ -533,12 +611,49 @@ def shape_switch(rng):
     return [first, second, third]
 
 
+# ---------------------------------------------------------------------------
+# eight receive antennas
+
+def rx8_rank_deficient(rng):
+    packets = [
+        rank_deficient_packet(rng, "rank_8x4", 4, [1, 3, 0, 2], 30.0, settings_word(), 8),
+        rank_deficient_packet(rng, "rank_8x2", 2, [2, 1], 26.0, settings_word(linf=True), 8),
+        rank_deficient_packet(rng, "rank_8x3", 3, [0, 4, 1], 30.0, settings_word(shift=1), 8),
+        rank_deficient_packet(rng, "rank_prior_8x4", 4, [2, 0, 1, 3], 30.0,
+                              settings_word(extrinsic=True, scale=1), 8),
+        rank_deficient_packet(rng, "rank_4096_8x4", 4, [5, 5, 5, 5], 46.0, settings_word(), 8),
+    ]
+    random_priors(rng, packets[3])
+    return packets
+
+
+def rx8_saturation(rng):
+    packets = [
+        saturation_packet(rng, "sat_1024_8x4", 4, [4, 4, 4, 4], settings_word(), 8),
+        saturation_packet(rng, "sat_mixed_8x4", 4, [5, 0, 3, 1], settings_word(linf=True), 8),
+        saturation_packet(rng, "sat_4096_8x1", 1, [5], settings_word(shift=0), 8),
+        saturation_packet(rng, "sat_mixed_8x2", 2, [0, 5], settings_word(extrinsic=True, shift=4),
+                          8),
+        saturation_packet(rng, "sat_prior_mixed_8x3", 3, [1, 4, 0],
+                          settings_word(extrinsic=True, scale=7), 8),
+    ]
+    full_scale_priors(rng, packets[-1])
+    return packets
+
+
 CASES = {
     "rank_deficient": rank_deficient,
     "saturation": saturation,
     "ties": ties,
     "shape_switch": shape_switch,
+    "rx8_rank_deficient": rx8_rank_deficient,
+    "rx8_saturation": rx8_saturation,
 }
+
+# the packet line of an 8-antenna file ends in n_rx
+HEADER_RX8 = ("# packet name n_sc n_sym n_s mod0..mod3 g g_exp settings n_rx, then h sc\n"
+              "# column and y symbol sc with re im per antenna (n_rx antennas), a symbol sc\n"
+              f"# with {SLOTS} a-priori LLRs\n")
 
 
 def main():
@@ -553,9 +668,12 @@ def main():
         with open(path, "w") as out:
             out.write(f"# {name} packets from dv/py/bb_corner_cases.py, seed {name} "
                       f"({SEEDS[name]})\n")
-            out.write("# packet name n_sc n_sym n_s mod0..mod3 g g_exp settings, then h sc column\n"
-                      f"# and y symbol sc with re im per antenna, a symbol sc with {SLOTS} a-priori "
-                      "LLRs\n")
+            if name.startswith("rx8_"):
+                out.write(HEADER_RX8)
+            else:
+                out.write("# packet name n_sc n_sym n_s mod0..mod3 g g_exp settings, then h sc "
+                          f"column\n# and y symbol sc with re im per antenna, a symbol sc with "
+                          f"{SLOTS} a-priori LLRs\n")
             for packet in packets:
                 packet.write(out)
         print(f"{path}: " + ", ".join(f"{p.name} ({len(p.channels)} sc)" for p in packets))

@@ -6,8 +6,10 @@ import sys
 
 import numpy as np
 
+import bb_gen
 import bb_model_lib
-from bb_corner_cases import (FULL_NEGATIVE, FULL_POSITIVE, G_MAX, Packet, channel_parts,
+import bb_qr_fixed
+from bb_corner_cases import (FULL_NEGATIVE, FULL_POSITIVE, G_MAX, HEADER_RX8, Packet, channel_parts,
                              full_scale, full_scale_priors, rayleigh_columns, rotate,
                              settings_word)
 from bb_gen import bits_per_axis
@@ -15,6 +17,7 @@ from bb_gen import bits_per_axis
 SEEDS = {
     "qam4096_saturation": 4111,
     "qam4096_ties": 4133,
+    "qam4096_rx8_mixed": 4139,
 }
 
 T_MAX = (1 << 15) - 1
@@ -194,9 +197,49 @@ def ties(rng):
     return packets
 
 
+# ---------------------------------------------------------------------------
+# QPSK and 4096-QAM users on eight antennas at the highest accuracy SNR
+
+def rx8_mixed_packet(rng, name, mods, snr_db, settings, n_sc=64, n_sym=2):
+    """i.i.d. Rayleigh subcarriers as the accuracy test draws them, n_sym vectors each."""
+    channel = bb_gen.rayleigh("fixed_point", n_sc, mods, snr_db, n_antennas=8, rng=rng)
+    g = (channel["g"], channel["g_exp"])
+    packet = Packet(name, len(mods), mods, g, settings, n_sym, 8)
+    for sc in range(n_sc):
+        h = channel["h"][sc, :len(mods)]
+        packet.add_channel(h[..., 0] + 1j * h[..., 1], "Rayleigh")
+
+    # every R part inside sat21 and every scaled part inside sat20
+    fields = bb_qr_fixed.sorted_qr(channel["h"], mods, *g)
+    limit = 1 << (bb_qr_fixed.R_W - 1)
+    assert np.abs(fields["r_diag_raw"]).max() < limit and np.abs(fields["r_off_raw"]).max() < limit
+    _, scaled_raw = bb_qr_fixed.scale(channel["h"], mods, *g)
+    assert np.abs(scaled_raw).max() < 1 << (bb_qr_fixed.A_W - 1)
+
+    scale = np.array([bb_gen.NORM[m] for m in mods]) / 65536.0
+    for sym in range(n_sym):
+        points, _ = bb_gen.random_symbols(rng, n_sc, mods)
+        noise = channel["sigma"] * (rng.standard_normal((n_sc, 8))
+                                    + 1j * rng.standard_normal((n_sc, 8))) / np.sqrt(2)
+        h = bb_gen.complex_of(channel["h"][:, :len(mods)]) / 32768.0
+        y = bb_gen.quantize(np.einsum("vsa,vs->va", h, points * scale) + noise)
+        for sc in range(n_sc):
+            packet.vectors[(sym, sc)] = y[sc, :, 0] + 1j * y[sc, :, 1]
+    return packet
+
+
+def rx8_mixed(rng):
+    return [
+        rx8_mixed_packet(rng, "qpsk_4096_8x4_50db", [0, 5, 0, 5], 50.0, settings_word()),
+        rx8_mixed_packet(rng, "qpsk_4096_8x4_50db_linf", [5, 0, 5, 0], 50.0,
+                         settings_word(linf=True)),
+    ]
+
+
 CASES = {
     "qam4096_saturation": saturation,
     "qam4096_ties": ties,
+    "qam4096_rx8_mixed": rx8_mixed,
 }
 
 
@@ -212,9 +255,12 @@ def main():
         with open(path, "w") as out:
             out.write(f"# {name} packets from dv/py/bb_corner_qam4096.py, seed {name} "
                       f"({SEEDS[name]})\n")
-            out.write("# packet name n_sc n_sym n_s mod0..mod3 g g_exp settings, then h sc\n"
-                      "# column and y symbol sc with re im per antenna, a symbol sc with 48\n"
-                      "# a-priori LLRs\n")
+            if "rx8" in name:
+                out.write(HEADER_RX8)
+            else:
+                out.write("# packet name n_sc n_sym n_s mod0..mod3 g g_exp settings, then h sc\n"
+                          "# column and y symbol sc with re im per antenna, a symbol sc with 48\n"
+                          "# a-priori LLRs\n")
             for packet in packets:
                 packet.write(out)
         print(f"{path}: " + ", ".join(f"{p.name} ({len(p.channels)} sc)" for p in packets))
