@@ -27,8 +27,8 @@ Overview
 
 Every vector takes the same path. A vector whose input cycle is c is joined
 at c + 1, leaves the ingest in c + 3, has its channel-memory row in c + 5,
-leaves the rotation in c + 11, leaves its lane in c + 131 and is presented on
-``m_axis_llr`` in c + 134. Nothing after the join waits on data, so the
+leaves the rotation in c + 13, leaves its lane in c + 133 and is presented on
+``m_axis_llr`` in c + 136. Nothing after the join waits on data, so the
 latency is the same for every channel, modulation, stream count and norm. The
 lanes alternate by the parity of the join cycle, and since both have the same
 latency the output never sees two lanes in one cycle.
@@ -49,8 +49,8 @@ latency the output never sees two lanes in one cycle.
      - 2
      - 2
    * - rotation
-     - 6
-     - 6
+     - 8
+     - 8
    * - K-best, 8 levels
      - 112
      - 112 (14 per level)
@@ -61,8 +61,8 @@ latency the output never sees two lanes in one cycle.
      - 3
      - 3
    * - total (limit 160)
-     - 134
-     - 134
+     - 136
+     - 136
 
 All units live in ``rtl/`` and share ``rtl/bb_pkg.sv``. The configuration
 struct ``bb_cfg_t`` holds K, the Schnorr-Euchner window, the level count, the
@@ -184,31 +184,86 @@ late release matches nothing.
 
 The channel side (``bb_ingest_chan``) claims a free bank at the start beat and
 copies the shadowed settings into the bank's context in that cycle. It gathers
-the N_s column beats of a subcarrier into one QR request, which also carries
-the packet's g, its exponent and the modulations. The request is a
-single register, and the beat that completes a subcarrier waits until the
-register is empty. That paces a one-stream channel to the QR's rate of one
-matrix every second cycle.
+the beats of a subcarrier into one QR request, which also carries the
+packet's N_rx, g, its exponent and the modulations. With N_rx = 4 a column is
+one beat. With N_rx = 8 it is two, group 0 (antennas 0 to 3) and then group 1
+(antennas 4 to 7), so an 8x4 subcarrier takes eight beats. The side keeps the
+beats of the subcarrier so far in a buffer placed by column and group, and
+the beat that completes the subcarrier goes straight into the request.
+Column 3, group 1 is always the completing beat, so the buffer has seven
+places, not eight. Entries of absent antennas are zero in the request.
 
-The channel memory (``bb_chan_mem``) has two banks of 4096 rows of 856 bits.
-A row holds the ten R entries (20 bits, 10 fraction bits), the 16 entries of
-Q^H (16 bits per part), and the sorted modulations, order and zero-diagonal
-bits. Each bank is a ``bb_ram_1p`` that the wrapper tiles from
-fakeram7_2048x39 macros, 22 columns of two, so the product has 88 macros. The
-reduced build's banks of 16 rows map to four fakeram7_64x256 macros each.
+The request is a single register, and the beat that completes a subcarrier
+waits until the register is empty. The QR takes a matrix the cycle after it
+is issued and is then busy for one cycle, so a 4x1 channel is paced to one
+beat every second cycle. Every other shape sends at least two beats a
+matrix, and an 8-antenna channel is never held off. The last beat of a
+subcarrier that passes the port at edge t is issued at t + 1 and taken by
+the QR at t + 2, as in release 2.0. For example, with the QR's constant
+latency of 188 cycles from its acceptance to the row write, the last row of
+an 8x1 packet with N_sc = 1 is written 190 cycles after its last beat, and
+the specification allows 202.
+
+A beat of group 1 never starts a packet. Without that rule, a source that
+runs on across a reset could send the second half of column 0 of
+subcarrier 0 first, and it would be taken for a start. Inside a packet the
+side expects group n mod 2 for beat n with N_rx = 8, and group 0 with N_rx =
+4. A beat with the other group ends the packet as an early TLAST would, but
+the beat itself is discarded with the partial subcarrier, and the following
+beats are dropped up to TLAST. For example, a source that sends 4-antenna
+beats to an 8x2 descriptor gets CHANNEL_LENGTH at beat 1 and a bank of zero
+rows.
+
+The channel memory (``bb_chan_mem``) has two banks of 4096 rows of 1,384
+bits. A row holds the ten R entries (21 bits, 10 fraction bits), the 32
+entries of Q^H over eight antennas (16 bits per part), and the sorted
+modulations, order and zero-diagonal bits. A packet with four antennas
+writes zeros in the Q^H entries of antennas 4 to 7, so the row has one
+layout for both antenna counts. Each bank is a ``bb_ram_1p`` that the wrapper
+tiles from fakeram7_2048x39 macros, 36 columns of two, so the product has 144
+macros. The reduced build's banks of 16 rows map to six fakeram7_64x256
+macros each.
+
+.. list-table:: Macros of the channel memory
+   :header-rows: 1
+
+   * - Build
+     - Macro
+     - Per bank
+     - Total
+     - Macro area
+   * - product
+     - fakeram7_2048x39 (20.33 x 166.6 um)
+     - 2 rows x 36 columns
+     - 144
+     - 0.488 mm2
+   * - reduced
+     - fakeram7_64x256 (33.25 x 46.8 um)
+     - 1 row x 6 columns
+     - 12
+     - 0.019 mm2
+
+The 2048x39 macro is still the densest of the kit's list for a deep bank, at
+0.042 um2 a bit, and the 36 columns leave only 20 of the 1,404 bits unused. The
+256x256 macro has nearly the same density, but it would need 16 macro rows
+and 6 columns a bank (192 macros, 0.536 mm2 with a tenth of the bits
+unused) and a read select over 16 rows. The narrow macros (256x32, 256x34,
+128x64) would need 650 or more a bank. In the reduced build the 64x21 to
+64x28 macros would halve the area but take 100 to 132 macros, so the banks
+keep the 64x256 macro of the other shallow arrays.
 
 A bank is FREE, FILL, READY or ACTIVE. The QR writes only a bank in FILL and
 the rotation reads only a bank in READY or ACTIVE, so one port is enough. A bank returns to FREE when all its rows are written and the data side
 has finished its packet, which covers a packet whose channel came late: its
 vectors are all not ready, and its channel is dropped when it finally comes.
 
-The 88 macros cover half of the channel memory's floorplan, and the clock
-tree that reaches them all is deep (0.8 to 1.0 ns at the slow corner in
-the last run of ``make pnr-bb_chan_mem``). So no input of the unit drives a
-macro pin directly. ``bb_ram_1p`` is built with ``COLUMN_REGS``, which gives every
+In the last layout of the full channel memory, still with the 88 macros of
+the four-antenna row (``make pnr-bb_chan_mem``), the macros covered half of
+the floorplan and the clock tree that reaches them all was 0.8 to 1.0 ns deep
+at the slow corner. So no input of the unit drives a macro pin directly. ``bb_ram_1p`` is built with ``COLUMN_REGS``, which gives every
 macro column its own copy of the enable, write enable and address registers.
 The copies have the same inputs, and they carry a keep attribute so that
-synthesis does not merge them back into one register with a fan-out of 44
+synthesis does not merge them back into one register with a fan-out of 72
 macros. The write data comes from
 one register in front of both banks (``wdata_q``), because each of its bits
 feeds the same column in all four macro rows, and the placer keeps a column's
@@ -226,7 +281,7 @@ cycle.
 Each column also registers which of its macros was read and gives zeros after
 a cycle without a read. A vector that was not ready or had an index error
 therefore gets a row of zeros, and the rows of the two banks are simply ORed
-into ``out_row``. No select signal has to reach all 856 bits.
+into ``out_row``. No select signal has to reach all 1,384 bits.
 
 The release (``bank_release``) leaves from a register too, so no path runs
 from an input of the unit to an output. The bank computes it from
@@ -236,19 +291,62 @@ The extra cycle only matters when the channel side waits for a free bank.
 
 The data side (``bb_ingest_data``) checks each joined vector against N_sc
 and the state of its bank in the join cycle, and tags the vector with its
-bank and lane.
+bank and lane. It also zeroes entries 4 to 7 of every vector of a 4-antenna
+packet in its capture stage, so the rotation never sees what a source left
+there.
 
 Sorted QR
 ---------
 
 ``bb_qr`` scales the columns, computes their exact norms and ranks the
-present columns with six pairwise compares. The working matrix then goes
-through the nine steps of the fixed Givens schedule: four phase steps and five
-Givens steps, each a CORDIC vectoring of 16 iterations with rotation cells
-that apply the same directions along the row, followed by a shift-add gain
-correction. A matrix takes 111 cycles from its request to its row (8 for the
-scaling, 2 for the sort, 11 for each step and 2 for the row), within the
-150-cycle limit.
+present columns with six pairwise compares. The working matrix has eight rows,
+one per receive antenna, and goes through the 16 steps of the Givens
+schedule: for each of the four columns a phase step and three Givens rounds.
+Each step is a CORDIC vectoring of 16 iterations with rotation cells that
+apply the same directions along the row, followed by a shift-add gain
+correction. A matrix takes 188 cycles (``QR_LATENCY``) from its request to
+its row (8 for the scaling, 2 for the sort, 11 for each step and 2 for the
+row), within the 190-cycle limit.
+
+The schedule is not written out by hand. Constant functions in ``bb_qr_pkg``
+derive it from the row count ``QR_ROWS``, which is ``BB_ANTENNAS`` of the
+configuration. For column k the rows k and up form an ascending list, and a
+round pairs its first and second rows, its third and fourth, and so on. The
+first row of a pair stays in the list and an unpaired last row stays too.
+In round r the lead rows are therefore k, k + 2^r, k + 2 x 2^r and so on, each
+paired with the row 2^(r-1) below it. ``QR_OPS`` and the tables ``OP_PHASE``,
+``OP_COL``, ``OP_LEAD`` and ``OP_PARTNER`` follow from this rule, and ``bb_qr``
+stops the elaboration if the rule with four rows does not give the nine steps
+of the four-antenna array. With eight rows it gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Phase step on rows
+     - Round 1
+     - Round 2
+     - Round 3
+   * - 0
+     - 0 to 7
+     - (0, 1) (2, 3) (4, 5) (6, 7)
+     - (0, 2) (4, 6)
+     - (0, 4)
+   * - 1
+     - 1 to 7
+     - (1, 2) (3, 4) (5, 6)
+     - (1, 3) (5, 7)
+     - (1, 5)
+   * - 2
+     - 2 to 7
+     - (2, 3) (4, 5) (6, 7)
+     - (2, 4)
+     - (2, 6)
+   * - 3
+     - 3 to 7
+     - (3, 4) (5, 6)
+     - (3, 5)
+     - (3, 7)
 
 The scaling front end (``bb_qr_scale``) has eight stages:
 
@@ -273,9 +371,12 @@ The scaling front end (``bb_qr_scale``) has eight stages:
    * - 7
      - sums over two antennas, low and high fields apart
    * - 8
-     - norms
+     - norms, the sums of the four antenna pairs
 
-The scaled columns and R have 20 bits with 10 fraction bits. The exponent e
+Stage 1 clears the entries of absent antennas (at or above n_rx), so they
+add nothing to the norms and the rows of absent antennas enter the working
+matrix as zeros. The scaled columns have 20 bits and R has 21 bits, both
+with 10 fraction bits. The exponent e
 of the noise scale and the five extra gain bits s_j of 4096-QAM only move the
 rounding point of stage 4. Stage 3 multiplies each sample by the low and
 the high byte of its column gain and keeps both half products, because the
@@ -291,14 +392,18 @@ therefore split as a = a_hi x 2^10 + a_lo, with a signed 10-bit high half and
 an unsigned 10-bit low half. Stage 5 forms a_hi^2, a_hi x a_lo and a_lo^2,
 each about a 10x10 multiply, and stage 6 adds them. The two outer products do
 not overlap and are simply concatenated, so the only add is that of the
-mixed term at bit 11, 28 bits wide. A norm takes 42 bits. It is kept as a
-20-bit low field and a 22-bit high field that are summed apart, so no adder
-of the norm is wider than 23 bits, and the sort compares the two fields in
-parallel.
+mixed term at bit 11, 28 bits wide. A norm is the sum of 16 squares of at
+most 2^38 each and takes 43 bits. A column saturated at -2^19 in all 16 real
+parts reaches 2^42 exactly, and it must still sort as the strongest, so no
+bit can be dropped. The norm is kept as a 20-bit low field and a 23-bit high
+field that are summed apart, so no adder of the norm is wider than 24 bits,
+and the sort compares the two fields in parallel. Stage 7 sums the four
+squares of each antenna pair, and stage 8 the four pair sums with the carry
+of the low field.
 
 We run two CORDIC iterations per pipeline stage. One iteration per stage would
-make each of the nine steps 18 stages long and the QR latency about 174 cycles,
-over the 150-cycle limit. With two, a step is 11 stages.
+make each of the 16 steps 18 stages long and the QR latency 300 cycles,
+over the 190-cycle limit. With two, a step is 11 stages.
 The vectoring cell runs one iteration ahead of the rotation cells, so each
 rotation stage takes its two direction bits from its own registers. Two
 iterations in a row would chain two 28-bit carry-propagate adds in one cycle,
@@ -334,14 +439,34 @@ included, has 129 ps to spare at the slow corner (``make pnr-bb_cordic_rot``),
 so we left it in one stage.
 
 Because the QR only needs one matrix every second cycle, a matrix travels as
-two half-matrices on consecutive cycles, the H columns first and the Q^H
-columns second. Every rotation cell serves both halves with directions that
-the vectoring cell holds for the two cycles. That halves the rotation cells
-(88 instead of 176) and the pipeline registers.
+two half-matrices on consecutive cycles. Every rotation cell serves both
+halves with directions that the vectoring cell holds for the two cycles. The
+working matrix has 12 complex columns (4 of H and 8 of Q^H), so each half has
+six: the lead half holds the H columns and Q^H columns 0 and 1, and the trail
+half Q^H columns 2 to 7. Every vectored column is an H column, so it always
+travels on the lead cycle. An even split needs the fewest cells. Sending the
+four H columns alone on the lead cycle and the eight Q^H columns on the trail
+would size every row of cells for eight columns, which is 560 rotation cells
+instead of the 420 we have (156 in the phase steps, 264 in the 22 Givens
+pairs), with 48 vectoring units. Each field of the output row is loaded from
+the half that carries it.
+
+Rows of absent antennas (n_rx = 4) must come out of every step exactly as
+they went in, because a CORDIC vectoring of (x, 0) is not an identity. Such a
+row is zero in H and holds its own identity entry in Q^H throughout, so the
+cells of a row that can be absent select that initial row at their output
+when n_rx is 4. A Givens pair whose lead row is present and whose partner
+can be absent, (0, 4), (1, 5), (2, 4), (2, 6), (3, 4), (3, 5) and (3, 7), keeps
+the lead row in a delay line of the step's length and selects it instead.
+The n_rx field travels with the row order and the tags, and the select uses
+its copy at the step's output. Rows 0 to 3 of a four-antenna matrix thus
+see only the pairs among themselves, and the Q^H entries of antennas 4 to 7
+stay exactly zero.
 
 The working words are 28 bits. They carry four guard bits below the 20-bit
 scaled entries, and the rest is headroom for the CORDIC gain of 1.65 and a
-column norm of up to sqrt(8) times the largest entry. In an earlier version
+column norm of up to sqrt(16) = 4 times the largest entry, which peaks at
+about 6.6 x 2^23, below the 2^27 of the word. In an earlier version
 without guard bits, every flooring shift lost up to one LSB, small R entries
 came out biased high, and the reference model's bit error rate on 4x4 16-QAM
 was 12 percent above the floating-point K-best at 18 dB (5,000 vectors per
@@ -351,25 +476,55 @@ percent at 18, 20 and 22 dB.
 Rotation
 --------
 
-``bb_rotation`` forms z = Q^H y with 64 products per clock, sums them, rounds
-and saturates, and multiplies by g. Each 16x16 product of Q^H and y is formed
-as two 16x8 half products, on the signed high byte and the unsigned low byte
-of the Q^H entry, and the next stage adds the four shifted half products of
-each part of a complex product in one sum. That takes half of the partial
-products and the final add out of the stage whose inputs come from the
-channel memory's output register, which fans out to all four streams. The
-antenna pairs are then summed in two-input adds. The rounding constant rides
-on the last add, and that stage also records in two flags per part whether t
-saturates, so the multiply by g starts from a choice between the bits of z
-and the limits of t. The product t x g is rounded at 12 - e places to the
-22-bit y~ with 10 fraction bits, and as in the QR's scaling the word is
-shifted by all but the last place first, so the exponent only selects the
-shift. It also gathers the 48 a-priori bits of every tree row in
-sorted order, so each level receives exactly its own a-priori LLRs.
-Each sorted stream has a datapath of its own (``bb_rotation_stream``, 16
-products), and the lane request with its a-priori bits travels beside them in
-``bb_rotation_side``, which also delays g, its exponent and N_s to the
-stages that use them. The four streams are identical, so layout takes one of them.
+``bb_rotation`` forms z = Q^H y with 128 products per clock, sums them over
+the eight antennas, rounds and saturates, and multiplies by g. A packet with
+four antennas needs no case of its own, because the ingest gives zeros for y
+of antennas 4 to 7 and the QR writes zeros in their Q^H entries. The eight
+stages of one sorted stream are:
+
+.. list-table:: Rotation stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - copy of y and of the stream's Q^H row
+   * - 2
+     - 16x8 half products on the signed high and unsigned low byte of each
+       Q^H entry
+   * - 3
+     - complex product per antenna, the four shifted halves of each part in
+       one sum
+   * - 4, 5
+     - antenna pairs, then quads
+   * - 6
+     - z with the rounding constant, and the saturation flags of t
+   * - 7
+     - t x g, t chosen between the bits of z and its limits
+   * - 8
+     - y~ rounded at 12 - e places and saturated to 22 bits, zero past N_s
+
+In the top, y comes from the channel memory's output register, and each of
+its bits feeds 64 half products across the four streams. The first stage
+therefore only copies y into every stream, and its copies carry a keep
+attribute so that synthesis does not merge them. The multiply by g has the
+same problem, so each of its eight multiplies takes g from its own kept
+register, loaded one stage earlier. Without these copies synthesis of the
+rotation missed 480 MHz by 163 ps on the multiply by g, and the input
+paths were 69 ps short.
+
+For y~ the product t x g is shifted by all but the last place first, as in
+the QR's scaling, so the exponent only selects the shift. The rotation may only grow by an even number of cycles, because a
+lane's two-cycle phase is fixed against the join cycle. Eight stages are the
+six of the four-antenna design, one more level of the antenna tree and the
+copy stage.
+
+The rotation also gathers the 48 a-priori bits of every tree row in sorted
+order, so each level receives exactly its own a-priori LLRs. Each sorted
+stream has a datapath of its own (``bb_rotation_stream``, 32 products), and
+the lane request with its a-priori bits travels beside them in
+``bb_rotation_side``, which also delays g, its exponent and N_s to the stages
+that use them. The four streams are identical, so layout takes one of them.
 
 Word formats
 ------------
@@ -580,6 +735,11 @@ example, a 4096-QAM row with b = 62r has the nearest point +61 and the
 children +61, +63, +59, +57 and on down, because the tie between +61 and +63
 goes to the lower point.
 
+R entries have 21 bits. The multiples of r and the products of the update
+(r_jk x s for every odd magnitude) are 28 bits wide, one bit more than
+2^20 x 63 with its sign needs, so no product is cut. The update subtracts at
+29 bits and saturates the result to the 22 bits of a residual.
+
 The level is generic in K (a power of two from 2 to 16) and in the window W
 (1 to K). Each half of the list is K/2 parents. They are ranked in groups of
 two parents (one parent when K = 2), and a group shorter than K is filled up
@@ -699,7 +859,11 @@ it into the QR request, where ``bb_qr_scale`` delays it to its rounding stage,
 and the data side into every vector, where ``bb_rotation_side`` delays it to
 the last stage of the rotation. The descriptor push is decoded in the access cycle, so the queue holds the new
 descriptor from the end of that cycle and an opening vector that waits for it
-is joined at the next edge. PRIOR_WAIT goes straight to the data side without a shadow copy, so
+is joined at the next edge. DESC_NRX is the one staging register that does
+not reset to zero. It resets to 4, so a host written for release 2.0 still
+describes its 4-antenna packets. The register keeps any 4-bit value, and the
+queue refuses a push whose N_rx is neither 4 nor 8, like the other invalid
+fields. PRIOR_WAIT goes straight to the data side without a shadow copy, so
 a new value applies to the vector that is waiting from the edge after the
 write. ``bb_timebase``
 passes a load straight through, so the loaded value is seen in the cycle after
@@ -715,8 +879,8 @@ Memories
      - Size
      - Mapping
    * - channel memory
-     - 2 x 4096 x 856
-     - ``bb_ram_1p`` with column registers, 44 macros fakeram7_2048x39 per
+     - 2 x 4096 x 1,384
+     - ``bb_ram_1p`` with column registers, 72 macros fakeram7_2048x39 per
        bank
    * - survivor records, levels 1 to 3
      - 50, 43, 36 x 144 per lane
