@@ -535,9 +535,11 @@ accuracy-sweep:
 	$(PYTHON) dv/py/bb_accuracy_rtl.py --build $(BUILD)/accuracy --mod $(MOD) --nrx $(NRX) \
 	  --workers $(WORKERS) --sweep $(SNRS)
 
-# fixed-point study: word sizes and rounding losses at 4096-QAM (outside CI)
+# fixed-point study: word sizes and rounding losses at 4096-QAM, 4 and 8 antennas (outside CI).
+# Its bit-exact QR is first held against the C++ model.
 .PHONY: fixed-point
-fixed-point:
+fixed-point: $(MODEL_LIB)
+	$(PYTHON) dv/py/bb_qr_fixed.py
 	$(PYTHON) dv/py/bb_fixed_point.py
 
 clean:

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Hard-decision bit error rate of the RTL against the float K-best, i.i.d. Rayleigh 4x4 and 8x4 at 16-QAM and 4096-QAM."""
 import argparse
-import inspect
 import math
 import multiprocessing
 import multiprocessing.pool
@@ -52,12 +51,6 @@ def generate(mod, snr, count, n_rx=4):
 
 
 def model_detect(data):
-    """LLRs of the C++ model; an 8-antenna point needs a binding that takes N_rx."""
-    if data["n_rx"] == 4:
-        return bb_model_lib.detect(data["h"], data["y"], 4, data["mods"], data["g"],
-                                   g_exp=data["g_exp"])
-    if "n_rx" not in inspect.signature(bb_model_lib.detect).parameters:
-        raise SystemExit(f"{data['n_rx']}x4 point: the C++ model binding takes no antenna count")
     return bb_model_lib.detect(data["h"], data["y"], 4, data["mods"], data["g"],
                                g_exp=data["g_exp"], n_rx=data["n_rx"])
 

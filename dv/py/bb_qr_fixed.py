@@ -1,4 +1,7 @@
+#!/usr/bin/env python3
 """Bit-exact column scaling, sorted CORDIC QR and rotation, over many subcarriers at once."""
+import sys
+
 import numpy as np
 
 from bb_gen import GC_EXTRA, NORM
@@ -159,3 +162,39 @@ def rotation(qh, y, n, g, g_exp):
     raw = rnd(t * g, 12 - g_exp)
     raw[:, n:] = 0
     return sat(raw, YT_W), raw
+
+
+def compare_with_model(count=200):
+    """Row fields against the C++ model on random and full-scale 8- and 4-antenna subcarriers."""
+    import bb_gen
+    import bb_model_lib
+
+    rng = np.random.default_rng(bb_gen.SEEDS["qr_check"])
+    cases = []
+    for n_rx in (8, 4):
+        for mods in ([0, 5, 0, 5], [1, 1, 1, 1], [5], [2, 4], [3, 0, 1]):
+            for snr in (10.0, 30.0, 50.0):
+                data = bb_gen.rayleigh("qr_check", count, mods, snr, n_antennas=n_rx, rng=rng)
+                cases.append((data["h"], mods, data["g"], data["g_exp"]))
+        full = np.where(rng.integers(0, 2, (count, STREAMS, n_rx, 2)) == 1, 32767, -32768)
+        cases += [(full, [4, 4, 4, 4], 0xFFFF, 7), (full, [5, 0, 3, 1], 0xFFFF, 7)]
+    checked = mismatches = 0
+    for h, mods, g, g_exp in cases:
+        n = len(mods)
+        fields = sorted_qr(h, mods, g, g_exp)
+        for v in range(h.shape[0]):
+            row = bb_model_lib.qr(h[v], n, mods, g, g_exp)
+            qh = fields["qh"][v, :n, :h.shape[2]]
+            same = (list(row["perm"]) == list(fields["perm"][v])
+                    and np.array_equal(row["r_diag"], fields["r_diag"][v])
+                    and np.array_equal(row["r_off"], fields["r_off"][v, :, 0] + 1j * fields["r_off"][v, :, 1])
+                    and np.array_equal(row["qh"][:n], qh[..., 0] + 1j * qh[..., 1]))
+            checked += 1
+            mismatches += not same
+    print(f"{'PASS' if mismatches == 0 else 'FAIL'} NumPy QR against the C++ model: "
+          f"{mismatches} of {checked} subcarriers differ")
+    return 0 if mismatches == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(compare_with_model())
