@@ -31,7 +31,7 @@ QAM4096 = [5, 5, 5, 5]
 
 # (receive antennas, modulation codes) of the size study. Every shape holds a
 # QPSK user, whose column sets the integer bits.
-SHAPES = [(4, MIXED), (8, [0]), (8, [0, 5]), (8, [0, 5, 0]), (8, MIXED)]
+SHAPES = [(4, [0]), (4, [0, 5]), (4, MIXED), (8, [0]), (8, [0, 5]), (8, [0, 5, 0]), (8, MIXED)]
 
 
 def exact_columns(data, mods):
