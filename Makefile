@@ -76,6 +76,8 @@ TEST_CMD_unit_output   = $(call sim_cmd,dv/back/bb_output_tb.f,,bb_output_tb,$(S
 TEST_CMD_unit_output_props = $(call sim_cmd,dv/formal/bb_output_formal_tb.f,,bb_output_formal_tb,$(SEED),$(call unit_init,bb_output))
 TEST_CMD_unit_regs     = $(call sim_cmd,dv/back/bb_regs_tb.f,,bb_regs_tb,$(SEED),$(call unit_init,bb_regs bb_timebase))
 TEST_CMD_unit_front    = $(call sim_cmd,dv/front/front.f,,bb_front_tb,$(SEED),$(call unit_init,bb_ingest bb_chan_mem bb_rotation))
+TEST_NAMES += unit_rotation
+TEST_CMD_unit_rotation = $(call sim_cmd,dv/front/rotation.f,,bb_rotation_tb,$(SEED),+SEED=$(SEED) $(call unit_init,bb_rotation))
 TEST_CMD_unit_qr       = $(PYTHON) dv/qr/qr_ref.py --out $(BUILD)/test/qr && $(call sim_cmd,dv/qr/bb_qr_tb.f,,bb_qr_tb,$(SEED),+CASES=$(BUILD)/test/qr $(call unit_init,bb_qr))
 TEST_CMD_unit_qr_exact = $(call sim_cmd,dv/qr_exact/bb_qr_exact_tb.f,$(SIM_MODEL),bb_qr_exact_tb,$(SEED),$(call unit_init,bb_qr))
 TEST_CMD_unit_kbest    = mkdir -p $(BUILD)/test/kbest && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cases/kbest_engine.json $(BUILD)/test/kbest/cases.txt && $(call sim_cmd,dv/kbest/bb_kbest_engine_tb.f,,bb_kbest_engine_tb,$(SEED),+cases=$(BUILD)/test/kbest/cases.txt $(call unit_init,bb_kbest_engine))
@@ -175,6 +177,7 @@ $(eval $(call vlt_bench,unit_output,dv/back/bb_output_tb.f,bb_output_tb,))
 $(eval $(call vlt_bench,unit_output_props,dv/formal/bb_output_formal_tb.f,bb_output_formal_tb,))
 $(eval $(call vlt_bench,unit_regs,dv/back/bb_regs_tb.f,bb_regs_tb,))
 $(eval $(call vlt_bench,unit_front,dv/front/front.f,bb_front_tb,))
+$(eval $(call vlt_bench,unit_rotation,dv/front/rotation.f,bb_rotation_tb,))
 $(eval $(call vlt_bench,unit_qr,dv/qr/bb_qr_tb.f,bb_qr_tb,))
 $(eval $(call vlt_bench,unit_qr_exact,dv/qr_exact/bb_qr_exact_tb.f,bb_qr_exact_tb,$(MODEL)))
 $(eval $(call vlt_bench,unit_kbest,dv/kbest/bb_kbest_engine_tb.f,bb_kbest_engine_tb,))
@@ -213,6 +216,7 @@ vlt_run_unit_output       = $(call vlt_bin,$(1),unit_output) $(3)
 vlt_run_unit_output_props = $(call vlt_bin,$(1),unit_output_props) $(3)
 vlt_run_unit_regs         = $(call vlt_bin,$(1),unit_regs) $(3)
 vlt_run_unit_front        = $(call vlt_bin,$(1),unit_front) $(3)
+vlt_run_unit_rotation     = $(call vlt_bin,$(1),unit_rotation) +SEED=$(SEED) $(3)
 vlt_run_unit_qr           = $(PYTHON) dv/qr/qr_ref.py --out $(2)/qr && $(call vlt_bin,$(1),unit_qr) +CASES=$(2)/qr $(3)
 vlt_run_unit_qr_exact     = $(call vlt_bin,$(1),unit_qr_exact) $(3)
 vlt_run_unit_kbest        = mkdir -p $(2)/kbest && $(PYTHON) dv/kbest/kbest_cases.py dv/tests/cases/kbest_engine.json $(2)/kbest/cases.txt && $(call vlt_bin,$(1),unit_kbest) +cases=$(2)/kbest/cases.txt $(3)
@@ -511,7 +515,7 @@ equivalence-%:
 
 # ---------------------------------------------------------------------------
 # accuracy: RTL bit error rate against the float K-best (outside CI)
-# ACCURACY_ARGS picks points and counts, e.g. '--points 1:25.0 --vectors 200000 --workers 5'
+# ACCURACY_ARGS picks points and counts, e.g. '--points 1:25.0 1:15.0:8 --vectors 200000 --workers 5'
 ACCURACY_ARGS ?=
 .PHONY: accuracy accuracy-run
 accuracy: $(MODEL_LIB)
@@ -521,15 +525,21 @@ accuracy: $(MODEL_LIB)
 accuracy-run: $(MODEL_LIB)
 	$(call top_cmd,accuracy) +STIM=$(STIM) +HARD=$(HARD)
 
-# the float K-best alone at SNRS for modulation code MOD, to place the accuracy points
+# the float K-best alone at SNRS for modulation code MOD and NRX receive antennas,
+# to place the accuracy points
 MOD ?= 1
+NRX ?= 4
+WORKERS ?= 4
 .PHONY: accuracy-sweep
 accuracy-sweep:
-	$(PYTHON) dv/py/bb_accuracy_rtl.py --build $(BUILD)/accuracy --mod $(MOD) --sweep $(SNRS)
+	$(PYTHON) dv/py/bb_accuracy_rtl.py --build $(BUILD)/accuracy --mod $(MOD) --nrx $(NRX) \
+	  --workers $(WORKERS) --sweep $(SNRS)
 
-# fixed-point study: word sizes and rounding losses at 4096-QAM (outside CI)
+# fixed-point study: word sizes and rounding losses at 4096-QAM, 4 and 8 antennas (outside CI).
+# Its bit-exact QR is first held against the C++ model.
 .PHONY: fixed-point
-fixed-point:
+fixed-point: $(MODEL_LIB)
+	$(PYTHON) dv/py/bb_qr_fixed.py
 	$(PYTHON) dv/py/bb_fixed_point.py
 
 clean:
