@@ -557,10 +557,14 @@ ratio of their NORM values), so the QPSK column sets the integer bits and the
      - 16, unsigned
      - 8 - e, at 4096-QAM 13 - e
      - (a gain, not in noise units)
-   * - scaled columns a, R
+   * - scaled columns a
      - 20
      - 10
      - 512
+   * - R
+     - 21
+     - 10
+     - 1,024
    * - CORDIC working words
      - 28
      - 14
@@ -586,42 +590,68 @@ eps costs eps^2 times the SNR, which is up to 1.7% of the noise variance
 between 45 and 50 dB at the worst mantissa. With the five bits the largest gc
 is 40,127, still 16 bits, and the loss is 0.002% (both ``make fixed-point``).
 
-The table gives the sizes that ``make fixed-point`` measured at 50 dB, in a
-4x4 packet with two QPSK and two 4096-QAM users (20,000 i.i.d. Rayleigh
-vectors, the residuals from the floating-point K-best on the first 1,000).
+The table gives the sizes that ``make fixed-point`` measured at 50 dB in
+packets with two QPSK and two 4096-QAM users, on four and on eight antennas
+(20,000 i.i.d. Rayleigh vectors each, the residuals from the floating-point
+K-best on the first 1,000).
 
 .. list-table:: Sizes at 50 dB, QPSK and 4096-QAM users, noise units
    :header-rows: 1
 
    * - Value
-     - 99.99th percentile
-     - Largest
+     - 4x4, 99.99th percentile
+     - 4x4, largest
+     - 8x4, 99.99th percentile
+     - 8x4, largest
      - Limit
    * - scaled columns
      - 294
+     - 394
+     - 295
      - 394
      - 512
    * - R diagonal
      - 325
      - 351
-     - 512
+     - 467
+     - 496
+     - 1,024
    * - R off-diagonal, per part
      - 312
      - 374
-     - 512
+     - 308
+     - 358
+     - 1,024
    * - y~, per part
      - 972
      - 1,206
+     - 1,100
+     - 1,295
      - 2,048
    * - residuals, per part
      - 1,126
      - 1,305
+     - 1,337
+     - 1,436
      - 2,048
 
-R keeps 2.7 dB of headroom over the largest entry seen. Because every value
-scales with 1/sigma, the largest R would reach the limit at about 52.7 dB, and
-a mixed packet above that SNR would saturate the R of its QPSK columns. A 21st
-bit in a and R would move that point by 6 dB.
+The columns do not depend on the antenna count, but R and y~ collect the
+energy of every antenna, so on eight antennas they grow by up to the square
+root of two. The 21st bit of R covers that. In the 8x4 packet R keeps 6.3 dB
+of headroom and would reach its limit at about 56.3 dB, and none of the
+bit-exact R of 20,000 vectors was clipped. The first limit is now the scaled
+columns' (sat20), at about 52.3 dB for four users on either antenna count,
+then y~ and the residuals (sat22) at about 53.1 dB on eight antennas and
+53.9 dB on four. A 23rd bit in y~ and b would therefore gain nothing before
+the columns clip.
+
+Fewer users raise each one's power at the same SNR, because the SNR is the
+received power per antenna. A lone QPSK user at 50 dB (4x1 or 8x1) reaches
+779 in its scaled column, which clips above about 46.3 dB on either antenna
+count, and on eight antennas its R reaches 1,104, over the 21-bit limit above
+about 49.3 dB. With one QPSK and one 4096-QAM user (4x2 or 8x2) the columns
+clip above about 49.4 dB, and on eight antennas the residuals reach 1,766, the
+largest of every shape, with 1.3 dB of headroom.
 
 The metric parts keep the rules they had. The square's input q clips ``|e|``
 at 256, and c saturates at 65,536. Only children with the wrong QPSK point get
@@ -630,41 +660,57 @@ there (``|e|`` is then about twice a QPSK diagonal, up to about 1,200 at
 the largest LLR.
 
 The rounding losses below are the error power that each step adds, as a share
-of the noise variance, in a packet of four 4096-QAM users at 50 dB, the worst
-case (``make fixed-point``, 20,000 vectors, the bit-exact row from 2,000). The
-10-bit column shows the chosen formats, the 8-bit column the fraction bits of
-the earlier release for comparison.
+of the noise variance, in packets of four 4096-QAM users at 50 dB, the worst
+case (``make fixed-point``, 20,000 vectors each). The 10-bit columns show the
+chosen formats, the 8-bit column the fraction bits of the earlier release on
+four antennas for comparison.
 
 .. list-table:: Rounding losses at 50 dB, 4096-QAM, percent of the noise variance
    :header-rows: 1
 
    * - Step
-     - 10 fraction bits
-     - 8 fraction bits
+     - 4x4, 10 fraction bits
+     - 8x4, 10 fraction bits
+     - 4x4, 8 fraction bits
    * - column scaling
+     - 0.17
      - 0.17
      - 2.77
    * - R
      - 0.09
+     - 0.09
      - 1.39
    * - rotation (t at 14 fraction bits, then y~)
      - 0.27
+     - 0.29
      - 0.27
    * - all three, floating-point QR
      - 0.52
+     - 0.55
      - 4.44
    * - bit-exact QR and rotation, worst tree row
      - 0.68
+     - 0.82
      - not measured
 
 The rotation's share comes from t, whose 14 fraction bits of full scale are
 multiplied by g, so it grows with the SNR and would reach 1% at about 56 dB.
-The bit-exact row also holds what the CORDIC leaves. Its 16 iterations resolve
-an angle to about 2^-15, so near the top of the 20-bit range R is off by
-several LSB.
-The QR unit bench (``dv/qr/qr_ref.py``) allows for it with a term of 1e-4 of
-the largest column norm in its R tolerance. In the mixed packet the bit-exact
-share is 0.49%.
+On eight antennas t sums twice as many rounded Q^H entries, which adds a
+little. The bit-exact row also holds what the CORDIC leaves. Its 16 iterations
+resolve an angle to about 2^-15, so near the top of the range R is off by
+several LSB, and the eight-row QR adds a Givens round to every column. The QR unit bench (``dv/qr/qr_ref.py``) allows for it with a term
+of 1e-4 of the largest column norm in its R tolerance. In the mixed packets
+the bit-exact share is 0.48% on four antennas and 0.58% on eight.
+
+The study's bit-exact QR and rotation (``dv/py/bb_qr_fixed.py``) is our own
+NumPy reading of the specification, which runs over all vectors at once.
+``make fixed-point`` first holds its row fields against the C++ model on
+6,800 subcarriers of four and eight antennas, random and full scale. Note
+that on eight antennas a column equal after scaling to the one sorted below
+it left 1 to 3 LSB on the diagonal in each of the few dozen cases the corner
+generator drew, where on four antennas it finds exact zeros. The 8-antenna
+corner packets therefore carry such subcarriers with their small diagonal,
+and their zero diagonals come from zero columns.
 
 The accuracy test runs 4096-QAM at 44.0 and 50.0 dB, where the floating-point
 K-best gives bit error rates of 1.09e-2 and 9.02e-4 on 20,000 vectors each

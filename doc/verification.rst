@@ -443,14 +443,39 @@ Features against tests
 Accuracy
 --------
 
-``make accuracy`` runs the RTL in the simulator on 4x4 i.i.d. Rayleigh
-vectors, one channel per vector, and compares its hard decisions with those
-of the floating-point K-best. At every point the RTL's bit error rate must be
-within 10% relative of the float model's. By default the test runs 20,000
-vectors at each of its five fixed points (16-QAM at 18.7, 22.0 and 25.0 dB,
-4096-QAM at 44.0 and 50.0 dB), and the README gives the figures.
-``ACCURACY_ARGS`` picks points and counts, as in ``make accuracy
-ACCURACY_ARGS='--points 1:25.0 --vectors 200000'``. A point's vectors always
+``make accuracy`` runs the RTL in the simulator on i.i.d. Rayleigh vectors,
+one channel per vector, and compares its hard decisions with those of the
+floating-point K-best. At every point the RTL's bit error rate must be within
+10% relative of the float model's. By default the test runs 20,000 vectors at
+each of its seven fixed points, and the README gives the figures.
+
+.. list-table:: Accuracy points
+   :header-rows: 1
+
+   * - Shape
+     - Modulation
+     - SNR, dB
+     - Float K-best bit error rate, 20,000 vectors
+   * - 4x4
+     - 16-QAM
+     - 18.7, 22.0, 25.0
+     - near 1e-2, 1e-3 and 1e-4
+   * - 4x4
+     - 4096-QAM
+     - 44.0, 50.0
+     - 1.09e-2, 9.02e-4
+   * - 8x4
+     - 16-QAM
+     - 12.5, 15.5
+     - 1.09e-2, 9.31e-4
+
+The 8x4 points come from ``make accuracy-sweep MOD=1 NRX=8 SNRS="12.5 13.0
+15.0 15.5"``, which gave 1.09e-2, 7.82e-3, 1.56e-3 and 9.31e-4 (3,474, 2,503,
+499 and 298 bit errors). An 8x4 packet of the stimulus has a column in two
+channel beats, antenna group 0 first, and vector beats of eight entries. The
+RTL side of the 8x4 points has not been run yet. ``ACCURACY_ARGS`` picks
+points and counts, as in ``make accuracy ACCURACY_ARGS='--points 1:25.0
+1:15.5:8 --vectors 200000'``, where a third field of 8 names an 8x4 point. A point's vectors always
 come from its named seed, so a larger count is a new draw, not the 20,000
 and more. The script splits a point into simulator runs of at most 40,000
 vectors (ten packets of 4,000 subcarriers), three at a time, each of about
