@@ -91,10 +91,8 @@ def write_stimulus(path, data, snr, packet_sc):
             mods = " ".join(str(m) for m in data["mods"])
             antennas = "" if n_rx == 4 else f" {n_rx}"
             out.write(f"packet {len(vectors)} {n_streams} {mods} {data['g']} {data['g_exp']}{antennas}\n")
-            for v in vectors:
-                for column in range(n_streams):
-                    for group in range(n_rx // bb_gen.BEAT_ENTRIES):
-                        out.write(bb_gen.chan_beat_hex(data["h"][v, column], group) + "\n")
+            for beat in bb_gen.channel_beats(data["h"][vectors.start:vectors.stop], n_streams, n_rx):
+                out.write(beat["data"] + "\n")
             for v in vectors:
                 out.write(bb_gen.rx_beat_hex(data["y"][v]) + "\n")
 
