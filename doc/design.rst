@@ -970,6 +970,11 @@ The corner-case tests read their packets from case files in
 ``dv/tests/cases`` (``corner_*.txt``), which ``dv/py/bb_corner_cases.py``
 writes from named seeds and checks against the model's QR as it goes, for
 example that a zero diagonal lands on the sorted position the case names.
+The 8-antenna files (``corner_rx8_*.txt`` and
+``corner_qam4096_rx8_mixed.txt``) end their packet lines in N_rx and give
+eight antennas on every h and y line. Their checks use our NumPy bit-exact QR,
+for example that a column at -32768 in every part sorts as the strongest and
+that no R part clips in the QPSK and 4096-QAM packet at 50 dB.
 Besides the scoreboard, these tests run the model's lane on every ready
 vector again and take the best path from its final list. Every LLR must carry
 that path's bit as its sign, and an exact key tie with the counter-hypothesis
