@@ -455,19 +455,19 @@ each of its seven fixed points, and the README gives the figures.
    * - Shape
      - Modulation
      - SNR, dB
-     - Float K-best bit error rate, 20,000 vectors
+     - Float K-best bit error rate near
    * - 4x4
      - 16-QAM
      - 18.7, 22.0, 25.0
-     - near 1e-2, 1e-3 and 1e-4
+     - 1e-2, 1e-3, 1e-4
    * - 4x4
      - 4096-QAM
      - 44.0, 50.0
-     - 1.09e-2, 9.02e-4
+     - 1e-2, 1e-3
    * - 8x4
      - 16-QAM
      - 12.5, 15.5
-     - 1.09e-2, 9.31e-4
+     - 1e-2, 1e-3
 
 The 8x4 points come from ``make accuracy-sweep MOD=1 NRX=8 SNRS="12.5 13.0
 15.0 15.5"``, which gave 1.09e-2, 7.82e-3, 1.56e-3 and 9.31e-4 (3,474, 2,503,
