@@ -470,14 +470,14 @@ each of its seven fixed points, and the README gives the figures.
      - 1e-2, 1e-3
 
 The 8x4 points come from ``make accuracy-sweep MOD=1 NRX=8 SNRS="12.5 13.0
-15.0 15.5"``, which gave 1.09e-2, 7.82e-3, 1.56e-3 and 9.31e-4 (3,474, 2,503,
-499 and 298 bit errors). An 8x4 packet of the stimulus has a column in two
-channel beats, antenna group 0 first, and vector beats of eight entries. The
-RTL side of the 8x4 points has not been run yet. ``ACCURACY_ARGS`` picks
-points and counts, as in ``make accuracy ACCURACY_ARGS='--points 1:25.0
-1:15.5:8 --vectors 200000'``, where a third field of 8 names an 8x4 point. A point's vectors always
-come from its named seed, so a larger count is a new draw, not the 20,000
-and more. The script splits a point into simulator runs of at most 40,000
+15.0 15.5"`` (20,000 vectors each), which gave 1.09e-2, 7.82e-3, 1.56e-3 and
+9.31e-4 (3,474, 2,503, 499 and 298 bit errors). In the stimulus an 8x4
+packet sends each column as two channel beats, antenna group 0 first, and
+vectors of eight entries. The RTL side of the 8x4 points has not been run
+yet. ``ACCURACY_ARGS`` picks points and counts, as in ``make accuracy
+ACCURACY_ARGS='--points 1:25.0 1:15.5:8 --vectors 200000'``, where a third
+field of 8 names an 8x4 point. A point's vectors always come from its named
+seed, so a larger count is a new draw, not the 20,000 and more. The script splits a point into simulator runs of at most 40,000
 vectors (ten packets of 4,000 subcarriers), three at a time, each of about
 580 MB.
 
