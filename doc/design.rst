@@ -639,9 +639,9 @@ The columns do not depend on the antenna count, but R and y~ collect the
 energy of every antenna, so on eight antennas they grow by up to the square
 root of two. The 21st bit of R covers that. In the 8x4 packet R keeps 6.3 dB
 of headroom and would reach its limit at about 56.3 dB, and none of the
-bit-exact R of 20,000 vectors was clipped. A draw of 100,000 such vectors
-took the bit-exact R to 507 and the residuals of its first 500 to 1,681,
-so the residuals' headroom there is nearer 1.7 dB. The first limit is now the scaled
+bit-exact R of 20,000 vectors was clipped. With ``--vectors 100000
+--tree-vectors 500`` the study takes R to 507 and the residuals of the first
+500 vectors to 1,681, so the residuals' headroom there is nearer 1.7 dB. The first limit is now the scaled
 columns' (sat20), at about 52.3 dB for four users on either antenna count,
 then y~ and the residuals (sat22) at about 53.1 dB on eight antennas and
 53.9 dB on four. A 23rd bit in y~ and b would therefore gain nothing before
