@@ -639,6 +639,7 @@ task automatic test_accuracy();
     d.n_sc      = n_sc[BB_NSC_W-1:0];
     d.n_sym     = 1;
     d.n_streams = n_s[2:0];
+    d.n_rx      = BB_NRX_4;
     for (int j = 0; j < BB_STREAMS; j++) d.mods[j] = mods[j][BB_MOD_W-1:0];
     d.g        = g[BB_G_W-1:0];
     d.g_exp    = g_exp[BB_G_EXP_W-1:0];
@@ -974,9 +975,10 @@ task automatic test_reduced();
           "reduced: second packet not all ready");
   require(sb.apriori_used_out == second.n_sc, "reduced: a-priori beats not all joined");
 
-  // a stall longer than the buffer at full rate drops the rest of the symbol
+  // a stall longer than the buffer at full rate drops the rest of the symbol,
+  // on 8x1 to have both antenna counts in this build
   markers_before = sb.markers;
-  third = new_packet(n_sc, 2, 1, '{2, 0, 0, 0});
+  third = new_packet(n_sc, 2, 1, '{2, 0, 0, 0}, -1.0, 8);
   run_packet(third, full_rate(), full_rate(), start);
   add_stall(start + LATENCY + 3, CFG.skid_depth + 6);
   drain();
@@ -1228,6 +1230,7 @@ endtask
 `include "bb_tb_regs.svh"
 `include "bb_tb_spec.svh"
 `include "bb_tb_qam4096.svh"
+`include "bb_tb_8rx.svh"
 
 // Every test runs in a process of its own, so that Verilator writes it as a
 // coroutine of its own. Called directly, all the tests and their tasks are
@@ -1283,6 +1286,18 @@ task automatic run_test(input string name);
     "qam4096_ties":     fork test_qam4096_ties(); join
     "g_max":            fork test_g_max(); join
     "desc_codes":       fork test_desc_codes(); join
+    "rx8_shapes":       fork test_rx8_shapes(); join
+    "rx_alternate":     fork test_rx_alternate(); join
+    "full_rate_8x4":    fork test_full_rate_8x4(); join
+    "qr_time_8rx":      fork test_qr_time_8rx(); join
+    "rx8_rank_deficient": fork test_rx8_rank_deficient(); join
+    "rx8_saturation":   fork test_rx8_saturation(); join
+    "absent_entries":   fork test_absent_entries(); join
+    "rx8_reset_half_column": fork test_rx8_reset_half_column(); join
+    "rx8_group_check":  fork test_rx8_group_check(); join
+    "antenna_codes":    fork test_antenna_codes(); join
+    "apriori_8x4":      fork test_apriori_8x4(); join
+    "mixed_8x4_50db":   fork test_mixed_8x4_50db(); join
     "deadline_edge", "deadline_edge_skip", "event_order", "queue_leave", "queue_leave_skip",
     "event_edges", "prior_wrap", "prior_wait_write",
     "time_wide", "reset_held", "deadline_push",
