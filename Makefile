@@ -515,7 +515,7 @@ equivalence-%:
 
 # ---------------------------------------------------------------------------
 # accuracy: RTL bit error rate against the float K-best (outside CI)
-# ACCURACY_ARGS picks points and counts, e.g. '--points 1:25.0 1:15.0:8 --vectors 200000 --workers 5'
+# ACCURACY_ARGS picks points and counts, e.g. '--points 1:25.0 1:15.5:8 --vectors 200000 --workers 5'
 ACCURACY_ARGS ?=
 .PHONY: accuracy accuracy-run
 accuracy: $(MODEL_LIB)
