@@ -591,3 +591,97 @@ task automatic test_mixed_8x4_50db();
   expect_no_not_ready("mixed_8x4_50db");
   layout_finish("mixed_8x4_50db", vectors);
 endtask
+
+// R parts of one row at the limits of their words, and the largest magnitude
+function automatic int row_saturated(input bb_chan_row_t row, input int unsigned n_s,
+                                     inout int largest);
+  int parts[$];
+  int saturated;
+  saturated = 0;
+  for (int k = 0; k < int'(n_s); k++) parts.push_back(int'($signed(row.r_diag[k])));
+  for (int n = 0; n < BB_OFFDIAG; n++) begin
+    parts.push_back(int'($signed(row.r_off[n][BB_R_W-1:0])));
+    parts.push_back(int'($signed(row.r_off[n][2*BB_R_W-1:BB_R_W])));
+  end
+  foreach (parts[n]) begin
+    int magnitude;
+    magnitude = (parts[n] < 0) ? -parts[n] : parts[n];
+    if (magnitude > largest) largest = magnitude;
+    if (parts[n] >= (1 << (BB_R_W - 1)) - 1 || parts[n] <= -(1 << (BB_R_W - 1))) saturated++;
+  end
+  return saturated;
+endfunction
+
+// the model's rows of a case-file packet, from the channel the file gives
+function automatic int corner_r_headroom(input int index, output int largest);
+  bb_desc_t desc;
+  int saturated;
+  desc      = corner_packets[index].desc;
+  saturated = 0;
+  largest   = 0;
+  for (int unsigned sc = 0; sc < desc.n_sc; sc++) begin
+    bb_qr_req_t request;
+    bit [$bits(bb_chan_row_t)-1:0] row_bits;
+    request           = '0;
+    request.h         = corner_h[corner_channel_key(desc.pkt_id, sc)];
+    request.n_streams = desc.n_streams;
+    request.n_rx      = desc.n_rx;
+    request.mods      = desc.mods;
+    request.g         = desc.g;
+    request.g_exp     = desc.g_exp;
+    request.addr      = sc[BB_SC_W-1:0];
+    bb_model_qr(request, row_bits);
+    saturated += row_saturated(bb_chan_row_t'(row_bits), desc.n_streams, largest);
+  end
+  return saturated;
+endfunction
+
+function automatic bit corner_all_8rx(input string name);
+  foreach (corner_packets[n])
+    if (corner_packets[n].desc.n_rx != BB_NRX_8) begin
+      fail($sformatf("%s: packet %s has %0d antennas", name, corner_packets[n].name,
+                     corner_packets[n].desc.n_rx));
+      return 1'b0;
+    end
+  return 1'b1;
+endfunction
+
+// 8x4 packets of dv/tests/cases: zero and matched columns, rank-deficient channels
+task automatic test_rx8_corner_rank_deficient();
+  corner_start("rx8_rank_deficient");
+  void'(corner_all_8rx("rx8_corner_rank_deficient"));
+  corner_run_all(chan_pace(), line_pace());
+  corner_finish("rx8_corner_rank_deficient");
+  require(corner_zero_diag[0] > 0, "rx8_corner_rank_deficient: no zero diagonal at sorted position 0");
+endtask
+
+// full-scale 8-antenna channel, vectors and a-priori LLRs at the largest g
+task automatic test_rx8_corner_saturation();
+  corner_start("rx8_saturation");
+  void'(corner_all_8rx("rx8_corner_saturation"));
+  foreach (corner_packets[n])
+    require(corner_packets[n].desc.g == 16'hFFFF, "rx8_corner_saturation: g below its maximum");
+  corner_run_all(chan_pace(), line_pace());
+  corner_finish("rx8_corner_saturation");
+  require(corner_saturated_ytil > 0 && corner_saturated_keys > 0,
+          "rx8_corner_saturation: t was never clamped or no final key saturated");
+endtask
+
+// QPSK beside 4096-QAM on 8x4 at 50 dB from dv/tests/cases, with every R
+// part of the model's rows short of the limits of its word
+task automatic test_qam4096_rx8_mixed();
+  corner_start("qam4096_rx8_mixed");
+  void'(corner_all_8rx("qam4096_rx8_mixed"));
+  foreach (corner_packets[n]) begin
+    int largest;
+    int saturated;
+    saturated = corner_r_headroom(n, largest);
+    $display("packet %s: largest R part %0d of %0d, %0d saturated", corner_packets[n].name,
+             largest, (1 << (BB_R_W - 1)) - 1, saturated);
+    require(saturated == 0 && largest > 0, $sformatf(
+            "qam4096_rx8_mixed: packet %s has %0d saturated R parts", corner_packets[n].name,
+            saturated));
+  end
+  corner_run_all(chan_pace(), line_pace());
+  corner_finish("qam4096_rx8_mixed");
+endtask

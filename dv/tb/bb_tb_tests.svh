@@ -1298,6 +1298,9 @@ task automatic run_test(input string name);
     "antenna_codes":    fork test_antenna_codes(); join
     "apriori_8x4":      fork test_apriori_8x4(); join
     "mixed_8x4_50db":   fork test_mixed_8x4_50db(); join
+    "rx8_corner_rank_deficient": fork test_rx8_corner_rank_deficient(); join
+    "rx8_corner_saturation": fork test_rx8_corner_saturation(); join
+    "qam4096_rx8_mixed": fork test_qam4096_rx8_mixed(); join
     "deadline_edge", "deadline_edge_skip", "event_order", "queue_leave", "queue_leave_skip",
     "event_edges", "prior_wrap", "prior_wait_write",
     "time_wide", "reset_held", "deadline_push",
