@@ -94,6 +94,7 @@ task automatic test_rx8_shapes();
   longint vectors;
   n_sc    = arg("NSC", 16);
   vectors = 0;
+  cover_declare_shapes();
   layout_start();
   for (int unsigned n_s = 1; n_s <= BB_STREAMS; n_s++)
     for (int unsigned m = 0; m < MODULATIONS; m++)
@@ -109,6 +110,10 @@ task automatic test_rx8_shapes();
     vectors += packets[n].n_sc;
   end
   drain();
+  foreach (packets[n])
+    if (sb.ready_of(packets[n].id()) == n_sc)
+      for (int j = 0; j < int'(packets[n].n_s); j++)
+        cover_shape(packets[n].n_s, packets[n].mods[j], packets[n].n_rx);
   foreach (packets[n])
     require(sb.ready_of(packets[n].id()) == n_sc, $sformatf(
             "rx8_shapes: %s packet %0d, modulations%s, %0d of %0d vectors ready",
@@ -652,7 +657,9 @@ task automatic test_rx8_corner_rank_deficient();
   void'(corner_all_8rx("rx8_corner_rank_deficient"));
   corner_run_all(chan_pace(), line_pace());
   corner_finish("rx8_corner_rank_deficient");
-  require(corner_zero_diag[0] > 0, "rx8_corner_rank_deficient: no zero diagonal at sorted position 0");
+  for (int k = 0; k < BB_STREAMS; k++)
+    require(corner_zero_diag[k] > 0, $sformatf(
+            "rx8_corner_rank_deficient: no zero diagonal at sorted position %0d", k));
 endtask
 
 // full-scale 8-antenna channel, vectors and a-priori LLRs at the largest g

@@ -52,6 +52,7 @@ endclass
 
 bb_cover_table cover_table = new();
 bit            cover_active;
+bit            cover_shapes_active;  // directed tests report the shape bins alone
 
 string mod_names[MODULATIONS] = '{"qpsk", "qam16", "qam64", "qam256", "qam1024", "qam4096"};
 string overrun_position_names[3] = '{"symbol_start", "symbol_middle", "symbol_end"};
@@ -140,11 +141,16 @@ function automatic string settings_bin(input bit norm_linf, input bit extrinsic)
   return name;
 endfunction
 
-function automatic void cover_declare();
+function automatic void cover_declare_shapes();
   for (int rx = 4; rx <= 8; rx += 4)
     for (int n = 1; n <= 4; n++)
       foreach (mod_names[m])
         cover_table.declare("shape_x_modulation", $sformatf("%0dx%0d_%s", rx, n, mod_names[m]));
+  cover_shapes_active = 1'b1;
+endfunction
+
+function automatic void cover_declare();
+  cover_declare_shapes();
   for (int norm = 0; norm < 2; norm++)
     for (int mode = 0; mode < 2; mode++) cover_table.declare("norm_x_llr_mode", settings_bin(norm, mode));
   foreach (event_names[n]) cover_table.declare("event_code", event_names[n]);
@@ -202,4 +208,4 @@ endfunction
 
 // In the simulator the report also comes out of a run that ends in $fatal,
 // where Verilator aborts without running final blocks.
-final if (cover_active) cover_table.report();
+final if (cover_active || cover_shapes_active) cover_table.report();

@@ -520,8 +520,10 @@ task automatic test_all_modulations();
   int unsigned n_sc;
   int unsigned count;
   int unsigned symbols_done[$];
+  bb_packet sent[$];
   n_sc  = arg("NSC", 8);
   count = 0;
+  cover_declare_shapes();
   for (int unsigned n_s = 1; n_s <= 4; n_s++) begin
     int unsigned cases;
     cases = (n_s == 1) ? MODULATIONS : 4;
@@ -558,11 +560,16 @@ task automatic test_all_modulations();
       queue_symbols(p, 1, 1, line_pace(), -1, 1'b1, 0);
       queue_prior(p, 1, 0, prior_pace());
       symbols_done.push_back(2 * (count + 1));
+      sent.push_back(p);
       count++;
     end
   end
   drain();
   $display("%0d packets", count);
+  foreach (sent[n])
+    if (sb.ready_of(sent[n].id()) == 2 * n_sc)
+      for (int j = 0; j < int'(sent[n].n_s); j++)
+        cover_shape(sent[n].n_s, sent[n].mods[j], sent[n].n_rx);
   expect_no_not_ready("all_modulations");
   require(sb.apriori_used_out == count * n_sc, "all_modulations: a-priori beats not all joined");
 endtask
