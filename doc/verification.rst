@@ -439,6 +439,44 @@ Features against tests
    * - modulation codes 6 and 7 refused at the push
      - ``top_desc_codes``
      -
+   * - 8x1 to 8x4 at every modulation, single- and multi-user, and 8x4
+       at one vector per clock with every vector at the L of 4x1
+     - ``top_rx8_shapes``, ``top_full_rate_8x4``, ``top_random_s*``
+     - ``shape_x_modulation``
+   * - 4- and 8-antenna packets back to back, so that each bank holds both
+     - ``top_rx_alternate``
+     -
+   * - the QR time at N = 1 and N = 4096 for 4x1, 4x4, 8x1 and 8x4, and an
+       8-antenna channel never held off
+     - ``top_qr_time_8rx``
+     -
+   * - an 8x4 zero column at each position, rank-deficient 8x4 channels,
+       full-scale 8-antenna inputs at the largest g with the saturated
+       column sorted last
+     - ``top_rx8_rank_deficient``, ``top_rx8_saturation``,
+       ``top_rx8_corner_rank_deficient``, ``top_rx8_corner_saturation``
+     -
+   * - random entries 4 to 7 in the vectors of a 4-antenna packet, which
+       must give the LLRs of zeros
+     - ``top_absent_entries``
+     -
+   * - a reset right after the first beat of an 8x1 packet, the next
+       packet whole
+     - ``top_rx8_reset_half_column``
+     -
+   * - antenna groups out of order: 4-antenna beats to an 8-antenna
+       descriptor, a missing group-1 beat, 8-antenna beats to a 4-antenna
+       descriptor
+     - ``top_rx8_group_check``
+     -
+   * - antenna count codes other than 4 and 8 refused at the push, DESC_NRX
+       holding what was written
+     - ``top_antenna_codes``, ``top_registers``
+     -
+   * - iterative passes at 8x4, and QPSK beside 4096-QAM at 8x4 and 50 dB
+       with no R entry saturated (checked on the model's R)
+     - ``top_apriori_8x4``, ``top_mixed_8x4_50db``, ``top_qam4096_rx8_mixed``
+     -
 
 Accuracy
 --------
