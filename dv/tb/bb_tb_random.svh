@@ -291,6 +291,8 @@ function automatic bb_random_plan plan_packet(input bit stall = 1'b0, input bit 
     if (g_exp > 7) g_exp = 7;
     plan.packet.set_noise(1.0 / plan.packet.sigma, g_exp);
   end
+  // entries 4 to 7 of a 4-antenna packet's vectors are ignored, whatever they hold
+  if (n_rx == 4) plan.packet.fill_absent = (rng.below(2) == 0);
   plan.tlast_beat   = -1;
   plan.extra_beats  = 0;
   plan.index_extra  = 0;
