@@ -486,12 +486,28 @@ task automatic test_rx8_group_check();
   group_case("4x2 sent as 8x2", p, beats, 0);
   expect_count(BB_EV_CHANNEL_LENGTH, 3);
 
+  // the last beat in the wrong group and without TLAST, one beat late with
+  // it: a single CHANNEL_LENGTH, the last subcarrier lost
+  p = new_packet(n_sc, 1, 1, '{5, 0, 0, 0}, -1.0, 8);
+  beats.delete();
+  p.chan_beats(beats, rng, chan_pace(), -1, 1);
+  begin
+    bb_chan_user_t user;
+    user                           = bb_chan_user_t'(beats[p.chan_total()-1].user[$bits(bb_chan_user_t)-1:0]);
+    user.group                     = 1'b0;
+    beats[p.chan_total()-1].user   = 33'(user);
+  end
+  group_case("8x1 with its last beat in group 0", p, beats, n_sc - 1);
+  expect_count(BB_EV_CHANNEL_LENGTH, 4);
+  expect_count(BB_EV_FRAMING_DROP, 0);
+
   // and a packet that follows is whole
   p = new_packet(n_sc, 2, 2, '{4, 2, 0, 0}, -1.0, 8);
   run_packet(p, chan_pace(), line_pace(), start);
   drain();
   require(sb.ready_of(p.id()) == n_sc * p.n_sym, "rx8_group_check: the packet after is not whole");
-  expect_count(BB_EV_CHANNEL_LENGTH, 3);
+  expect_count(BB_EV_CHANNEL_LENGTH, 4);
+  expect_count(BB_EV_FRAMING_DROP, 0);
 endtask
 
 // every antenna count code other than 4 and 8 is refused, and DESC_NRX holds it
