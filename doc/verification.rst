@@ -1013,22 +1013,35 @@ columns to the gain correction of each step. The bounds are the constants of
      - 2^23
      - The sort shifts a scaled word up by the four guard bits.
    * - ``RANGE_NORM``
-     - 3 x 2^23 = 25,165,824
+     - 35,790,848
      - Euclidean norm of a column of the working matrix at the input of
-       every step: sqrt(8) x 2^23 = 23,726,566 from the sort, plus the drift
-       of eight steps (below).
+       every step: sqrt(2 x 8) x 2^23 = 33,554,432 from the sort with eight
+       rows, and a sixteenth more for the drift of the steps (below).
    * - ``range_after(n)``
-     - 25,165,824 for n = 0, up to 119,998,620
-     - Bound of either word of a pair after the pre-rotation and n
-       iterations. It starts at ``RANGE_NORM``, and an iteration of shift s
-       adds at most ceil(bound / 2^s).
+     - 35,790,848 for n = 0, up to 58,938,990
+     - Bound of the Euclidean norm of a pair, and so of either word, after
+       the pre-rotation and n iterations. It starts at ``RANGE_NORM``, and
+       an iteration of shift s multiplies it by sqrt(1 + 4^-s), rounded up,
+       and adds 2 for the floors of the two shifted words.
    * - ``RANGE_ROTATED``
-     - 119,998,620
-     - ``range_after(16)``, the gain correction's input, 89% of the largest
+     - 58,938,990
+     - ``range_after(16)``, the gain correction's input, 44% of the largest
        working word.
    * - ``RANGE_GAIN``
-     - 72,869,646
+     - 35,790,940
      - ``RANGE_ROTATED`` x 39797 / 2^16, rounded up.
+
+With four rows the bounds were boxes: an iteration of shift s added at most
+ceil(bound / 2^s) to either word, and 16 iterations multiplied a bound of
+3 x 2^23 to 89% of the word. Eight rows raise the column norm to 4 x 2^23,
+and the same box bound then passes the word after three iterations, although
+no word comes near it (the CORDIC gain of 1.65 gives at most 6.6 x 2^23).
+The bounds are therefore pair norms, and ``range_pair_within`` compares
+u^2 + v^2 with the square of the bound. The checkers below test these at
+every stage in simulation. The tables and times that follow are those of the
+box bounds with four rows. The stage tasks now state squares of 28-bit
+words, which the solvers did not decide in the attempts described below,
+and they were not run again after the change to eight rows.
 
 The chain starts at the scaling's output, which is a 20-bit word and so
 needs no proof. Task ``sort`` takes the scaled matrix free and proves that
@@ -1060,15 +1073,14 @@ only shorten the column. On the reference arithmetic a pair leaves a cell
 at most 1.0000018 times as long as it came in, plus 14.4 LSB. The 16
 iterations multiply its length by K = 1.64676, the floors of iterations 1
 to 15 add less than 21.3 LSB to it, and the gain correction multiplies by
-39797 / 2^16 and floors each word once. A column has at most four pairs in
-a step, so its norm grows at most by the same factor plus 28.7 per step, to
-23,727,138 at the input of the last step, 6% below ``RANGE_NORM``. The
-rotation stages equal the reference iterations (CORDIC stages above), so
-this holds for the RTL.
+39797 / 2^16 and floors each word once. A column has at most eight pairs in
+a step (the phase step of column 0), so its norm grows at most by the same
+factor plus 40.7 per step, to about 33,556,000 at the input of the last of
+the 16 steps, 6% below ``RANGE_NORM``. The rotation stages equal the
+reference iterations (CORDIC stages above), so this holds for the RTL.
 
-The box bounds alone do not close this link, because a step would multiply
-them by 2.9 (``RANGE_GAIN`` / ``RANGE_NORM``). A proof needs the sums of
-squares of 28-bit words, and neither of two attempts at one decided. The
+A proof of this link needs the sums of squares of 28-bit words, and neither
+of two attempts at one decided. The
 link is therefore checked in simulation only, by ``a_norm_in`` and
 ``a_norm_out`` of ``bb_step_range_props`` at the input and output of every
 step, on both halves.
@@ -1229,6 +1241,14 @@ reports it:
      - iterations fit (sign only)
      - 2.3 s
 
+After the change to eight rows, ``make test ONLY='^unit_qr$'`` passed with
+every checker of the chain bound, on 934 matrices of all shapes from 4x1 to
+8x4, saturated eight-antenna columns at the largest g included. Its first
+run, still with the four-row ``RANGE_NORM`` of 3 x 2^23, failed
+``a_norm_in`` and ``a_norm_out`` of the steps and ``a_in0`` of the
+vectoring units, which shows that these checkers are live.
+
+Before that change,
 ``make test ONLY='unit_qr|top_saturation|top_qam4096_saturation|top_g_max'``
 passed all five tests it selects (the pattern also takes ``unit_qr_exact``,
 whose bench binds none of these checkers), in 19 s of wall time and 72 s of
