@@ -1017,31 +1017,35 @@ columns to the gain correction of each step. The bounds are the constants of
      - Euclidean norm of a column of the working matrix at the input of
        every step: sqrt(2 x 8) x 2^23 = 33,554,432 from the sort with eight
        rows, and a sixteenth more for the drift of the steps (below).
+   * - ``RANGE_SUM``
+     - 50,615,903
+     - Bound of \|u\| + \|v\| of a pair at a cell's input, sqrt(2) x
+       ``RANGE_NORM`` rounded up, because both words belong to one column.
    * - ``range_after(n)``
-     - 35,790,848 for n = 0, up to 58,938,990
-     - Bound of the Euclidean norm of a pair, and so of either word, after
-       the pre-rotation and n iterations. It starts at ``RANGE_NORM``, and
-       an iteration of shift s multiplies it by sqrt(1 + 4^-s), rounded up,
-       and adds 2 for the floors of the two shifted words.
+     - 35,790,848 for n = 0, 50,615,903 for n = 1, up to 120,676,331
+     - Bound of either word of a pair after the pre-rotation and n
+       iterations. Iteration 0 adds or subtracts the two words, so
+       ``range_after(1)`` is ``RANGE_SUM``. Every later iteration of shift s
+       adds at most ceil(bound / 2^s).
    * - ``RANGE_ROTATED``
-     - 58,938,990
-     - ``range_after(16)``, the gain correction's input, 44% of the largest
+     - 120,676,331
+     - ``range_after(16)``, the gain correction's input, 90% of the largest
        working word.
    * - ``RANGE_GAIN``
-     - 35,790,940
+     - 73,281,189
      - ``RANGE_ROTATED`` x 39797 / 2^16, rounded up.
 
-With four rows the bounds were boxes: an iteration of shift s added at most
-ceil(bound / 2^s) to either word, and 16 iterations multiplied a bound of
-3 x 2^23 to 89% of the word. Eight rows raise the column norm to 4 x 2^23,
-and the same box bound then passes the word after three iterations, although
-no word comes near it (the CORDIC gain of 1.65 gives at most 6.6 x 2^23).
-The bounds are therefore pair norms, and ``range_pair_within`` compares
-u^2 + v^2 with the square of the bound. The checkers below test these at
-every stage in simulation. The tables and times that follow are those of the
-box bounds with four rows. The stage tasks now state squares of 28-bit
-words, which the solvers did not decide in the attempts described below,
-and they were not run again after the change to eight rows.
+With four rows the box bound started from ``RANGE_NORM`` at iteration 0 as
+well, and iteration 0 doubled it. Eight rows raise the column norm to
+4 x 2^23, and that bound then passes the word after three iterations,
+although no word comes near it (the CORDIC gain of 1.65 gives at most
+6.6 x 2^23). Iteration 0 adds the two words, so its result is bounded by
+their sum of magnitudes, and ``RANGE_SUM`` bounds that sum with sqrt(2)
+instead of 2. From there the box bound closes at 90% of the word. The input
+checks of stage 0 (``range_input_within``) test both words and their sum.
+We also tried bounds of the pair norm, compared as u^2 + v^2 against the
+bound squared. The proofs of ``rot0`` and ``rot8`` then had not finished
+their base case after 4 minutes each, and we stopped them.
 
 The chain starts at the scaling's output, which is a 20-bit word and so
 needs no proof. Task ``sort`` takes the scaled matrix free and proves that
@@ -1050,8 +1054,9 @@ Q^H half starts as 2^20 (``QR_ONE``) times the identity.
 
 Every cell of a step takes two words of one column, and a word is never
 larger than its column's norm, so ``RANGE_NORM`` bounds both inputs of
-every vectoring and rotation cell. For the first step this follows from
-task ``sort``, and for the later ones from the column norm (below). From
+every vectoring and rotation cell and ``RANGE_SUM`` their sum of
+magnitudes. For the first step this follows from task ``sort`` (a sum of
+at most 2^24), and for the later ones from the column norm (below). From
 there each task covers one stage.
 It assumes the bound that the task of the stage before proves, and proves
 that the pre-rotation and both reference iterations fit (``qr_pre_fits`` and
@@ -1149,7 +1154,14 @@ products with the unit's shift-and-add sums. Written as one product by
 39797, the same task did not decide within its 900 s timeout in ``make
 formal-cordic``.
 
-All 19 tasks passed in ``make formal-cordic``, together 136 s of CPU,
+With the eight-row bounds, all 19 range tasks passed again, each run alone
+with the target's own ``sby -f -j 1`` command and two at a time, in 78 s of
+wall time for ``gain`` and 1 to 3 s for every other task. The stage tasks of
+CORDIC stages were not run again, because the cells did not change. The
+times in the table below are those of the four-row bounds.
+
+With the four-row bounds,
+all 19 tasks passed in ``make formal-cordic``, together 136 s of CPU,
 with the nine rotation stage tasks alongside
 (``taskset -c 2-7 make formal-cordic CORES=3``: 28 tasks passed in 384 s of
 wall time and 979 s of CPU), and again in the run of all 36 tasks given in

@@ -32,18 +32,19 @@ package bb_cordic_range_pkg;
   // largest value of a working word
   localparam longint RANGE_WORD = (longint'(1) << (QR_W - 1)) - 1;
 
-  // Bound of the pair norm after the pre-rotation and the first n
-  // iterations, which also bounds each word. An iteration of shift s grows
-  // the norm by sqrt(1 + 4^-s), and the floor of each shifted word adds less
-  // than 1 to each word, so less than 2 to the norm.
+  // Bound of |u| + |v| of a pair at a cell's input. Both words belong to one
+  // column, so the sum is at most sqrt(2) times the column norm.
+  localparam longint RANGE_SUM = range_isqrt(2 * RANGE_NORM * RANGE_NORM) + 1;
+
+  // Box bound after the pre-rotation and the first n iterations. Iteration 0
+  // adds or subtracts the two words, so its bound is RANGE_SUM. Every later
+  // iteration of shift s adds at most ceil(bound / 2^s) to either word.
   function automatic longint range_after(input int unsigned iterations);
     longint bound;
-    longint square;
-    bound = RANGE_NORM;
-    for (int unsigned shift = 0; shift < iterations; shift++) begin
-      square = bound * bound;
-      square = square + ((square + (longint'(1) << (2 * shift)) - 1) >>> (2 * shift));
-      bound  = range_isqrt(square) + 3;
+    if (iterations == 0) return RANGE_NORM;
+    bound = RANGE_SUM;
+    for (int unsigned shift = 1; shift < iterations; shift++) begin
+      bound = bound + ((bound + (longint'(1) << shift) - 1) >>> shift);
     end
     return bound;
   endfunction
@@ -58,8 +59,16 @@ package bb_cordic_range_pkg;
   endfunction
 
   function automatic logic range_pair_within(input qr_pair_t pair, input longint bound);
-    return longint'(pair.u) * longint'(pair.u) + longint'(pair.v) * longint'(pair.v)
-        <= bound * bound;
+    return range_within(pair.u, bound) && range_within(pair.v, bound);
+  endfunction
+
+  // a cell's input pair: both words and their sum of magnitudes
+  function automatic logic range_input_within(input qr_pair_t pair);
+    longint u_size;
+    longint v_size;
+    u_size = (pair.u < 0) ? -longint'(pair.u) : longint'(pair.u);
+    v_size = (pair.v < 0) ? -longint'(pair.v) : longint'(pair.v);
+    return range_pair_within(pair, RANGE_NORM) && u_size + v_size <= RANGE_SUM;
   endfunction
 
 endpackage

@@ -42,7 +42,7 @@ module bb_rot_range_props
 
     if (s == 0) begin : g_pre
       assign start      = qr_pre(in_pair, dir0.pos, dir0.neg);
-      assign start_in   = range_pair_within(in_pair, IN_BOUND);
+      assign start_in   = range_input_within(in_pair);
       assign start_fits = qr_pre_fits(in_pair, dir0.pos, dir0.neg);
       assign first      = qr_iter(start, FIRST, dir0.d[0]);
       assign first_fits = qr_iter_fits(start, FIRST, dir0.d[0]);

@@ -35,7 +35,7 @@ module bb_vec_range_props
 
   a_in0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !lead[0] || range_pair_within(start, range_after(0)));
+                   !lead[0] || range_input_within(start));
 
   a_out0 :
   assert property (@(posedge clk) disable iff (!rst_n)
