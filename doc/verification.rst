@@ -1157,8 +1157,10 @@ formal-cordic``.
 With the eight-row bounds, all 19 range tasks passed again, each run alone
 with the target's own ``sby -f -j 1`` command and two at a time, in 78 s of
 wall time for ``gain`` and 1 to 3 s for every other task. The stage tasks of
-CORDIC stages were not run again, because the cells did not change. The
-times in the table below are those of the four-row bounds.
+CORDIC stages were not run again, because the cells did not change. With
+``range_after(1)`` lowered by 1,000 LSB below ``RANGE_SUM`` for one run,
+``rot0`` and ``vec0`` failed, so the sum bound is tight where it is used.
+The times in the table below are those of the four-row bounds.
 
 With the four-row bounds,
 all 19 tasks passed in ``make formal-cordic``, together 136 s of CPU,
