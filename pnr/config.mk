@@ -37,7 +37,7 @@ export CORE_MARGIN      ?= 2
 -include $(dir $(DESIGN_CONFIG))$(DESIGN_NAME).mk
 
 # Most ports of the channel memory face a register or a macro pin, and the
-# full size has about 3,400 registers among 84 macros under a deep clock
+# full size has about 5,500 registers among 144 macros under a deep clock
 # tree, so the port paths need up to a few hundred ps of hold buffers each.
 # The cells are spread more thinly so that these buffers find room beside
 # their registers, and the hold budget is the largest the repair takes.
