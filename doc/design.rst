@@ -226,7 +226,10 @@ and 6 columns a bank (192 macros, 0.536 mm2 with a tenth of the bits
 unused) and a read select over 16 rows. The narrow macros (256x32, 256x34,
 128x64) would need 650 or more a bank. In the reduced build the 64x21 to
 64x28 macros would halve the area but take 100 to 132 macros, so the banks
-keep the 64x256 macro of the other shallow arrays.
+keep the 64x256 macro of the other shallow arrays. Synthesis of the unit
+alone at 480 MHz placed 144 macros in the product (14,342 cells, 5,458 of
+them registers, 708 ps of slack by its layout estimate) and 12 in the
+reduced build.
 
 A bank is FREE, FILL, READY or ACTIVE. The QR writes only a bank in FILL and
 the rotation reads only a bank in READY or ACTIVE, so one port is enough. A bank returns to FREE when all its rows are written and the data side
