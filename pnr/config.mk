@@ -46,6 +46,13 @@ export PLACE_DENSITY       = 0.35
 export HOLD_BUFFER_PERCENT = 100
 endif
 
+# With the 1,384-bit row the detailed routes of the reduced channel memory
+# took up to 6 ps of hold back from the repair on global routes, so that
+# repair keeps 10 ps in hand.
+ifeq ($(DESIGN_NAME),bb_chan_mem_reduced)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # The full channel memory's tree reaches its registers about 0.3 ns later at
 # WC than at BC, so it is laid out with a timing mode for each corner
 # (pnr/corner_modes.tcl). The flow's own repair after the clock tree then runs
