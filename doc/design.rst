@@ -71,7 +71,7 @@ buffer depths and the level latency. The product configuration is
 layout at reduced size, and ``rtl/bb_mimo_top_reduced.sv`` wraps the top in
 it. It keeps the word widths and the eight levels. Its K = 2 levels need only
 10 cycles and run at that, which takes 32 cycles off the tree search and gives
-L = 102, so the bounded proof of a whole packet is 32 cycles shorter. The
+L = 104, so the bounded proof of a whole packet is 32 cycles shorter. The
 parts of L that follow the level latency (engine, lane, L itself and the
 timestamp delay) are functions of the configuration in ``rtl/bb_pkg.sv``, and
 every unit and bench takes them from its own configuration:
@@ -92,8 +92,8 @@ every unit and bench takes them from its own configuration:
      - 8
      - 8
    * - ``antennas``
-     - 4
-     - 4
+     - 8
+     - 8
    * - ``max_bits_axis``
      - 6
      - 6
@@ -110,8 +110,8 @@ every unit and bench takes them from its own configuration:
      - 14
      - 10
    * - L, cycles
-     - 134
-     - 102
+     - 136
+     - 104
 
 ``make lint`` and ``make elab`` check both tops (``bb_mimo_top`` and
 ``bb_mimo_top_reduced``).
