@@ -420,7 +420,8 @@ attribute so that synthesis does not merge them. The multiply by g has the
 same problem, so each of its eight multiplies takes g from its own kept
 register, loaded one stage earlier. Without these copies synthesis of the
 rotation missed 480 MHz by 163 ps on the multiply by g, and the input
-paths were 69 ps short.
+paths were 69 ps short. With them the layout estimate of synthesis meets the
+clock with 12 ps to spare (112,562 cells, 22,277 of them registers).
 
 For y~ the product t x g is shifted by all but the last place first, as in
 the QR's scaling, so the exponent only selects the shift. The rotation may only grow by an even number of cycles, because a
