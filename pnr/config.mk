@@ -37,13 +37,20 @@ export CORE_MARGIN      ?= 2
 -include $(dir $(DESIGN_CONFIG))$(DESIGN_NAME).mk
 
 # Most ports of the channel memory face a register or a macro pin, and the
-# full size has about 3,400 registers among 84 macros under a deep clock
+# full size has about 5,500 registers among 144 macros under a deep clock
 # tree, so the port paths need up to a few hundred ps of hold buffers each.
 # The cells are spread more thinly so that these buffers find room beside
 # their registers, and the hold budget is the largest the repair takes.
 ifneq ($(filter bb_chan_mem bb_chan_mem_reduced,$(DESIGN_NAME)),)
 export PLACE_DENSITY       = 0.35
 export HOLD_BUFFER_PERCENT = 100
+endif
+
+# With the 1,384-bit row the detailed routes of the reduced channel memory
+# took up to 6 ps of hold back from the repair on global routes, so that
+# repair keeps 10 ps in hand.
+ifeq ($(DESIGN_NAME),bb_chan_mem_reduced)
+export HOLD_SLACK_MARGIN = 10
 endif
 
 # The full channel memory's tree reaches its registers about 0.3 ns later at
