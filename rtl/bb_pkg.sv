@@ -29,7 +29,7 @@ package bb_pkg;
   // Formal proofs and reduced-size layout run on this one. Word widths stay
   // those of the product because the port structs below fix them. The level
   // latency is the least a K = 2 level takes, so L is shorter than the
-  // product's (102 against 134).
+  // product's (104 against 136).
   localparam bb_cfg_t BB_CFG_REDUCED = '{
     k:             2,
     window:        2,
