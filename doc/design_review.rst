@@ -6,9 +6,9 @@ it and keeping only the faults that could be shown. A second reading of the
 plan against the requirements added the cases S1 to S5. A review of the
 landed RTL and benches added the cases C1 to C20, and the code review of
 release 1.0 the cases C21 and C22. The review of the 4096-QAM change added
-R12. The cases C3 to C5 were
-found by the tests written for C2 and the first-cycle accesses, C13 by the
-constrained-random test, C14 by the gate-level reset check, C17 by a
+R12, and the review of the eight-antenna change R13 to R16. The cases C3 to
+C5 were found by the tests written for C2 and the first-cycle accesses, C13
+by the constrained-random test, C14 by the gate-level reset check, C17 by a
 proof, C18 by the event timing test, C19 by the synthesis of one K-best
 level and C20 by the tests of the event and queue edges. The table keeps each
 finding, its severity, what we did about it and the test or run that covers
@@ -151,6 +151,66 @@ Runs that have not been made are said so in their row.
        ``top_qam4096_multiuser`` (QPSK and 4096-QAM users at 45 and 50 dB,
        bit-exact, a bench check that no R entry saturates); ``top_g_max``;
        ``make accuracy`` at 44 and 50 dB.
+   * - R13
+     - Reset just after the first beat of an 8x1 packet's subcarrier 0,
+       column 0, with the source running: the second beat (antennas 4 to
+       7) also carries subcarrier 0 and column 0, so it would be taken as
+       a packet start, every later column would be built from the wrong
+       halves, and an early TLAST would keep a scrambled subcarrier 0
+       without a flag. A source sending 4-antenna beats to an 8-antenna
+       descriptor scrambles half the subcarriers in the same way.
+     - high
+     - An antenna-group bit in the channel TUSER (bit 22). Only a beat of
+       group 0 starts a packet, and every beat's group is checked against
+       its count. A mismatch takes the early-TLAST outcome at that beat,
+       with CHANNEL_LENGTH.
+     - ``top_rx8_reset_half_column`` (reset after the first half-column of
+       an 8x1 packet with the source running, the next packet bit-exact);
+       ``top_rx8_group_check`` (4-antenna beats to an 8-antenna
+       descriptor, CHANNEL_LENGTH and the not-ready vectors checked);
+       ``unit_front``.
+   * - R14
+     - The sum over eight antennas adds a rotation cycle. A vector joined in
+       an even cycle then reaches lane 0 on its other phase, so the level
+       takes its two halves of parents a cycle apart and the survivor
+       memory's writes and reads collide, corrupting every vector.
+     - high
+     - The rotation grows only by an even number of cycles. It takes 8
+       cycles (6 before), and L grows from 134 to 136 for every vector.
+     - ``unit_rotation`` (8 cycles, lane and side fields); every top-level
+       test measures every vector at L = 136, ``top_full_rate_8x4`` among
+       them at one vector per clock.
+   * - R15
+     - An 8x2 QPSK packet at the largest g with one column at -32768 in
+       every part: the scaled parts saturate at -2^19, the column's norm is
+       2^42 and wraps to 0 in a 42-bit norm, so the strongest column is
+       sorted as the weakest and R, Q^H and every LLR are wrong. A study at
+       50 dB would not see it.
+     - high
+     - Norms are 43 bits, sized from the saturated bound over sixteen real
+       parts, and the CORDIC word-range checkers use the eight-row bound.
+       The fixed-point study sizes only the words that saturate by design
+       (R gains a 21st bit).
+     - ``top_rx8_saturation`` (full-scale saturated 8-antenna channel and
+       vector inputs at the largest g, the saturated column sorting as the
+       strongest, bit-exact); ``unit_qr`` (saturated columns sort
+       strongest, every CORDIC word within 28 bits); ``make fixed-point``
+       (mixed QPSK and 4096-QAM 8x4 at 50 dB, no R saturation, 6.3 dB of
+       headroom).
+   * - R16
+     - A 4x1 packet of three subcarriers: the beats pass in consecutive
+       cycles but the QR accepts one matrix every second cycle, so the
+       latency from each last beat is X, X + 1, X + 2, not one constant,
+       and the unit table's 150 cycles conflicts with the 190 of the
+       eight-row QR.
+     - low
+     - The QR's constant latency is stated from its acceptance of a matrix:
+       188 cycles at every shape, against a limit of 190, so the last row
+       of N subcarriers is written within 2N + 200 cycles of the last
+       channel beat.
+     - ``top_qr_time_8rx`` (N = 1 and 4096 at 4x1, 4x4, 8x1 and 8x4,
+       vectors sent at 2N + 200 all ready); ``unit_qr`` (the latency
+       assertion and one matrix every second cycle at every shape).
    * - S1
      - After a mid-traffic reset, channel 7 is the next channel to start, so
        it takes descriptor 6, and data 6 is detected with channel 7 without
