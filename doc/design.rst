@@ -71,7 +71,7 @@ buffer depths and the level latency. The product configuration is
 layout at reduced size, and ``rtl/bb_mimo_top_reduced.sv`` wraps the top in
 it. It keeps the word widths and the eight levels. Its K = 2 levels need only
 10 cycles and run at that, which takes 32 cycles off the tree search and gives
-L = 102, so the bounded proof of a whole packet is 32 cycles shorter. The
+L = 104, so the bounded proof of a whole packet is 32 cycles shorter. The
 parts of L that follow the level latency (engine, lane, L itself and the
 timestamp delay) are functions of the configuration in ``rtl/bb_pkg.sv``, and
 every unit and bench takes them from its own configuration:
@@ -92,8 +92,8 @@ every unit and bench takes them from its own configuration:
      - 8
      - 8
    * - ``antennas``
-     - 4
-     - 4
+     - 8
+     - 8
    * - ``max_bits_axis``
      - 6
      - 6
@@ -110,8 +110,8 @@ every unit and bench takes them from its own configuration:
      - 14
      - 10
    * - L, cycles
-     - 134
-     - 102
+     - 136
+     - 104
 
 ``make lint`` and ``make elab`` check both tops (``bb_mimo_top`` and
 ``bb_mimo_top_reduced``).
@@ -250,7 +250,10 @@ and 6 columns a bank (192 macros, 0.536 mm2 with a tenth of the bits
 unused) and a read select over 16 rows. The narrow macros (256x32, 256x34,
 128x64) would need 650 or more a bank. In the reduced build the 64x21 to
 64x28 macros would halve the area but take 100 to 132 macros, so the banks
-keep the 64x256 macro of the other shallow arrays.
+keep the 64x256 macro of the other shallow arrays. Synthesis of the unit
+alone at 480 MHz placed 144 macros in the product (14,342 cells, 5,458 of
+them registers, 708 ps of slack by its layout estimate) and 12 in the
+reduced build.
 
 A bank is FREE, FILL, READY or ACTIVE. The QR writes only a bank in FILL and
 the rotation reads only a bank in READY or ACTIVE, so one port is enough. A bank returns to FREE when all its rows are written and the data side
@@ -511,7 +514,8 @@ attribute so that synthesis does not merge them. The multiply by g has the
 same problem, so each of its eight multiplies takes g from its own kept
 register, loaded one stage earlier. Without these copies synthesis of the
 rotation missed 480 MHz by 163 ps on the multiply by g, and the input
-paths were 69 ps short.
+paths were 69 ps short. With them the layout estimate of synthesis meets the
+clock with 12 ps to spare (112,562 cells, 22,277 of them registers).
 
 For y~ the product t x g is shifted by all but the last place first, as in
 the QR's scaling, so the exponent only selects the shift. The rotation may only grow by an even number of cycles, because a

@@ -1076,22 +1076,39 @@ columns to the gain correction of each step. The bounds are the constants of
      - 2^23
      - The sort shifts a scaled word up by the four guard bits.
    * - ``RANGE_NORM``
-     - 3 x 2^23 = 25,165,824
+     - 35,790,848
      - Euclidean norm of a column of the working matrix at the input of
-       every step: sqrt(8) x 2^23 = 23,726,566 from the sort, plus the drift
-       of eight steps (below).
+       every step: sqrt(2 x 8) x 2^23 = 33,554,432 from the sort with eight
+       rows, and a sixteenth more for the drift of the steps (below).
+   * - ``RANGE_SUM``
+     - 50,615,903
+     - Bound of \|u\| + \|v\| of a pair at a cell's input, sqrt(2) x
+       ``RANGE_NORM`` rounded up, because both words belong to one column.
    * - ``range_after(n)``
-     - 25,165,824 for n = 0, up to 119,998,620
+     - 35,790,848 for n = 0, 50,615,903 for n = 1, up to 120,676,331
      - Bound of either word of a pair after the pre-rotation and n
-       iterations. It starts at ``RANGE_NORM``, and an iteration of shift s
+       iterations. Iteration 0 adds or subtracts the two words, so
+       ``range_after(1)`` is ``RANGE_SUM``. Every later iteration of shift s
        adds at most ceil(bound / 2^s).
    * - ``RANGE_ROTATED``
-     - 119,998,620
-     - ``range_after(16)``, the gain correction's input, 89% of the largest
+     - 120,676,331
+     - ``range_after(16)``, the gain correction's input, 90% of the largest
        working word.
    * - ``RANGE_GAIN``
-     - 72,869,646
+     - 73,281,189
      - ``RANGE_ROTATED`` x 39797 / 2^16, rounded up.
+
+With four rows the box bound started from ``RANGE_NORM`` at iteration 0 as
+well, and iteration 0 doubled it. Eight rows raise the column norm to
+4 x 2^23, and that bound then passes the word after three iterations,
+although no word comes near it (the CORDIC gain of 1.65 gives at most
+6.6 x 2^23). Iteration 0 adds the two words, so its result is bounded by
+their sum of magnitudes, and ``RANGE_SUM`` bounds that sum with sqrt(2)
+instead of 2. From there the box bound closes at 90% of the word. The input
+checks of stage 0 (``range_input_within``) test both words and their sum.
+We also tried bounds of the pair norm, compared as u^2 + v^2 against the
+bound squared. The proofs of ``rot0`` and ``rot8`` then had not finished
+their base case after 4 minutes each, and we stopped them.
 
 The chain starts at the scaling's output, which is a 20-bit word and so
 needs no proof. Task ``sort`` takes the scaled matrix free and proves that
@@ -1100,8 +1117,9 @@ Q^H half starts as 2^20 (``QR_ONE``) times the identity.
 
 Every cell of a step takes two words of one column, and a word is never
 larger than its column's norm, so ``RANGE_NORM`` bounds both inputs of
-every vectoring and rotation cell. For the first step this follows from
-task ``sort``, and for the later ones from the column norm (below). From
+every vectoring and rotation cell and ``RANGE_SUM`` their sum of
+magnitudes. For the first step this follows from task ``sort`` (a sum of
+at most 2^24), and for the later ones from the column norm (below). From
 there each task covers one stage.
 It assumes the bound that the task of the stage before proves, and proves
 that the pre-rotation and both reference iterations fit (``qr_pre_fits`` and
@@ -1123,15 +1141,14 @@ only shorten the column. On the reference arithmetic a pair leaves a cell
 at most 1.0000018 times as long as it came in, plus 14.4 LSB. The 16
 iterations multiply its length by K = 1.64676, the floors of iterations 1
 to 15 add less than 21.3 LSB to it, and the gain correction multiplies by
-39797 / 2^16 and floors each word once. A column has at most four pairs in
-a step, so its norm grows at most by the same factor plus 28.7 per step, to
-23,727,138 at the input of the last step, 6% below ``RANGE_NORM``. The
-rotation stages equal the reference iterations (CORDIC stages above), so
-this holds for the RTL.
+39797 / 2^16 and floors each word once. A column has at most eight pairs in
+a step (the phase step of column 0), so its norm grows at most by the same
+factor plus 40.7 per step, to about 33,556,000 at the input of the last of
+the 16 steps, 6% below ``RANGE_NORM``. The rotation stages equal the
+reference iterations (CORDIC stages above), so this holds for the RTL.
 
-The box bounds alone do not close this link, because a step would multiply
-them by 2.9 (``RANGE_GAIN`` / ``RANGE_NORM``). A proof needs the sums of
-squares of 28-bit words, and neither of two attempts at one decided. The
+A proof of this link needs the sums of squares of 28-bit words, and neither
+of two attempts at one decided. The
 link is therefore checked in simulation only, by ``a_norm_in`` and
 ``a_norm_out`` of ``bb_step_range_props`` at the input and output of every
 step, on both halves.
@@ -1200,7 +1217,16 @@ products with the unit's shift-and-add sums. Written as one product by
 39797, the same task did not decide within its 900 s timeout in ``make
 formal-cordic``.
 
-All 19 tasks passed in ``make formal-cordic``, together 136 s of CPU,
+With the eight-row bounds, all 19 range tasks passed again, each run alone
+with the target's own ``sby -f -j 1`` command and two at a time, in 78 s of
+wall time for ``gain`` and 1 to 3 s for every other task. The stage tasks of
+CORDIC stages were not run again, because the cells did not change. With
+``range_after(1)`` lowered by 1,000 LSB below ``RANGE_SUM`` for one run,
+``rot0`` and ``vec0`` failed, so the sum bound is tight where it is used.
+The times in the table below are those of the four-row bounds.
+
+With the four-row bounds,
+all 19 tasks passed in ``make formal-cordic``, together 136 s of CPU,
 with the nine rotation stage tasks alongside
 (``taskset -c 2-7 make formal-cordic CORES=3``: 28 tasks passed in 384 s of
 wall time and 979 s of CPU), and again in the run of all 36 tasks given in
@@ -1292,6 +1318,14 @@ reports it:
      - iterations fit (sign only)
      - 2.3 s
 
+After the change to eight rows, ``make test ONLY='^unit_qr$'`` passed with
+every checker of the chain bound, on 934 matrices of all shapes from 4x1 to
+8x4, saturated eight-antenna columns at the largest g included. Its first
+run, still with the four-row ``RANGE_NORM`` of 3 x 2^23, failed
+``a_norm_in`` and ``a_norm_out`` of the steps and ``a_in0`` of the
+vectoring units, which shows that these checkers are live.
+
+Before that change,
 ``make test ONLY='unit_qr|top_saturation|top_qam4096_saturation|top_g_max'``
 passed all five tests it selects (the pattern also takes ``unit_qr_exact``,
 whose bench binds none of these checkers), in 19 s of wall time and 72 s of
