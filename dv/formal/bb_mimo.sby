@@ -1,8 +1,8 @@
 # Vector path, bank ownership and descriptor queue of the reduced top
-# vector_apb is bounded to depth 137, so that a packet whose descriptor is
+# vector_apb is bounded to depth 141, so that a packet whose descriptor is
 # pushed over APB after reset, and one vector more, reach the arrival stage.
-# It takes about 40 minutes of one core and runs outside CI (make
-# formal-vector). vector is the same proof to depth 122 and runs in CI.
+# It takes most of an hour of one core and runs outside CI (make
+# formal-vector). vector is the same proof to depth 124 and runs in CI.
 [tasks]
 vector vector_path
 vector_apb vector_path
@@ -11,9 +11,9 @@ queue_prove
 
 [options]
 mode bmc
-vector: depth 122
+vector: depth 124
 vector: timeout 1800
-vector_apb: depth 137
+vector_apb: depth 141
 vector_apb: timeout 7200
 bank_prove: mode prove
 queue_prove: mode prove
