@@ -320,9 +320,9 @@ CORDIC_TASKS += bb_cordic_range:gain bb_cordic_range:rot0 bb_cordic_range:rot1 \
   bb_cordic_range:rot6 bb_cordic_range:rot7 bb_cordic_range:rot8 bb_cordic_range:vec0 \
   bb_cordic_range:vec1 bb_cordic_range:vec2 bb_cordic_range:vec3 bb_cordic_range:vec4 \
   bb_cordic_range:vec5 bb_cordic_range:vec6 bb_cordic_range:vec7 bb_cordic_range:sort
-# The vector path of the reduced top to depth 137, which a packet whose
-# descriptor is pushed over APB needs, takes about 40 minutes of one core, so
-# it runs outside CI, in formal-vector. CI proves the same path to depth 122.
+# The vector path of the reduced top to depth 141, which a packet whose
+# descriptor is pushed over APB needs, takes most of an hour of one core, so
+# it runs outside CI, in formal-vector. CI proves the same path to depth 124.
 VECTOR_DIR   := $(BUILD)/formal_vector
 VECTOR_TASKS := bb_mimo:vector_apb
 formal_file = $(word 1,$(subst :, ,$(1)))
