@@ -474,7 +474,7 @@ task of the files that is missing from the list. The tasks that prove the
 stages of the CORDIC rotation cell and vectoring unit and the word ranges of
 the CORDIC chain run outside CI in ``make formal-cordic`` (see CORDIC stages
 and CORDIC word ranges below), and the vector path of the reduced top to
-depth 137 runs outside CI in ``make formal-vector`` (see Reduced top). The
+depth 141 runs outside CI in ``make formal-vector`` (see Reduced top). The
 properties are written in checkers that are bound into the design, so every
 top-level test checks them too. Each is a clocked assertion of one
 expression over shadow state, with the synchronized reset in
@@ -547,7 +547,7 @@ checkers are in ``dv/formal/bb_props_bind.sv``.
        symbol, packet id and TLAST of its TUSER. With the buffer empty (no
        beat held or presented) and no drop earlier in its symbol, it is on
        ``m_axis_llr`` in that cycle.
-     - bounded, depth 122 in CI (``vector``) and 137 outside it
+     - bounded, depth 124 in CI (``vector``) and 141 outside it
        (``vector_apb``)
    * - ``bb_bank_props``, ``bb_chan_mem``
      - A bank is claimed only when free and is released once per claim. It
@@ -575,13 +575,13 @@ checkers are in ``dv/formal/bb_props_bind.sv``.
        an event still to raise.
      - unbounded, PDR (``bb_queue.sby``), and every simulation
 
-The reduced build's L is 102, so a vector joined in cycle c arrives at the
-output's arrival stage in cycle c + 101. Cycles are counted as the prover
+The reduced build's L is 104, so a vector joined in cycle c arrives at the
+output's arrival stage in cycle c + 103. Cycles are counted as the prover
 counts its steps, from the reset in cycle 0. A proof to depth N checks every
-cycle up to N - 1, and so every vector joined up to cycle N - 102.
+cycle up to N - 1, and so every vector joined up to cycle N - 104.
 
 The depth is set by a packet whose descriptor is pushed over APB after
-reset, because the descriptor takes eight writes (the seven staging
+reset, because the descriptor takes nine writes (the eight staging
 registers and PUSH) and the bus needs two cycles for each. The count below
 takes the fastest legal host and a data source that sends one vector per
 cycle.
@@ -598,41 +598,45 @@ cycle.
      - setup phase of the first write, allowed in the last cycle of reset
    * - 4
      - synchronized reset released, first write completes
-   * - 4 to 16
+   * - 4 to 18
      - writes to DESC_ID, DESC_NSC, DESC_NSYM, DESC_STREAMS, DESC_G,
-       DESC_DEADLINE_LO and DESC_DEADLINE_HI, one every two cycles
-   * - 18
+       DESC_DEADLINE_LO, DESC_DEADLINE_HI and DESC_NRX, one every two cycles
+   * - 20
      - write to DESC_PUSH, the descriptor is queued at the end of the cycle
-   * - 19
+   * - 21
      - first vector joined, opening the packet
-   * - 34
+   * - 36
      - 16th and last vector of the reduced packet joined
-   * - 135
-     - last vector of the packet at the arrival stage (34 + 101)
-   * - 136
-     - a further vector, joined in cycle 35, at the arrival stage
+   * - 139
+     - last vector of the packet at the arrival stage (36 + 103)
+   * - 140
+     - a further vector, joined in cycle 37, at the arrival stage
 
-A packet therefore needs depth 136, and 137 covers one vector of the next
-packet as well. ``vector_apb`` runs to depth 137 in ``make formal-vector``,
-outside CI, because it takes about 40 minutes of one core (below), which the
-two-core CI run has no room for. ``vector``, the same proof to depth 122, runs
-in ``make formal``, which covers a packet that opens without a descriptor but
-not one pushed over APB first. A host that leaves the
-deadline and the id at their reset values pushes sooner and is covered too.
+A packet therefore needs depth 140, and 141 covers one vector of the next
+packet as well. ``vector_apb`` runs to depth 141 in ``make formal-vector``,
+outside CI, because it takes most of an hour of one core (below), which the
+two-core CI run has no room for. A host that leaves DESC_NRX, the deadline or
+the id at their reset values pushes sooner and is covered too.
+
 Because the task leaves the queue's answers free, the proof also lets a
-packet open without a descriptor, from cycle 5 on. The harness leaves APB
+packet open without a descriptor, from cycle 5 on. ``vector``, the same
+proof to depth 124, runs in ``make formal``. It covers such a packet whole
+(its 16th vector is joined in cycle 20 and arrives in cycle 123), but not
+one whose descriptor is pushed over APB first. The harness leaves APB
 free and does not hold the bus to its protocol, so it also allows a write in
-every cycle. A cover run of the design with the queue's answers kept
-reached a push with all seven staging registers written in cycle 11 and the
-join that opens its packet in cycle 12, and the synchronized reset was
-released in cycle 4, as counted above.
+every cycle. A cover run with the queue's answers kept, made before DESC_NRX
+was added, reached a push with all seven staging registers of that time
+written in cycle 11 and the join that opens its packet in cycle 12, and the
+synchronized reset was released in cycle 4, as counted above. It has not
+been repeated with eight staging registers.
 
-``vector_apb`` does not cover an arrival after cycle 136. A vector joined after
-cycle 35, for example the rest of a second packet or a packet behind a
+``vector_apb`` does not cover an arrival after cycle 140. A vector joined after
+cycle 37, for example the rest of a second packet or a packet behind a
 slower host or a long a-priori wait, is checked only in simulation, and the
 vector path of the product build is not proved.
 
-The depth-137 proof passes with ``abc bmc3``. It was first run alone on two
+Before the eight-antenna change (L = 102), the same proof to depth 137 passed
+with ``abc bmc3``. It was first run alone on two
 cores, as ``sby -f -j 1`` on a copy of ``dv/formal/bb_mimo.sby`` whose task
 ``vector`` had depth 137, under ``taskset -c 2-3``. It took 3,362 s of wall time and 2,370 s of CPU time,
 and its peak memory was 2.1 GB. The machine ran other
@@ -724,27 +728,29 @@ give it:
      - Result
      - Time
    * - ``vector``
-     - abc bmc3, depth 122
+     - abc bmc3, depth 124
      - pass
-     - 498 s of one core in a two-core CI run before 4096-QAM
+     - 1,267 s wall and 717 s CPU in ``make formal CORES=3`` beside other
+       jobs at a load average of about 20 on eight cores, of which the
+       design's reading and preparation took about 10 minutes
    * - ``vector_apb``
-     - abc bmc3, depth 137
-     - pass
-     - 3,362 s wall and 2,370 s CPU, run alone on two cores (see above);
-       as committed, ``taskset -c 6 make formal-vector CORES=1`` passed in
-       2,745 s wall and 2,392 s CPU beside other jobs
+     - abc bmc3, depth 141
+     - not run since the eight-antenna change
+     - at depth 137 before it, 3,362 s wall and 2,370 s CPU, run alone on
+       two cores (see above), and ``taskset -c 6 make formal-vector
+       CORES=1`` passed in 2,745 s wall and 2,392 s CPU beside other jobs
    * - ``bank_prove``
      - abc pdr
      - pass, unbounded
-     - 80 s, run alone, with ``a_held_busy`` and ``a_read_ready``
+     - 145 s wall and 174 s CPU in the same run
    * - ``queue_prove``
      - abc pdr
      - pass, unbounded
-     - 164 s with the queue's list of departed descriptors, beside other
-       jobs at a load average of about 23
+     - 166 s wall and 190 s CPU in the same run
 
 The timeout of ``vector_apb`` is two hours (``timeout 7200``), about twice
-its wall time on two cores of a loaded machine. The other three tasks keep
+its wall time at depth 137 on two cores of a loaded machine. It has not been
+measured at depth 141. The other three tasks keep
 30 minutes.
 
 Descriptor queue
@@ -1258,9 +1264,15 @@ compared instead of every storage bit, and the M20 proof takes each LLR word
 as one partition. Alone on two cores
 (``taskset -c 2-3 python3 dv/mutants/prove.py --ids M24 --jobs 1 --eqy-jobs 2``,
 and the same for M20 and M10), M24 took 39 s of wall time and 71 s of CPU,
-M20 took 138 s and 257 s, and the nine M10 steps took 60 s and 60 s together.
-``taskset -c 2-3 make mutants-prove`` then passed in 179 s with 354 s of
-CPU.
+M20 took 138 s and 257 s, and the nine M10 steps of the four-row schedule
+took 60 s and 60 s together. ``taskset -c 2-3 make mutants-prove`` then
+passed in 179 s with 354 s of CPU.
+
+The eight-row QR has sixteen Givens steps, so M10 is now proved in sixteen
+jobs, one for each step's parameters. Its script run as
+``python3 dv/mutants/prove.py --jobs 1 --eqy-jobs 2``, beside other jobs at
+a load average of about 20, passed all 18 jobs in 617 s of wall time and
+715 s of CPU. M20 took 102 s, M24 26 s and each M10 step 18 s to 49 s.
 
 Of the 30 faults, 26 are killed by their tests, M10, M20 and M24 are proved
 equivalent, and M32 is waived as equivalent on reading, with its reason in
