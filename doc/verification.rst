@@ -1280,6 +1280,15 @@ equivalent, and M32 is waived as equivalent on reading, with its reason in
 with the tag counter it faulted, and a later draw of ``dv/mutants/draw.py``
 added M34 in the same unit.
 
+After the eight-antenna change every one of the 30 rows still stood on its
+line, where the owners of the units had moved it, and every mutant built, so
+no row left the table and no new draw was made. Only M05 lies in code written
+for eight antennas (the rotation's sum over eight antennas). The ingest's
+group check, the QR's hold of absent rows and its schedule carry no planted
+fault. ``python3 dv/mutants/run.py --jobs 3``, the script of ``make mutants``
+on three job slots, gave the outcome above in 226 s of wall time and 694 s
+of CPU, beside other jobs at a load average of about 11.
+
 Running the suite
 -----------------
 
