@@ -321,8 +321,8 @@ CORDIC_TASKS += bb_cordic_range:gain bb_cordic_range:rot0 bb_cordic_range:rot1 \
   bb_cordic_range:vec1 bb_cordic_range:vec2 bb_cordic_range:vec3 bb_cordic_range:vec4 \
   bb_cordic_range:vec5 bb_cordic_range:vec6 bb_cordic_range:vec7 bb_cordic_range:sort
 # The vector path of the reduced top to depth 141, which a packet whose
-# descriptor is pushed over APB needs, takes most of an hour of one core, so
-# it runs outside CI, in formal-vector. CI proves the same path to depth 124.
+# descriptor is pushed over APB needs, took about 40 minutes of one core at
+# depth 137, so it runs outside CI, in formal-vector. CI proves the same path to depth 124.
 VECTOR_DIR   := $(BUILD)/formal_vector
 VECTOR_TASKS := bb_mimo:vector_apb
 formal_file = $(word 1,$(subst :, ,$(1)))

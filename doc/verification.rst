@@ -614,8 +614,9 @@ cycle.
 
 A packet therefore needs depth 140, and 141 covers one vector of the next
 packet as well. ``vector_apb`` runs to depth 141 in ``make formal-vector``,
-outside CI, because it takes most of an hour of one core (below), which the
-two-core CI run has no room for. A host that leaves DESC_NRX, the deadline or
+outside CI, because at depth 137, before the eight-antenna change, it took
+about 40 minutes of one core (below), which the two-core CI run has no room
+for. It can only take longer at depth 141. A host that leaves DESC_NRX, the deadline or
 the id at their reset values pushes sooner and is covered too.
 
 Because the task leaves the queue's answers free, the proof also lets a

@@ -1,8 +1,8 @@
 # Vector path, bank ownership and descriptor queue of the reduced top
 # vector_apb is bounded to depth 141, so that a packet whose descriptor is
 # pushed over APB after reset, and one vector more, reach the arrival stage.
-# It takes most of an hour of one core and runs outside CI (make
-# formal-vector). vector is the same proof to depth 124 and runs in CI.
+# At depth 137 it took about 40 minutes of one core, and it runs outside CI
+# (make formal-vector). vector is the same proof to depth 124 and runs in CI.
 [tasks]
 vector vector_path
 vector_apb vector_path
