@@ -71,7 +71,7 @@ buffer depths and the level latency. The product configuration is
 layout at reduced size, and ``rtl/bb_mimo_top_reduced.sv`` wraps the top in
 it. It keeps the word widths and the eight levels. Its K = 2 levels need only
 10 cycles and run at that, which takes 32 cycles off the tree search and gives
-L = 102, so the bounded proof of a whole packet is 32 cycles shorter. The
+L = 104, so the bounded proof of a whole packet is 32 cycles shorter. The
 parts of L that follow the level latency (engine, lane, L itself and the
 timestamp delay) are functions of the configuration in ``rtl/bb_pkg.sv``, and
 every unit and bench takes them from its own configuration:
@@ -92,8 +92,8 @@ every unit and bench takes them from its own configuration:
      - 8
      - 8
    * - ``antennas``
-     - 4
-     - 4
+     - 8
+     - 8
    * - ``max_bits_axis``
      - 6
      - 6
@@ -110,8 +110,8 @@ every unit and bench takes them from its own configuration:
      - 14
      - 10
    * - L, cycles
-     - 134
-     - 102
+     - 136
+     - 104
 
 ``make lint`` and ``make elab`` check both tops (``bb_mimo_top`` and
 ``bb_mimo_top_reduced``).
@@ -250,7 +250,10 @@ and 6 columns a bank (192 macros, 0.536 mm2 with a tenth of the bits
 unused) and a read select over 16 rows. The narrow macros (256x32, 256x34,
 128x64) would need 650 or more a bank. In the reduced build the 64x21 to
 64x28 macros would halve the area but take 100 to 132 macros, so the banks
-keep the 64x256 macro of the other shallow arrays.
+keep the 64x256 macro of the other shallow arrays. Synthesis of the unit
+alone at 480 MHz placed 144 macros in the product (14,342 cells, 5,458 of
+them registers, 708 ps of slack by its layout estimate) and 12 in the
+reduced build.
 
 A bank is FREE, FILL, READY or ACTIVE. The QR writes only a bank in FILL and
 the rotation reads only a bank in READY or ACTIVE, so one port is enough. A bank returns to FREE when all its rows are written and the data side
@@ -511,7 +514,8 @@ attribute so that synthesis does not merge them. The multiply by g has the
 same problem, so each of its eight multiplies takes g from its own kept
 register, loaded one stage earlier. Without these copies synthesis of the
 rotation missed 480 MHz by 163 ps on the multiply by g, and the input
-paths were 69 ps short.
+paths were 69 ps short. With them the layout estimate of synthesis meets the
+clock with 12 ps to spare (112,562 cells, 22,277 of them registers).
 
 For y~ the product t x g is shifted by all but the last place first, as in
 the QR's scaling, so the exponent only selects the shift. The rotation may only grow by an even number of cycles, because a
@@ -557,10 +561,14 @@ ratio of their NORM values), so the QPSK column sets the integer bits and the
      - 16, unsigned
      - 8 - e, at 4096-QAM 13 - e
      - (a gain, not in noise units)
-   * - scaled columns a, R
+   * - scaled columns a
      - 20
      - 10
      - 512
+   * - R
+     - 21
+     - 10
+     - 1,024
    * - CORDIC working words
      - 28
      - 14
@@ -586,42 +594,70 @@ eps costs eps^2 times the SNR, which is up to 1.7% of the noise variance
 between 45 and 50 dB at the worst mantissa. With the five bits the largest gc
 is 40,127, still 16 bits, and the loss is 0.002% (both ``make fixed-point``).
 
-The table gives the sizes that ``make fixed-point`` measured at 50 dB, in a
-4x4 packet with two QPSK and two 4096-QAM users (20,000 i.i.d. Rayleigh
-vectors, the residuals from the floating-point K-best on the first 1,000).
+The table gives the sizes that ``make fixed-point`` measured at 50 dB in
+packets with two QPSK and two 4096-QAM users, on four and on eight antennas
+(20,000 i.i.d. Rayleigh vectors each, the residuals from the floating-point
+K-best on the first 1,000).
 
 .. list-table:: Sizes at 50 dB, QPSK and 4096-QAM users, noise units
    :header-rows: 1
 
    * - Value
-     - 99.99th percentile
-     - Largest
+     - 4x4, 99.99th percentile
+     - 4x4, largest
+     - 8x4, 99.99th percentile
+     - 8x4, largest
      - Limit
    * - scaled columns
      - 294
+     - 394
+     - 295
      - 394
      - 512
    * - R diagonal
      - 325
      - 351
-     - 512
+     - 467
+     - 496
+     - 1,024
    * - R off-diagonal, per part
      - 312
      - 374
-     - 512
+     - 308
+     - 358
+     - 1,024
    * - y~, per part
      - 972
      - 1,206
+     - 1,100
+     - 1,295
      - 2,048
    * - residuals, per part
      - 1,126
      - 1,305
+     - 1,337
+     - 1,436
      - 2,048
 
-R keeps 2.7 dB of headroom over the largest entry seen. Because every value
-scales with 1/sigma, the largest R would reach the limit at about 52.7 dB, and
-a mixed packet above that SNR would saturate the R of its QPSK columns. A 21st
-bit in a and R would move that point by 6 dB.
+The columns do not depend on the antenna count, but R and y~ collect the
+energy of every antenna, so on eight antennas they grow by up to the square
+root of two. The 21st bit of R covers that. In the 8x4 packet R keeps 6.3 dB
+of headroom and would reach its limit at about 56.3 dB, and none of the
+bit-exact R of 20,000 vectors was clipped. With ``--vectors 100000
+--tree-vectors 500`` the study takes R to 507 and the residuals of the first
+500 vectors to 1,681, so the residuals' headroom there is nearer 1.7 dB. The first limit is now the scaled
+columns' (sat20), at about 52.3 dB for four users on either antenna count,
+then y~ and the residuals (sat22) at about 53.1 dB on eight antennas and
+53.9 dB on four. A 23rd bit in y~ and b would therefore gain nothing before
+the columns clip.
+
+Fewer users raise each one's power at the same SNR, because the SNR is the
+received power per antenna. A lone QPSK user at 50 dB (4x1 or 8x1) reaches
+779 in its scaled column, which clips above about 46.3 dB on either antenna
+count, and on eight antennas its R reaches 1,104, over the 21-bit limit above
+about 49.3 dB. With one QPSK and one 4096-QAM user (4x2 or 8x2) the columns
+clip above about 49.4 dB, and on eight antennas the residuals reach 1,766, the
+largest of every shape, with 1.3 dB of headroom.
 
 The metric parts keep the rules they had. The square's input q clips ``|e|``
 at 256, and c saturates at 65,536. Only children with the wrong QPSK point get
@@ -630,41 +666,57 @@ there (``|e|`` is then about twice a QPSK diagonal, up to about 1,200 at
 the largest LLR.
 
 The rounding losses below are the error power that each step adds, as a share
-of the noise variance, in a packet of four 4096-QAM users at 50 dB, the worst
-case (``make fixed-point``, 20,000 vectors, the bit-exact row from 2,000). The
-10-bit column shows the chosen formats, the 8-bit column the fraction bits of
-the earlier release for comparison.
+of the noise variance, in packets of four 4096-QAM users at 50 dB, the worst
+case (``make fixed-point``, 20,000 vectors each). The 10-bit columns show the
+chosen formats, the 8-bit column the fraction bits of the earlier release on
+four antennas for comparison.
 
 .. list-table:: Rounding losses at 50 dB, 4096-QAM, percent of the noise variance
    :header-rows: 1
 
    * - Step
-     - 10 fraction bits
-     - 8 fraction bits
+     - 4x4, 10 fraction bits
+     - 8x4, 10 fraction bits
+     - 4x4, 8 fraction bits
    * - column scaling
+     - 0.17
      - 0.17
      - 2.77
    * - R
      - 0.09
+     - 0.09
      - 1.39
    * - rotation (t at 14 fraction bits, then y~)
      - 0.27
+     - 0.29
      - 0.27
    * - all three, floating-point QR
      - 0.52
+     - 0.55
      - 4.44
    * - bit-exact QR and rotation, worst tree row
      - 0.68
+     - 0.82
      - not measured
 
 The rotation's share comes from t, whose 14 fraction bits of full scale are
 multiplied by g, so it grows with the SNR and would reach 1% at about 56 dB.
-The bit-exact row also holds what the CORDIC leaves. Its 16 iterations resolve
-an angle to about 2^-15, so near the top of the 20-bit range R is off by
-several LSB.
-The QR unit bench (``dv/qr/qr_ref.py``) allows for it with a term of 1e-4 of
-the largest column norm in its R tolerance. In the mixed packet the bit-exact
-share is 0.49%.
+On eight antennas t sums twice as many rounded Q^H entries, which adds a
+little. The bit-exact row also holds what the CORDIC leaves. Its 16 iterations
+resolve an angle to about 2^-15, so near the top of the range R is off by
+several LSB, and the eight-row QR adds a Givens round to every column. The QR unit bench (``dv/qr/qr_ref.py``) allows for it with a term
+of 1e-4 of the largest column norm in its R tolerance. In the mixed packets
+the bit-exact share is 0.48% on four antennas and 0.58% on eight.
+
+The study's bit-exact QR and rotation (``dv/py/bb_qr_fixed.py``) is our own
+NumPy reading of the specification, which runs over all vectors at once.
+``make fixed-point`` first holds its row fields against the C++ model on
+6,800 subcarriers of four and eight antennas, random and full scale. Note
+that on eight antennas a column equal after scaling to the one sorted below
+it left 1 to 3 LSB on the diagonal in each of the few dozen cases the corner
+generator drew, where on four antennas it finds exact zeros. The 8-antenna
+corner packets therefore carry such subcarriers with their small diagonal,
+and their zero diagonals come from zero columns.
 
 The accuracy test runs 4096-QAM at 44.0 and 50.0 dB, where the floating-point
 K-best gives bit error rates of 1.09e-2 and 9.02e-4 on 20,000 vectors each
@@ -924,6 +976,11 @@ The corner-case tests read their packets from case files in
 ``dv/tests/cases`` (``corner_*.txt``), which ``dv/py/bb_corner_cases.py``
 writes from named seeds and checks against the model's QR as it goes, for
 example that a zero diagonal lands on the sorted position the case names.
+The 8-antenna files (``corner_rx8_*.txt`` and
+``corner_qam4096_rx8_mixed.txt``) end their packet lines in N_rx and give
+eight antennas on every h and y line. Their checks use our NumPy bit-exact QR,
+for example that a column at -32768 in every part sorts as the strongest and
+that no R part clips in the QPSK and 4096-QAM packet at 50 dB.
 Besides the scoreboard, these tests run the model's lane on every ready
 vector again and take the best path from its final list. Every LLR must carry
 that path's bit as its sign, and an exact key tie with the counter-hypothesis

@@ -1,3 +1,4 @@
+# Written by dv/mutants/eqy/M10_steps.py, do not edit.
 # M10, step 5 of the Givens schedule (bb_qr.g_step[5].u_op)
 # The CORDIC cells and delay lines are the same unchanged files on both sides,
 # so they stay black boxes and only their inputs are compared. partner_row is
