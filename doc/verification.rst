@@ -1367,7 +1367,8 @@ took 60 s and 60 s together. ``taskset -c 2-3 make mutants-prove`` then
 passed in 179 s with 354 s of CPU.
 
 The eight-row QR has sixteen Givens steps, so M10 is now proved in sixteen
-jobs, one for each step's parameters. Its script run as
+jobs, one for each step's parameters, which ``dv/mutants/eqy/M10_steps.py``
+writes. The proof script run as
 ``python3 dv/mutants/prove.py --jobs 1 --eqy-jobs 2``, beside other jobs at
 a load average of about 20, passed all 18 jobs in 617 s of wall time and
 715 s of CPU. M20 took 102 s, M24 26 s and each M10 step 18 s to 49 s.
