@@ -1,4 +1,4 @@
-// Last step of the QR's Givens schedule (phase step at column 3), for layout
+// Last step of the QR's Givens schedule (the pair (3,7) at column 3), for layout
 module bb_qr_op_last
   import bb_qr_pkg::*;
 (
