@@ -410,6 +410,13 @@ synth-top:
 synth-level:
 	$(call synth_cmd,bb_kbest_level,rtl/bb_kbest_level.f,$(SDC),$(BUILD)/synth_level)
 
+# one module alone, with its layout wrapper from pnr/units.txt if it has one
+synth-unit-%:
+	mkdir -p $(SYNTH_DIR)/$*
+	cat $(RTL_F) > $(SYNTH_DIR)/$*/files.f
+	for file in $(call pnr_extra,$*); do echo $$file >> $(SYNTH_DIR)/$*/files.f; done
+	$(call synth_cmd,$(or $(call pnr_field,$*,2),$*),$(SYNTH_DIR)/$*/files.f,$(SDC),$(SYNTH_DIR)/$*)
+
 # figures of every summary found, the level's included if it was run
 synth-table:
 	@printf '%-18s %10s %10s %12s %10s %10s\n' unit cells registers 'area um2' 'slack ps' 'port paths'
