@@ -11,19 +11,39 @@ package bb_cordic_range_pkg;
   // the same word in the working matrix
   localparam longint RANGE_SORTED = RANGE_A << QR_GUARD;
 
-  // Column norm of the working matrix at the input of every step. It holds
-  // sqrt(8) * RANGE_SORTED and the drift of eight steps with room to spare.
-  localparam longint RANGE_NORM = 3 * RANGE_SORTED;
+  // floor(sqrt(value)) of a nonnegative value
+  function automatic longint range_isqrt(input longint value);
+    longint root;
+    root = 0;
+    for (int bit_index = 31; bit_index >= 0; bit_index--) begin
+      longint trial;
+      trial = root | (longint'(1) << bit_index);
+      if (trial * trial <= value) root = trial;
+    end
+    return root;
+  endfunction
+
+  // Column norm of the working matrix at the input of every step. A column
+  // of 2 QR_ROWS saturated parts has norm sqrt(2 QR_ROWS) * RANGE_SORTED, and
+  // we allow a sixteenth more for the drift of the steps.
+  localparam longint RANGE_NORM = (range_isqrt(2 * QR_ROWS * 4096) + 1) * RANGE_SORTED * 17
+                                / (64 * 16);
 
   // largest value of a working word
   localparam longint RANGE_WORD = (longint'(1) << (QR_W - 1)) - 1;
 
-  // Box bound after the pre-rotation and the first n iterations. An
+  // Bound of |u| + |v| of a pair at a cell's input. Both words belong to one
+  // column, so the sum is at most sqrt(2) times the column norm.
+  localparam longint RANGE_SUM = range_isqrt(2 * RANGE_NORM * RANGE_NORM) + 1;
+
+  // Box bound after the pre-rotation and the first n iterations. Iteration 0
+  // adds or subtracts the two words, so its bound is RANGE_SUM. Every later
   // iteration of shift s adds at most ceil(bound / 2^s) to either word.
   function automatic longint range_after(input int unsigned iterations);
     longint bound;
-    bound = RANGE_NORM;
-    for (int unsigned shift = 0; shift < iterations; shift++) begin
+    if (iterations == 0) return RANGE_NORM;
+    bound = RANGE_SUM;
+    for (int unsigned shift = 1; shift < iterations; shift++) begin
       bound = bound + ((bound + (longint'(1) << shift) - 1) >>> shift);
     end
     return bound;
@@ -40,6 +60,15 @@ package bb_cordic_range_pkg;
 
   function automatic logic range_pair_within(input qr_pair_t pair, input longint bound);
     return range_within(pair.u, bound) && range_within(pair.v, bound);
+  endfunction
+
+  // a cell's input pair: both words and their sum of magnitudes
+  function automatic logic range_input_within(input qr_pair_t pair);
+    longint u_size;
+    longint v_size;
+    u_size = (pair.u < 0) ? -longint'(pair.u) : longint'(pair.u);
+    v_size = (pair.v < 0) ? -longint'(pair.v) : longint'(pair.v);
+    return range_pair_within(pair, RANGE_NORM) && u_size + v_size <= RANGE_SUM;
   endfunction
 
 endpackage
