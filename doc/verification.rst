@@ -439,20 +439,83 @@ Features against tests
    * - modulation codes 6 and 7 refused at the push
      - ``top_desc_codes``
      -
+   * - 8x1 to 8x4 at every modulation, single- and multi-user, and 8x4
+       at one vector per clock with every vector at the L of 4x1
+     - ``top_rx8_shapes``, ``top_full_rate_8x4``, ``top_random_s*``
+     - ``shape_x_modulation``
+   * - 4- and 8-antenna packets back to back, so that each bank holds both
+     - ``top_rx_alternate``
+     -
+   * - the QR time at N = 1 and N = 4096 for 4x1, 4x4, 8x1 and 8x4, and an
+       8-antenna channel never held off
+     - ``top_qr_time_8rx``
+     -
+   * - an 8x4 zero column at each position, rank-deficient 8x4 channels,
+       full-scale 8-antenna inputs at the largest g with the saturated
+       column sorted last
+     - ``top_rx8_rank_deficient``, ``top_rx8_saturation``,
+       ``top_rx8_corner_rank_deficient``, ``top_rx8_corner_saturation``
+     -
+   * - random entries 4 to 7 in the vectors of a 4-antenna packet, which
+       must give the LLRs of zeros
+     - ``top_absent_entries``
+     -
+   * - a reset right after the first beat of an 8x1 packet, the next
+       packet whole
+     - ``top_rx8_reset_half_column``
+     -
+   * - antenna groups out of order: 4-antenna beats to an 8-antenna
+       descriptor, a missing group-1 beat, 8-antenna beats to a 4-antenna
+       descriptor
+     - ``top_rx8_group_check``
+     -
+   * - antenna count codes other than 4 and 8 refused at the push, DESC_NRX
+       holding what was written
+     - ``top_antenna_codes``, ``top_registers``
+     -
+   * - iterative passes at 8x4, and QPSK beside 4096-QAM at 8x4 and 50 dB
+       with no R entry saturated (checked on the model's R)
+     - ``top_apriori_8x4``, ``top_mixed_8x4_50db``, ``top_qam4096_rx8_mixed``
+     -
 
 Accuracy
 --------
 
-``make accuracy`` runs the RTL in the simulator on 4x4 i.i.d. Rayleigh
-vectors, one channel per vector, and compares its hard decisions with those
-of the floating-point K-best. At every point the RTL's bit error rate must be
-within 10% relative of the float model's. By default the test runs 20,000
-vectors at each of its five fixed points (16-QAM at 18.7, 22.0 and 25.0 dB,
-4096-QAM at 44.0 and 50.0 dB), and the README gives the figures.
-``ACCURACY_ARGS`` picks points and counts, as in ``make accuracy
-ACCURACY_ARGS='--points 1:25.0 --vectors 200000'``. A point's vectors always
-come from its named seed, so a larger count is a new draw, not the 20,000
-and more. The script splits a point into simulator runs of at most 40,000
+``make accuracy`` runs the RTL in the simulator on i.i.d. Rayleigh vectors,
+one channel per vector, and compares its hard decisions with those of the
+floating-point K-best. At every point the RTL's bit error rate must be within
+10% relative of the float model's. By default the test runs 20,000 vectors at
+each of its seven fixed points, and the README gives the figures.
+
+.. list-table:: Accuracy points
+   :header-rows: 1
+
+   * - Shape
+     - Modulation
+     - SNR, dB
+     - Float K-best bit error rate near
+   * - 4x4
+     - 16-QAM
+     - 18.7, 22.0, 25.0
+     - 1e-2, 1e-3, 1e-4
+   * - 4x4
+     - 4096-QAM
+     - 44.0, 50.0
+     - 1e-2, 1e-3
+   * - 8x4
+     - 16-QAM
+     - 12.5, 15.5
+     - 1e-2, 1e-3
+
+The 8x4 points come from ``make accuracy-sweep MOD=1 NRX=8 SNRS="12.5 13.0
+15.0 15.5"`` (20,000 vectors each), which gave 1.09e-2, 7.82e-3, 1.56e-3 and
+9.31e-4 (3,474, 2,503, 499 and 298 bit errors). In the stimulus an 8x4
+packet sends each column as two channel beats, antenna group 0 first, and
+vectors of eight entries. The RTL side of the 8x4 points has not been run
+yet. ``ACCURACY_ARGS`` picks points and counts, as in ``make accuracy
+ACCURACY_ARGS='--points 1:25.0 1:15.5:8 --vectors 200000'``, where a third
+field of 8 names an 8x4 point. A point's vectors always come from its named
+seed, so a larger count is a new draw, not the 20,000 and more. The script splits a point into simulator runs of at most 40,000
 vectors (ten packets of 4,000 subcarriers), three at a time, each of about
 580 MB.
 
@@ -1581,19 +1644,35 @@ time includes the time its jobs waited for a token.
      - 1,116 s
      - 8,731 s
      - passed
-   * - this version
+   * - release 2.0 with the cheaper coverage builds
      - ``taskset -c 0,1 bash .ci/run``, other jobs on the other cores
      - 5,940 s
      - 11,526 s
      - passed, past 90 minutes
+   * - the same
+     - ``taskset -c 0,1 bash .ci/run``, nothing else on the machine
+     - 3,170 s
+     - 6,281 s
+     - passed
+   * - the same
+     - ``bash .ci/run``, eight cores, nothing else on the machine
+     - 1,014 s
+     - 7,632 s
+     - passed
 
-The commands ran as ``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run``, with
-``nproc`` reporting 2. CPU is user plus system time. With other jobs on the
-machine it rose by a fifth to two fifths (compare the release 2.0 runs on
-two and eight cores, and the six- and eight-core runs that follow them).
+The two-core commands ran as ``HOME=$(mktemp -d) taskset -c 0,1 bash
+.ci/run``, with ``nproc`` reporting 2. CPU is user plus system time. With
+other jobs on the machine it rose by about four fifths (compare the two
+two-core runs of the same version), because the jobs then share caches and
+memory bandwidth with the others, so only runs on an otherwise idle machine
+are comparable. On such a machine the version with the cheaper coverage
+builds took 6,281 s of CPU on two cores (coverage 3,549 s, formal 1,172 s,
+test 784 s, mutants 374 s, mutants-prove 200 s, lint 197 s) and passed in
+3,170 s, inside the 90 minutes we keep as a margin under CI's limit of 120.
 
-The two-core run of this version, by target (a target's CPU is that of its
-own jobs, its wall time includes their waits for a token):
+The two-core run of that version with other jobs on the machine, by target
+(a target's CPU is that of its own jobs, its wall time includes their waits
+for a token):
 
 .. list-table::
    :header-rows: 1

@@ -1,6 +1,6 @@
 // Register map, events and shadowed settings, included in the testbench module
 
-localparam int REG_COUNT = 13;  // RW registers
+localparam int REG_COUNT = 14;  // RW registers
 
 // RW registers with their fields and reset values
 localparam logic [11:0] RW_ADDR[REG_COUNT] = '{
@@ -16,6 +16,7 @@ localparam logic [11:0] RW_ADDR[REG_COUNT] = '{
     REG_DESC_G,
     REG_DESC_DL_LO,
     REG_DESC_DL_HI,
+    REG_DESC_NRX,
     REG_IRQ_ENABLE
 };
 localparam logic [31:0] RW_FIELDS[REG_COUNT] = '{
@@ -31,6 +32,7 @@ localparam logic [31:0] RW_FIELDS[REG_COUNT] = '{
     32'h0007_FFFF,
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,
+    32'h0000_000F,
     32'h0000_07FF
 };
 localparam logic [31:0] RW_RESET[REG_COUNT] = '{
@@ -46,6 +48,7 @@ localparam logic [31:0] RW_RESET[REG_COUNT] = '{
     32'h0,
     32'h0,
     32'h0,
+    32'(BB_NRX_4),
     32'h0
 };
 
@@ -67,6 +70,7 @@ function automatic string reg_name(input logic [11:0] addr);
     REG_DESC_G: return "DESC_G";
     REG_DESC_DL_LO: return "DESC_DEADLINE_LO";
     REG_DESC_DL_HI: return "DESC_DEADLINE_HI";
+    REG_DESC_NRX: return "DESC_NRX";
     REG_DESC_PUSH: return "DESC_PUSH";
     REG_QUEUE_STATUS: return "QUEUE_STATUS";
     REG_STATUS: return "STATUS";
@@ -153,6 +157,7 @@ task automatic test_registers();
   apb_write(REG_CTRL, 32'h1);
   apb_write(REG_SETTINGS, SETTINGS_RESET);
   apb_write(REG_PRIOR_WAIT, PRIOR_WAIT_RESET);
+  apb_write(REG_DESC_NRX, 32'(BB_NRX_4));
   apb_write(REG_IRQ_ENABLE, 32'h0);
 
   // bits 1:0 of PADDR, PSTRB and PPROT change nothing
@@ -214,7 +219,9 @@ task automatic test_registers();
   apb_write(REG_DESC_G, 32'hFFF8_0000 | g_word(p.desc));
   apb_write(REG_DESC_DL_LO, p.desc.deadline[31:0]);
   apb_write(REG_DESC_DL_HI, p.desc.deadline[63:32]);
+  apb_write(REG_DESC_NRX, 32'hFFFF_FFF0 | 32'(p.desc.n_rx));
   apb_check(REG_DESC_ID, 32'(p.desc.pkt_id), "DESC_ID with reserved bits written");
+  apb_check(REG_DESC_NRX, 32'(p.desc.n_rx), "DESC_NRX with reserved bits written");
   apb_check(REG_DESC_NSC, 32'(p.desc.n_sc), "DESC_NSC with reserved bits written");
   apb_check(REG_DESC_NSYM, 32'(p.desc.n_sym), "DESC_NSYM with reserved bits written");
   apb_check(REG_DESC_STREAMS, streams_word(p.desc), "DESC_STREAMS with reserved bits written");
@@ -261,7 +268,7 @@ task automatic test_registers();
     end
   end
   $display("figures: %0d unmapped words read and written, %0d answered wrongly", unmapped, wrong);
-  require(unmapped == 1024 - 21 - BB_EVENTS, $sformatf("%0d unmapped words", unmapped));
+  require(unmapped == 1024 - 22 - BB_EVENTS, $sformatf("%0d unmapped words", unmapped));
   read_mapped(after);
   foreach (saved[word])
     require(after.exists(word) && after[word] === saved[word], $sformatf(
@@ -975,50 +982,54 @@ task automatic test_settings_bank_wait();
 endtask
 
 // 21. within an open packet the channel is placed by count and the data's
-// symbol and packet id are carried, not checked
+// symbol and packet id are carried, not checked. The antenna group is
+// checked, so the 8-antenna packet keeps it.
 task automatic test_tuser_unchecked();
   bb_packet p;
   bb_beat beats[$];
   longint t;
   longint start;
   int k;
-  p = new_packet(8, 2, 2, '{1, 0, 0, 0});
-  push_packet(p);
+  for (int unsigned n_rx = 4; n_rx <= 8; n_rx += 4) begin
+    p = new_packet(8, 2, 2, '{1, 0, 0, 0}, -1.0, n_rx);
+    push_packet(p);
 
-  // channel beats after the first with other fields, one of them a start beat's
-  p.chan_beats(beats, rng, chan_pace());
-  for (int n = 1; n < beats.size(); n++) begin
-    bb_chan_user_t user;
-    user            = bb_chan_user_t'(beats[n].user[$bits(bb_chan_user_t)-1:0]);
-    user.subcarrier = (n == 5) ? '0 : BB_SC_W'(rng.below(4096));
-    user.column     = (n == 5) ? '0 : 2'(rng.below(4));
-    user.pkt_id     = 8'(rng.below(256));
-    beats[n].user   = 33'(user);
+    // channel beats after the first with other fields, one of them a start beat's
+    beats.delete();
+    p.chan_beats(beats, rng, chan_pace());
+    for (int n = 1; n < beats.size(); n++) begin
+      bb_chan_user_t user;
+      user            = bb_chan_user_t'(beats[n].user[$bits(bb_chan_user_t)-1:0]);
+      user.subcarrier = (n == 5) ? '0 : BB_SC_W'(rng.below(4096));
+      user.column     = (n == 5) ? '0 : 2'(rng.below(4));
+      user.pkt_id     = 8'(rng.below(256));
+      beats[n].user   = 33'(user);
+    end
+    k = chan_tlast_cycles.size();
+    foreach (beats[n]) u_chan_src.push(beats[n]);
+    wait_chan_last(k, t);
+
+    // vectors after the opening one with other symbols and packet ids; the
+    // second symbol starts with symbol 0 as an opening vector would
+    start = qr_ready_cycle(p, t);
+    beats.delete();
+    p.symbol_beats(beats, rng, line_pace(), 0, 0, 1'b0);
+    p.symbol_beats(beats, rng, line_pace(), 1, 1, 1'b0);
+    for (int n = 1; n < beats.size(); n++) begin
+      bb_rx_user_t user;
+      user        = bb_rx_user_t'(beats[n].user);
+      user.symbol = (n == 8) ? '0 : BB_SYM_W'(rng.below(4096));
+      user.pkt_id = 8'(rng.below(256));
+      beats[n].user = 33'(user);
+    end
+    beats[0].at_cycle = start;
+    foreach (beats[n]) u_rx_src.push(beats[n]);
+    drain();
+
+    require(sb.ready_out == 4 * n_rx && sb.not_ready_out == 0 && sb.index_err_out == 0,
+            $sformatf("tuser_unchecked: %0d ready, %0d not ready, %0d index errors of %0d",
+                      sb.ready_out, sb.not_ready_out, sb.index_err_out, 4 * n_rx));
+    for (int n = 0; n < BB_EVENTS; n++) expect_count(n, 0);
+    apb_check(REG_QUEUE_STATUS, 32'h0, "tuser_unchecked: QUEUE_STATUS");
   end
-  k = chan_tlast_cycles.size();
-  foreach (beats[n]) u_chan_src.push(beats[n]);
-  wait_chan_last(k, t);
-
-  // vectors after the opening one with other symbols and packet ids; the
-  // second symbol starts with symbol 0 as an opening vector would
-  start = qr_ready_cycle(p, t);
-  beats.delete();
-  p.symbol_beats(beats, rng, line_pace(), 0, 0, 1'b0);
-  p.symbol_beats(beats, rng, line_pace(), 1, 1, 1'b0);
-  for (int n = 1; n < beats.size(); n++) begin
-    bb_rx_user_t user;
-    user        = bb_rx_user_t'(beats[n].user);
-    user.symbol = (n == 8) ? '0 : BB_SYM_W'(rng.below(4096));
-    user.pkt_id = 8'(rng.below(256));
-    beats[n].user = 33'(user);
-  end
-  beats[0].at_cycle = start;
-  foreach (beats[n]) u_rx_src.push(beats[n]);
-  drain();
-
-  require(sb.ready_out == 16 && sb.not_ready_out == 0 && sb.index_err_out == 0, $sformatf(
-          "tuser_unchecked: %0d ready, %0d not ready, %0d index errors of 16", sb.ready_out,
-          sb.not_ready_out, sb.index_err_out));
-  for (int n = 0; n < BB_EVENTS; n++) expect_count(n, 0);
-  apb_check(REG_QUEUE_STATUS, 32'h0, "tuser_unchecked: QUEUE_STATUS");
 endtask
