@@ -304,25 +304,25 @@ module bb_front_tb;
     endfunction
   endclass
 
-  chan_beat_t  chan_q           [$];
-  rx_beat_t    rx_q             [$];
-  rx_beat_t    rx_held          [$];  // accepted at the port, not yet joined
-  prior_beat_t prior_q          [$];
-  rx_beat_t    expect_at        [longint];
-  int          errors = 0;
-  int          checked = 0;
-  int          rx_gap_pct = 0;
-  int          rx_stalls = 0;
-  int          chan_stalls = 0;
-  bit          rx_taken = 0;
-  int          rx_waits = 0;
-  longint      last_rx_edge = 0;
-  bit          chan_hold = 0;
-  logic [Y_W-1:0] y_expect      [$];  // ingest output, absent antennas zero
-  packet_c     packets          [int];
-  longint      last_chan_edge = 0;
-  longint      last_accept_edge = 0;
-  int          requests = 0;
+  chan_beat_t            chan_q               [$];
+  rx_beat_t              rx_q                 [$];
+  rx_beat_t              rx_held              [$];  // accepted at the port, not yet joined
+  prior_beat_t           prior_q              [$];
+  rx_beat_t              expect_at            [longint];
+  int                    errors = 0;
+  int                    checked = 0;
+  int                    rx_gap_pct = 0;
+  int                    rx_stalls = 0;
+  int                    chan_stalls = 0;
+  bit                    rx_taken = 0;
+  int                    rx_waits = 0;
+  longint                last_rx_edge = 0;
+  bit                    chan_hold = 0;
+  logic        [Y_W-1:0] y_expect             [$];  // ingest output, absent antennas zero
+  packet_c               packets              [int];
+  longint                last_chan_edge = 0;
+  longint                last_accept_edge = 0;
+  int                    requests = 0;
 
   // drivers, on the falling edge
   always @(negedge clk) begin
@@ -622,7 +622,7 @@ module bb_front_tb;
     int groups;
     int total;
     groups = ((sent_rx < 0) ? p.n_rx : sent_rx) / BB_BEAT_ENTRIES;
-    total  = (beats < 0) ? p.n_s * p.n_sc * groups : beats;
+    total = (beats < 0) ? p.n_s * p.n_sc * groups : beats;
     p.settings = settings;
     for (int b = 0; b < total; b++) begin
       chan_beat_t beat;
@@ -1372,8 +1372,9 @@ module bb_front_tb;
     test_push_errors();
 
     if (checked < 100) fail($sformatf("only %0d vectors checked", checked));
+    if (requests < 100) fail($sformatf("only %0d QR requests checked", requests));
     if (errors != 0) $fatal(1, "FAIL: %0d errors, %0d vectors checked", errors, checked);
-    $display("PASS: %0d vectors checked", checked);
+    $display("PASS: %0d vectors and %0d QR requests checked", checked, requests);
     $finish;
   end
 
