@@ -273,10 +273,9 @@ N_s x N_sc x N_rx / 4 beats in all, with TLAST on the last. Beat n of a
 packet (from 0) therefore has antenna group n mod 2 with N_rx = 8, and group
 0 with N_rx = 4.
 
-A beat with subcarrier 0, column 0 and antenna group 0 starts a packet when no
-channel packet is open. A beat of group 1 never starts one, so after a reset
-the second half of a column is not taken as a start. Its packet id is compared with the descriptors the channel side has not
-yet reached, in queue order:
+A beat with subcarrier 0, column 0 and antenna group 0 starts a packet when
+no channel packet is open. Its packet id is compared with the descriptors the
+channel side has not yet reached, in queue order:
 
 * The first descriptor with that id is taken. Descriptors ahead of it are
   skipped by the channel side (PACKET_SKIPPED each): their channel never
@@ -290,8 +289,9 @@ yet reached, in queue order:
   dropped up to TLAST (FRAMING_DROP for each beat). If the channel side has no
   descriptor ahead of it at all, the start beat waits with TREADY low.
 
-While no channel packet is open, every beat that does not start one is dropped
-and counted (FRAMING_DROP). Within an open packet, beats are placed by count,
+A beat of group 1 never starts a packet, so after a reset the second half of
+a column is not taken as a start. While no channel packet is open, every beat
+that does not start one is dropped and counted (FRAMING_DROP). Within an open packet, beats are placed by count,
 and the subcarrier and column fields of beats after the first are not checked.
 The antenna group of every beat is checked against its count.
 
