@@ -367,10 +367,11 @@ Runs that have not been made are said so in their row.
        queue, each a clocked assertion of one expression over shadow state,
        run in every top-level test and proved on the reduced top with its
        datapath cut. Bank claims and reads and the queue are proved
-       unbounded. At the reduced build's L of 102 the vector path is proved
-       to depth 122 in CI, which covers a whole reduced packet, and to depth
-       137 outside CI, which covers one whose descriptor is pushed over APB
-       after reset and one vector more. It is not proved unbounded, which
+       unbounded. At the reduced build's L of 104 the vector path is proved
+       to depth 124 in CI, which covers a whole reduced packet, and to depth
+       141 outside CI, which covers one whose descriptor is pushed over APB
+       after reset and one vector more (137 at the L of 102 of release
+       2.0). It is not proved unbounded, which
        is listed as a known issue. The QR write rules of the banks are proved
        unbounded in two steps, the QR alone and then the reduced top with
        the QR replaced by what was proved of it.

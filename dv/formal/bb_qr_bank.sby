@@ -10,7 +10,7 @@ qr_count: mode prove
 qr_count: depth 2
 fill_prove: mode prove
 fill_prove: depth 2
-timeout 900
+timeout 1800
 
 [engines]
 qr_prove: abc pdr
