@@ -953,7 +953,8 @@ write takes effect at the end of the access cycle, as before.
    * - 0x05C
      - DESC_NRX
      - RW
-     - [3:0] N_rx, the receive antenna count, 4 or 8. Reset 0x0000_0004
+     - [3:0] N_rx, the receive antenna count, 4 or 8. It holds any value
+       written, and the push checks it. Reset 0x0000_0004
    * - 0x060
      - DESC_PUSH
      - WO

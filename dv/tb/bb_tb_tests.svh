@@ -596,8 +596,10 @@ task automatic test_accuracy();
   int n_s;
   int g;
   int g_exp;
+  int n_rx;
+  int groups;
   int mods[BB_STREAMS];
-  logic [127:0] word;
+  logic [BB_ANTENNAS*$bits(bb_cplx_t)-1:0] word;
 
   // files
   if (!$value$plusargs("STIM=%s", stim_path) || !$value$plusargs("HARD=%s", hard_path)) begin
@@ -635,9 +637,11 @@ task automatic test_accuracy();
     int k;
     if (!stim_line(stim, line)) break;
     g_exp = 0;
-    count = $sscanf(line, "packet %d %d %d %d %d %d %d %d", n_sc, n_s, mods[0], mods[1], mods[2],
-                    mods[3], g, g_exp);
-    if (count != 7 && count != 8) begin
+    n_rx  = 4;
+    count = $sscanf(line, "packet %d %d %d %d %d %d %d %d %d", n_sc, n_s, mods[0], mods[1],
+                    mods[2], mods[3], g, g_exp, n_rx);
+    groups = n_rx / BB_BEAT_ENTRIES;
+    if (count < 7 || (n_rx != 4 && n_rx != 8)) begin
       fail($sformatf("accuracy: bad packet line '%s'", line));
       break;
     end
@@ -646,7 +650,7 @@ task automatic test_accuracy();
     d.n_sc      = n_sc[BB_NSC_W-1:0];
     d.n_sym     = 1;
     d.n_streams = n_s[2:0];
-    d.n_rx      = BB_NRX_4;
+    d.n_rx      = BB_NRX_W'(n_rx);
     for (int j = 0; j < BB_STREAMS; j++) d.mods[j] = mods[j][BB_MOD_W-1:0];
     d.g        = g[BB_G_W-1:0];
     d.g_exp    = g_exp[BB_G_EXP_W-1:0];
@@ -655,7 +659,7 @@ task automatic test_accuracy();
     push_desc(d, accepted);
     require(accepted, $sformatf("accuracy: model refused packet %0d", d.pkt_id));
 
-    for (int n = 0; n < n_sc * (n_s + 1); n++) begin
+    for (int n = 0; n < n_sc * (n_s * groups + 1); n++) begin
       bb_beat b;
       if (!stim_line(stim, line) || $sscanf(line, "%h", word) != 1) begin
         fail($sformatf("accuracy: %s ends inside packet %0d", stim_path, d.pkt_id));
@@ -664,22 +668,24 @@ task automatic test_accuracy();
       b      = new;
       b.data = BB_LLR_BITS'(word);
       b.gap  = 0;
-      if (n < n_sc * n_s) begin
+      // channel beats first, groups of a column in a row, then the vectors
+      if (n < n_sc * n_s * groups) begin
         bb_chan_user_t u;
+        u.group      = (groups > 1) && (n % 2 == 1);
         u.pkt_id     = d.pkt_id;
-        u.column     = 2'(n % n_s);
-        u.subcarrier = BB_SC_W'(n / n_s);
+        u.column     = 2'((n / groups) % n_s);
+        u.subcarrier = BB_SC_W'(n / (groups * n_s));
         b.user       = 33'(u);
-        b.last       = (n == n_sc * n_s - 1);
+        b.last       = (n == n_sc * n_s * groups - 1);
         u_chan_src.push(b);
       end else begin
         bb_rx_user_t u;
         u.apriori    = 1'b0;
         u.pkt_id     = d.pkt_id;
         u.symbol     = '0;
-        u.subcarrier = BB_SC_W'(n - n_sc * n_s);
+        u.subcarrier = BB_SC_W'(n - n_sc * n_s * groups);
         b.user       = 33'(u);
-        b.last       = (n == n_sc * (n_s + 1) - 1);
+        b.last       = (n == n_sc * (n_s * groups + 1) - 1);
         rx.push_back(b);
       end
     end
