@@ -2,12 +2,13 @@ Butterbur-MIMO implementation
 =============================
 
 We implement the block on ASAP7 at 480 MHz. The whole block is about
-fourteen million cells, because one K-best level alone synthesizes to about
-812,000 and the two lanes hold eight levels each. No single synthesis or
-layout run on our 24 GB machines takes that much, so synthesis runs unit by
-unit with the top taking the K-best levels as black boxes, and layout runs
-unit by unit, some units at the reduced size. The routed netlists are proved equal to
-their RTL, and the netlist of the reduced build is simulated. None of these
+sixteen million cells, because one K-best level alone synthesizes to about
+812,000, the two lanes hold eight levels each, and the QR of eight rows is
+about three million. No single synthesis or layout run on our 24 GB machines
+takes that much, so synthesis runs unit by unit with the top taking the
+K-best levels as black boxes, and layout runs unit by unit, some units at
+the reduced size or by their submodules. The routed netlists are proved
+equal to their RTL, and the netlist of the reduced build is simulated. None of these
 targets is part of CI. ``tools/README.rst`` names the tool behind each step.
 
 Constraints
@@ -30,15 +31,17 @@ Synthesis
 top with the sixteen K-best levels as black boxes, at the ASAP7 slow corner
 (RVT cells, fakeram macros). ``make synth-level`` synthesizes one K-best
 level, which stands for all sixteen, and ``make synth-top`` the top alone.
-``make synth-table`` prints the figures of the last runs.
+``make synth-unit-NAME`` synthesizes one module alone, with its layout
+wrapper from ``pnr/units.txt`` if it has one. ``make synth-table`` prints
+the figures of the last runs.
 
 The slack in the table is the synthesis estimate of the layout, which counts
 wires, the clock tree and port buffers. Synthesis trades spare time for area,
 so a met clock shows only a few picoseconds of slack whatever the logic
 depth. The plain timing report of the same netlists, with ideal clocks and
-no buffers, is negative in most large units (-277 ps in the top, on CORDIC
-stages of the QR whose direction comes from the previous step's gain
-correction, and -340 ps in the K-best level, on the a-priori cost of every
+no buffers, is negative in most large units (-421 ps in the top, on the
+first CORDIC stage of a phase step of the QR behind the delay line of an
+idle row, and -340 ps in the K-best level, on the a-priori cost of every
 point). Layout has to buffer and resize these paths, and only a layout can
 settle them.
 
@@ -53,101 +56,113 @@ settle them.
      - Worst setup slack (ps)
    * - ``bb_mimo_top``, K-best levels as black boxes
      - ``make synth-top``
-     - 934,484
-     - 172,266
-     - 452,954
-     - 24
+     - 3,273,663
+     - 614,217
+     - 987,278
+     - -34
    * - ``bb_kbest_level``, one of sixteen
      - ``make synth-level``
      - 811,825
      - 92,530
      - 112,159
      - 16
-   * - ``bb_qr``
-     - ``make synth``, alone
-     - 682,207
-     - 114,025
-     - 100,333
-     - 14
    * - ``bb_qr_scale``
-     - ``make synth``, alone
-     - 67,961
-     - 9,729
-     - 9,442
-     - 0
-   * - ``bb_chan_mem``, 88 macros
-     - ``make synth``, alone
-     - 9,602
-     - 3,698
-     - 296,663
-     - 697
+     - ``make synth-unit-bb_qr_scale``
+     - 134,221
+     - 19,005
+     - 18,568
+     - 3
+   * - ``bb_qr_op``, last step, the pair (3, 7)
+     - ``make synth-unit-bb_qr_op_last``
+     - 118,632
+     - 35,069
+     - 18,393
+     - 9
+   * - ``bb_qr_sort``
+     - ``make synth-unit-bb_qr_sort``
+     - 11,889
+     - 2,647
+     - 1,589
+     - 114
+   * - ``bb_qr_row``
+     - ``make synth-unit-bb_qr_row``
+     - 7,992
+     - 1,398
+     - 965
+     - 188
    * - ``bb_rotation``
-     - ``make synth``, alone
-     - 63,785
-     - 12,371
-     - 9,604
-     - 7
+     - ``make synth-units``
+     - 112,562
+     - 22,277
+     - 17,059
+     - 12
+   * - ``bb_chan_mem``, 144 macros
+     - ``make synth-units``
+     - 14,342
+     - 5,458
+     - 485,225
+     - 708
    * - ``bb_survivor_mem``, one lane
-     - ``make synth``, alone
+     - ``make synth-units``
      - 48,310
      - 11,322
      - 13,020
      - 179
    * - ``bb_llr_unit``, one lane
-     - ``make synth``, alone
+     - ``make synth-units``
      - 21,287
      - 2,971
      - 2,843
      - 126
-   * - ``bb_output``
-     - ``make synth``, alone
-     - 10,146
-     - 2,610
-     - 3,702
-     - 8
    * - ``bb_ingest``, with the input slices and the queue
-     - ``make synth``, alone
-     - 15,988
-     - 4,419
-     - 2,374
-     - 4
+     - ``make synth-units``
+     - 20,079
+     - 5,970
+     - 3,029
+     - 22
+   * - ``bb_output``
+     - ``make synth-units``
+     - 10,035
+     - 2,610
+     - 3,698
+     - 5
    * - ``bb_desc_queue``
-     - ``make synth``, alone
-     - 3,912
-     - 673
-     - 607
-     - 2
+     - ``make synth-units``
+     - 3,906
+     - 681
+     - 612
+     - 16
    * - ``bb_regs``
-     - ``make synth``, alone
-     - 3,248
-     - 685
-     - 495
-     - 8
-   * - ``bb_timebase``, release 1.0
-     - ``make synth``, alone
+     - ``make synth-units``
+     - 3,194
+     - 689
+     - 491
+     - 4
+   * - ``bb_timebase``
+     - ``make synth-units``
      - 350
      - 64
      - 49
      - 28
 
-Every row but those of the K-best level and the time base is from the RTL
-of release 2.0, each unit run alone with the command of ``make synth``. The
-K-best level's row is from release 3.0, in which R has 21 bits. The level
-carries R with its list and builds the multiples of r and the update
-coefficients from it, so it has 9,781 cells and 312 registers more than in
-release 2.0 (802,044 cells, 18 ps to spare). The time base has not changed
-since release 1.0.
+Every row is from the RTL of release 3.0 with eight receive antennas. The
+whole QR (``bb_qr``) was not synthesized alone for release 3.0. The top
+holds it, so the top's figures include it, and its parts are in the table. Of its 16
+Givens steps only the last is a unit of its own (``pnr/bb_qr_op_last.sv``),
+and the steps are described under Units and sizes below.
 
-The top with the K-best levels as black boxes first missed 480 MHz by
-158 ps by the estimate, although every unit met the clock alone, because
-its wires are longer. Its latest paths were the CORDIC stages of the QR,
-where two iterations of 28-bit adds followed each other in one cycle, the
-rotation's products behind the channel memory's output register, and the
-column scaling's products behind the gain register. We rewrote these stages
-as described under Sorted QR and Rotation in ``doc/design.rst``, with every
-output bit and every latency unchanged, and the top now meets the clock with
-24 ps to spare. Its latest path by the estimate is an antenna-pair sum of the
-rotation.
+The top with the K-best levels as black boxes misses 480 MHz by 34 ps by the
+estimate, although every unit meets the clock alone. Its latest path starts
+at ``out_list`` of the eighth K-best level and ends in ``key_q`` of the LLR
+unit, through the 20-bit saturating sum of the two costs, which synthesis
+built as a ripple of 19 full adders. The level is a black box without a
+timing model, so synthesis takes its outputs to arrive 0.4 of the period
+after the edge (about 830 ps). In the RTL ``out_list`` comes straight from
+the output register of the last merge stage, so the real start of this path
+is one clock-to-output delay after the edge. The LLR unit alone, whose
+inputs are due 600 ps after the edge, meets the clock with 126 ps. The
+estimate is therefore pessimistic on this path, but the miss stands until a
+run with a timing model of the level, or the whole block, shows otherwise.
 
 In the K-best level the ``phase`` input feeds only two registers, which
 hold the next cycle's phase for the enables and for the parent selection
@@ -157,10 +172,10 @@ the path is short in both.
 
 ``make synth`` also lists every combinational path from an input port of the
 top to an output port, and fails if it finds one or if the list is missing.
-It finds none.
+It finds none (``make synth-ports``).
 
 Not run in synthesis: the whole block in one run, which ran out of memory on
-a 24 GB machine, hold timing and the fast corner.
+a 24 GB machine, ``bb_qr`` alone, hold timing and the fast corner.
 
 Layout
 ------
@@ -198,24 +213,28 @@ synthesis run whole. The others are handled as follows:
   ``BB_CFG_REDUCED``. The level at K = 2 is past the size of one run
   since 4096-QAM (73,875 cells in synthesis, 102,913 after layout), but
   still runs whole.
-* The channel memory runs whole with its 88 fakeram7_2048x39 macros, and
-  also at 16 subcarriers with eight fakeram7_64x256 macros.
-* The sorted QR (682,207 cells) is laid out by its submodules. The scaling
-  front end (``bb_qr_scale``), the sort (``bb_qr_sort``) and the row
-  assembly (``bb_qr_row``) run whole. The scaling front end synthesizes to
-  67,961 cells, over the limit, and runs whole at 45% because it has neither
-  submodules nor a width parameter. The row assembly has 1,614 ports, which
-  do not fit around its core at 45% utilization, so it runs at 25%.
-* Of the nine Givens steps of the QR (``bb_qr_op``) only the last fits one
-  run. It is a phase step at column 3 with one vectoring unit, four rotation
-  cells and three row delays (41,286 cells), and runs through
-  ``pnr/bb_qr_op_last.sv``. Every other step holds eight to sixteen rotation
-  cells and is over the limit (a trial synthesis of step 7 gave 45,098
-  cells). The steps are built from the same two CORDIC modules, which have
+* The channel memory runs whole with its 144 fakeram7_2048x39 macros, and
+  also at 16 subcarriers with twelve fakeram7_64x256 macros.
+* The sorted QR is laid out by its submodules. With eight rows it is about
+  three million cells, against 682,207 with four. The scaling front end
+  (``bb_qr_scale``), the sort (``bb_qr_sort``) and the row assembly
+  (``bb_qr_row``) run whole. The scaling front end synthesizes to 134,221
+  cells, over three times the size of one run, and runs whole at 45% because
+  it has neither submodules nor a width parameter. With eight rows the sort
+  has 4,217 ports and the row assembly 4,130, and the pins of either need a
+  die perimeter of about 400 um. So the sort runs at 15% utilization and the
+  row assembly at 10%.
+* The Givens schedule of eight rows has 16 steps (``bb_qr_op``), and the last
+  is the smallest. It rotates the pair (3, 7) at column 3 and carries the
+  other six rows through delay lines (118,632 cells), and runs through
+  ``pnr/bb_qr_op_last.sv``. The others are far past one run. Trial
+  syntheses through wrappers that are not kept gave 295,079 cells for step 0,
+  the phase step on eight rows, and 270,790 for step 1, with four pairs. The
+  steps are built from the same two CORDIC modules, which have
   no parameters, so the rotation cell (``bb_cordic_rot``) and the vectoring
   unit (``bb_cordic_vec``) run on their own and stand for every step. The
   steps differ only in how rows reach the cells.
-* The rotation (63,785 cells) is laid out by its submodules. Its four sorted
+* The rotation (112,562 cells) is laid out by its submodules. Its four sorted
   streams are the same module, so ``bb_rotation_stream`` runs once, and
   ``bb_rotation_side`` carries the lane request beside them. ``bb_rotation``
   only wires these five instances.
@@ -280,33 +299,33 @@ routed unit with its clock, port and hold buffers.
      - pass
      - ``pnr-bb_timebase``
    * - ``bb_regs``
-     - 4,438
-     - 598
-     - 245 / 0
-     - 8.6
+     - 4,475
+     - 600
+     - 246 / 0
+     - 8.3
      - 0
-     - 4,653 of 4,653
+     - 4,690 of 4,690
      - pass
      - ``pnr-bb_regs``
    * - ``bb_desc_queue``
-     - 5,169
-     - 716
+     - 5,233
+     - 725
      - 221 / 0
-     - 9.3
+     - 11.2
      - 0
-     - 5,403 of 5,403
+     - 5,471 of 5,471
      - pass
      - ``pnr-bb_desc_queue``
    * - ``bb_ingest``, with the input slices
-     - 28,999
-     - 3,502
-     - 267 / 0
-     - 5.5
+     - 38,572
+     - 4,676
+     - 248 / 0
+     - 5.0
      - 0
-     - 30,027 of 30,027
+     - 39,732 of 39,732
      - pass
      - ``pnr-bb_ingest``
-   * - ``bb_output``, 8 fakeregfile_128x64
+   * - ``bb_output``, 8 fakeregfile_128x64, release 2.0
      - 20,512
      - 4,624
      - 160 / 0
@@ -316,24 +335,24 @@ routed unit with its clock, port and hold buffers.
      - pass
      - ``pnr-bb_output``
    * - ``bb_rotation_stream``, one of four
-     - 13,257
-     - 1,864
-     - 107 / 0
-     - 6.4
+     - 27,535
+     - 3,829
+     - 86 / 0
+     - 8.0
      - 0
-     - 16,119 of 16,119
+     - 33,578 of 33,578
      - pass
      - ``pnr-bb_rotation_stream``
    * - ``bb_rotation_side``
-     - 38,186
-     - 4,607
-     - 862 / 0
-     - 3.5
+     - 48,422
+     - 5,956
+     - 867 / 0
+     - 3.4
      - 0
-     - 38,997 of 38,997
+     - 49,249 of 49,249
      - pass
      - ``pnr-bb_rotation_side``
-   * - ``bb_llr_unit``, one lane
+   * - ``bb_llr_unit``, one lane, release 2.0
      - 28,403
      - 3,472
      - 233 / 0
@@ -342,25 +361,25 @@ routed unit with its clock, port and hold buffers.
      - 31,162 of 31,162
      - pass
      - ``pnr-bb_llr_unit``
-   * - ``bb_chan_mem``, 88 fakeram7_2048x39
-     - 48,657
-     - 303,936
-     - 434 / 0
-     - 9.1
+   * - ``bb_chan_mem``, 144 fakeram7_2048x39
+     - 82,741
+     - 498,054
+     - 132 / 0
+     - 2.5
      - 0
-     - 53,509 of 53,509
+     - 90,305 of 90,305
      - pass
      - ``pnr-bb_chan_mem``
-   * - ``bb_chan_mem`` at 16 subcarriers, 8 fakeram7_64x256
-     - 36,496
-     - 16,286
-     - 723 / 0
-     - 3.5
+   * - ``bb_chan_mem`` at 16 subcarriers, 12 fakeram7_64x256
+     - 54,197
+     - 24,658
+     - 718 / 0
+     - 0.6
      - 0
-     - 39,700 of 39,700
+     - 59,109 of 59,109
      - pass
      - ``pnr-bb_chan_mem_reduced``
-   * - ``bb_kbest_level`` at K = 2
+   * - ``bb_kbest_level`` at K = 2, release 2.0
      - 102,913
      - 12,830
      - 40 / 0
@@ -369,7 +388,7 @@ routed unit with its clock, port and hold buffers.
      - 108,363 of 108,363
      - pass
      - ``pnr-bb_kbest_level_reduced``
-   * - ``bb_survivor_mem`` at K = 2, one lane
+   * - ``bb_survivor_mem`` at K = 2, one lane, release 2.0
      - 13,521
      - 1,733
      - 862 / 0
@@ -379,40 +398,40 @@ routed unit with its clock, port and hold buffers.
      - pass
      - ``pnr-bb_survivor_mem_reduced``
    * - ``bb_qr_scale``, at 45%
-     - 89,804
-     - 11,190
-     - 200 / 0
-     - 2.3
+     - 181,918
+     - 22,470
+     - 146 / 0
+     - 5.2
      - 0
-     - 100,530 of 100,530
+     - 203,075 of 203,075
      - pass
      - ``pnr-bb_qr_scale``
-   * - ``bb_qr_sort``
-     - 10,385
-     - 1,203
-     - 479 / 0
-     - 7.7
+   * - ``bb_qr_sort``, at 15%
+     - 24,107
+     - 2,627
+     - 348 / 0
+     - 6.8
      - 0
-     - 11,227 of 11,227
+     - 25,597 of 25,597
      - pass
      - ``pnr-bb_qr_sort``
-   * - ``bb_qr_row``
-     - 10,004
-     - 1,020
-     - 416 / 0
-     - 7.0
+   * - ``bb_qr_row``, at 10%
+     - 17,422
+     - 1,781
+     - 392 / 0
+     - 6.1
      - 0
-     - 10,812 of 10,812
+     - 18,598 of 18,598
      - pass
      - ``pnr-bb_qr_row``
-   * - ``bb_qr_op``, last step of the QR
-     - 68,096
-     - 8,704
-     - 92 / 0
-     - 5.0
+   * - ``bb_qr_op``, last step of the QR, the pair (3, 7)
+     - 216,664
+     - 27,386
+     - 73 / 0
+     - -2.9
      - 0
-     - 75,321 of 75,321
-     - pass
+     - 233,565 of 233,565
+     - -
      - ``pnr-bb_qr_op_last``
    * - ``bb_cordic_rot``, QR rotation cell
      - 5,334
@@ -433,13 +452,23 @@ routed unit with its clock, port and hold buffers.
      - pass
      - ``pnr-bb_cordic_vec``
 
-Every unit but the time base ran on the RTL of release 2.0, with 4096-QAM and
-the noise-scale exponent, and its routed netlist was proved equal to that
-RTL. The rotation cell, the vectoring unit, the last Givens step, the scaling
-front end and the rotation stream ran again after their stages were
-shortened. The time base has not changed since its run on release 1.0. The K-best
-level at K = 2 is now past 40,000 cells (102,913 after layout) and still
-runs whole, and so does the scaling front end of the QR at 45% utilization.
+The rows of the time base (release 1.0) and of the output unit, the LLR
+unit, the K-best level at K = 2 and the survivor memory (release 2.0) are
+from earlier layouts, which were not run again for release 3.0. The K-best
+level has changed since, because R now has 21 bits. Every other row is from
+the RTL of release 3.0 with eight receive antennas, and its routed netlist
+was proved equal to that RTL. The rotation cell and the vectoring unit have
+not changed since release 2.0 and gave the same figures again.
+
+The QR units grow most in layout, and nearly all of the growth is hold
+buffers. The last Givens step goes from 118,632 cells in synthesis to
+216,664, because the delay lines of its six idle rows feed one register from
+the next with no logic between, and the 50 ps of clock uncertainty holds at
+BC too. The scaling front end (134,221 cells in synthesis, 181,918 after
+layout) runs whole, at more than four times the size of one run, in about a
+quarter of an hour on one core.
+
+OPLAST
 
 Not run: the K-best level and the survivor memory at K = 16, the QR's Givens
 steps other than the last, ``bb_qr`` as a whole, the wiring between the QR's
