@@ -221,19 +221,19 @@ synthesis run whole. The others are handled as follows:
   (``bb_qr_row``) run whole. The scaling front end synthesizes to 134,221
   cells, over three times the size of one run, and runs whole at 45% because
   it has neither submodules nor a width parameter. With eight rows the sort
-  has 4,217 ports and the row assembly 4,130, and the pins of either need a
-  die perimeter of about 400 um. So the sort runs at 15% utilization and the
-  row assembly at 10%.
+  has 4,217 pins and the row assembly 4,130, and either needs a die
+  perimeter of about 400 um for them. The sort therefore runs at 15%
+  utilization and the row assembly at 10%.
 * The Givens schedule of eight rows has 16 steps (``bb_qr_op``), and the last
   is the smallest. It rotates the pair (3, 7) at column 3 and carries the
   other six rows through delay lines (118,632 cells), and runs through
   ``pnr/bb_qr_op_last.sv``. The others are far past one run. Trial
   syntheses through wrappers that are not kept gave 295,079 cells for step 0,
   the phase step on eight rows, and 270,790 for step 1, with four pairs. The
-  steps are built from the same two CORDIC modules, which have
-  no parameters, so the rotation cell (``bb_cordic_rot``) and the vectoring
-  unit (``bb_cordic_vec``) run on their own and stand for every step. The
-  steps differ only in how rows reach the cells.
+  steps are built from the same two CORDIC modules, which have no
+  parameters, so the rotation cell (``bb_cordic_rot``) and the vectoring unit
+  (``bb_cordic_vec``) run on their own and stand for every step. The steps
+  differ only in how rows reach the cells.
 * The rotation (112,562 cells) is laid out by its submodules. Its four sorted
   streams are the same module, so ``bb_rotation_stream`` runs once, and
   ``bb_rotation_side`` carries the lane request beside them. ``bb_rotation``
