@@ -268,6 +268,11 @@ channel memories run with a placement density of 0.35 and the largest hold
 budget that the repair accepts (100% of the instances), the full one at 50%
 utilization and the reduced one at 40%.
 
+The last Givens step of the QR keeps 10 ps of hold in hand in both hold
+repairs, with the full buffer budget (``pnr/bb_qr_op_last.mk``). Without the
+margin its detailed routes took back up to 3 ps of the hold that the repair
+on global routes had left, on ten ends of the idle rows' delay lines.
+
 Results
 ~~~~~~~
 
@@ -425,13 +430,13 @@ routed unit with its clock, port and hold buffers.
      - pass
      - ``pnr-bb_qr_row``
    * - ``bb_qr_op``, last step of the QR, the pair (3, 7)
-     - 216,664
-     - 27,386
-     - 73 / 0
-     - -2.9
+     - 224,750
+     - 28,323
+     - 105 / 0
+     - 7.1
      - 0
-     - 233,565 of 233,565
-     - -
+     - 241,651 of 241,651
+     - pass
      - ``pnr-bb_qr_op_last``
    * - ``bb_cordic_rot``, QR rotation cell
      - 5,334
@@ -462,13 +467,11 @@ not changed since release 2.0 and gave the same figures again.
 
 The QR units grow most in layout, and nearly all of the growth is hold
 buffers. The last Givens step goes from 118,632 cells in synthesis to
-216,664, because the delay lines of its six idle rows feed one register from
+224,750, because the delay lines of its six idle rows feed one register from
 the next with no logic between, and the 50 ps of clock uncertainty holds at
 BC too. The scaling front end (134,221 cells in synthesis, 181,918 after
 layout) runs whole, at more than four times the size of one run, in about a
 quarter of an hour on one core.
-
-OPLAST
 
 Not run: the K-best level and the survivor memory at K = 16, the QR's Givens
 steps other than the last, ``bb_qr`` as a whole, the wiring between the QR's
