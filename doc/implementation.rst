@@ -211,7 +211,7 @@ synthesis run whole. The others are handled as follows:
 * The K-best level and the survivor memory run in the reduced configuration
   (K = 2, 10 cycles per level) through the wrappers in ``pnr/``, which set
   ``BB_CFG_REDUCED``. The level at K = 2 is past the size of one run
-  since 4096-QAM (73,875 cells in synthesis, 102,913 after layout), but
+  since 4096-QAM (76,308 cells in synthesis, 108,713 after layout), but
   still runs whole.
 * The channel memory runs whole with its 144 fakeram7_2048x39 macros, and
   also at 16 subcarriers with twelve fakeram7_64x256 macros.
@@ -384,13 +384,13 @@ routed unit with its clock, port and hold buffers.
      - 59,109 of 59,109
      - pass
      - ``pnr-bb_chan_mem_reduced``
-   * - ``bb_kbest_level`` at K = 2, release 2.0
-     - 102,913
-     - 12,830
-     - 40 / 0
-     - 2.8
+   * - ``bb_kbest_level`` at K = 2
+     - 108,713
+     - 13,451
+     - 96 / 0
+     - 5.6
      - 0
-     - 108,363 of 108,363
+     - 114,158 of 114,158
      - pass
      - ``pnr-bb_kbest_level_reduced``
    * - ``bb_survivor_mem`` at K = 2, one lane, release 2.0
@@ -458,9 +458,8 @@ routed unit with its clock, port and hold buffers.
      - ``pnr-bb_cordic_vec``
 
 The rows of the time base (release 1.0) and of the output unit, the LLR
-unit, the K-best level at K = 2 and the survivor memory (release 2.0) are
-from earlier layouts, which were not run again for release 3.0. The K-best
-level has changed since, because R now has 21 bits. Every other row is from
+unit and the survivor memory (release 2.0) are from earlier layouts, which
+were not run again for release 3.0. Every other row is from
 the RTL of release 3.0 with eight receive antennas, and its routed netlist
 was proved equal to that RTL. The rotation cell and the vectoring unit have
 not changed since release 2.0 and gave the same figures again.
