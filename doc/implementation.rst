@@ -492,11 +492,14 @@ Every flop of the netlist starts at X, with no random start state, and the
 cells have no timing. The testbench takes the netlist in place of the RTL
 when ``BB_NETLIST`` names its top module.
 
-On release 2.0, with the shortened stages of the QR and the rotation, the
-reduced netlist has 1,548,302 cells and 274,203 registers, and meets 480 MHz
-with 31 ps to spare by the synthesis estimate of the layout. All five tests
-passed, the three below on the netlist and two of them on the RTL, and the
-simulations took 82 s on a shared machine.
+On release 3.0, with eight receive antennas, the reduced netlist has
+3,852,033 cells and 709,089 registers, and meets 480 MHz with 23 ps to spare
+by the synthesis estimate of the layout. Its growth over release 2.0
+(1,548,302 cells) is nearly all in the QR of eight rows, which the reduced
+build keeps at full size. All five tests pass, the three below on the
+netlist and two of them on the RTL. The netlist simulations took 95 s
+(``gls_qpsk_4x2``), 72 s (``gls_reduced``) and 15 s (``gls_reset_x``) on a
+shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -509,7 +512,7 @@ simulations took 82 s on a shared machine.
      - ``qpsk_4x2`` on ``bb_tb_reduced`` with N_sc = 16: one 4x2 QPSK packet
        of two symbols, every LLR beat bit-exact against the model at K = 2,
        window 2
-     - passes, 32 of 32 vectors, latency 102
+     - passes, 32 of 32 vectors, latency 104 to 106
    * - ``gls_reduced``
      - ``top_reduced`` on the netlist
      - passes
