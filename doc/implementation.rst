@@ -294,7 +294,7 @@ routed unit with its clock, port and hold buffers.
      - Nets routed
      - Equivalence
      - Make target
-   * - ``bb_timebase``, release 1.0
+   * - ``bb_timebase``
      - 501
      - 64
      - 280 / 0
@@ -330,13 +330,13 @@ routed unit with its clock, port and hold buffers.
      - 39,732 of 39,732
      - pass
      - ``pnr-bb_ingest``
-   * - ``bb_output``, 8 fakeregfile_128x64, release 2.0
-     - 20,512
-     - 4,624
-     - 160 / 0
-     - 7.2
+   * - ``bb_output``, 8 fakeregfile_128x64
+     - 19,075
+     - 4,546
+     - 90 / 0
+     - 3.0
      - 0
-     - 21,925 of 21,925
+     - 20,484 of 20,484
      - pass
      - ``pnr-bb_output``
    * - ``bb_rotation_stream``, one of four
@@ -357,7 +357,7 @@ routed unit with its clock, port and hold buffers.
      - 49,249 of 49,249
      - pass
      - ``pnr-bb_rotation_side``
-   * - ``bb_llr_unit``, one lane, release 2.0
+   * - ``bb_llr_unit``, one lane
      - 28,403
      - 3,472
      - 233 / 0
@@ -393,7 +393,7 @@ routed unit with its clock, port and hold buffers.
      - 114,158 of 114,158
      - pass
      - ``pnr-bb_kbest_level_reduced``
-   * - ``bb_survivor_mem`` at K = 2, one lane, release 2.0
+   * - ``bb_survivor_mem`` at K = 2, one lane
      - 13,521
      - 1,733
      - 862 / 0
@@ -457,12 +457,10 @@ routed unit with its clock, port and hold buffers.
      - pass
      - ``pnr-bb_cordic_vec``
 
-The rows of the time base (release 1.0) and of the output unit, the LLR
-unit and the survivor memory (release 2.0) are from earlier layouts, which
-were not run again for release 3.0. Every other row is from
-the RTL of release 3.0 with eight receive antennas, and its routed netlist
-was proved equal to that RTL. The rotation cell and the vectoring unit have
-not changed since release 2.0 and gave the same figures again.
+Every row is from the RTL of release 3.0 with eight receive antennas, and
+every routed netlist was proved equal to that RTL. The time base, the
+survivor memory, the LLR unit, the rotation cell and the vectoring unit gave
+the same figures as in their earlier layouts.
 
 The QR units grow most in layout, and nearly all of the growth is hold
 buffers. The last Givens step goes from 118,632 cells in synthesis to
