@@ -30,7 +30,7 @@ output beat against it:
 * order, framing (subcarrier, symbol, packet id, TLAST) and the timestamp;
 * latency, which is L cycles from the input cycle when the output buffer is
   empty, else the cycle after the previous beat left. The bench takes L from
-  the configuration it runs (134 in the product, 102 in the reduced build);
+  the configuration it runs (136 in the product, 104 in the reduced build);
 * TDATA and TUSER bit-exact against the model's beat. Where the QR timing
   leaves a vector's readiness open, the model allows the not-ready form as
   well;
