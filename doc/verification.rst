@@ -679,10 +679,9 @@ cycle.
 
 A packet therefore needs depth 140, and 141 covers one vector of the next
 packet as well. ``vector_apb`` runs to depth 141 in ``make formal-vector``,
-outside CI, because at depth 137, before the eight-antenna change, it took
-about 40 minutes of one core (below), which the two-core CI run has no room
-for. It can only take longer at depth 141. A host that leaves DESC_NRX, the deadline or
-the id at their reset values pushes sooner and is covered too.
+outside CI, because it takes about 40 minutes of one core (below), which
+the two-core CI run has no room for. A host that leaves DESC_NRX, the
+deadline or the id at their reset values pushes sooner and is covered too.
 
 Because the task leaves the queue's answers free, the proof also lets a
 packet open without a descriptor, from cycle 5 on. ``vector``, the same
@@ -801,10 +800,11 @@ give it:
        design's reading and preparation took about 10 minutes
    * - ``vector_apb``
      - abc bmc3, depth 141
-     - not run since the eight-antenna change
-     - at depth 137 before it, 3,362 s wall and 2,370 s CPU, run alone on
-       two cores (see above), and ``taskset -c 6 make formal-vector
-       CORES=1`` passed in 2,745 s wall and 2,392 s CPU beside other jobs
+     - pass
+     - 2,461 s wall and 2,220 s CPU in ``make formal-vector CORES=1``
+       beside other jobs at a load average of 5 to 17 on eight cores.
+       Steps 110, 120, 130 and 140 were reached after 59 s, 373 s,
+       1,067 s and 2,156 s
    * - ``bank_prove``
      - abc pdr
      - pass, unbounded
@@ -814,10 +814,9 @@ give it:
      - pass, unbounded
      - 166 s wall and 190 s CPU in the same run
 
-The timeout of ``vector_apb`` is two hours (``timeout 7200``), about twice
-its wall time at depth 137 on two cores of a loaded machine. It has not been
-measured at depth 141. The other three tasks keep
-30 minutes.
+The timeout of ``vector_apb`` is two hours (``timeout 7200``), about three
+times its wall time at depth 141 on a loaded machine. The other three tasks
+keep 30 minutes.
 
 Descriptor queue
 ~~~~~~~~~~~~~~~~
