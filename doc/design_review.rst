@@ -506,10 +506,12 @@ Runs that have not been made are said so in their row.
        a profile of the coverage builds, the product bench is verilated
        without gate optimization, and the unit and reduced benches are
        built without loop unrolling. The reduced and unit builds start
-       beside the product build, and the short tests run last. On this
-       version the two-core run passes in 5,940 s with 11,526 s of CPU,
-       inside 120 minutes but past our 90-minute margin, which is listed as
-       a known issue.
+       beside the product build, and the short tests run last. With these
+       cuts, before the eight antennas, the two-core run passed in 3,170 s
+       with 6,281 s of CPU on an otherwise idle machine (5,940 s with other
+       jobs on the machine). The eight-antenna version had not finished
+       after 5,412 s on two cores, past our 90-minute margin, which
+       is listed as a known issue.
      - A clean-clone ``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run``
        (figures and profile in Continuous integration and Verilator builds,
        ``doc/verification.rst``).

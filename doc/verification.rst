@@ -1683,6 +1683,11 @@ time includes the time its jobs waited for a token.
      - 1,014 s
      - 7,632 s
      - passed
+   * - this version, eight receive antennas
+     - ``taskset -c 0,1 bash .ci/run``, nothing else on the machine
+     - over 5,412 s
+     - not measured
+     - stopped unfinished, elab and lint and mutants-prove and formal and mutants passed, test 56 of 88, coverage 36 of 88, formal 17 of 17 started
 
 The two-core commands ran as ``HOME=$(mktemp -d) taskset -c 0,1 bash
 .ci/run``, with ``nproc`` reporting 2. CPU is user plus system time. With
@@ -1751,15 +1756,22 @@ compile of each of its 72 runs (about 15 s each).
 What is run and what is not
 ---------------------------
 
-In the last clean-clone run of ``.ci/run``, on this version and on two
-cores, every target of the test command passed in 5,940 s. ``make test``
-ran all 72 tests in the simulator and ``make coverage`` ran them again in
-Verilator, every test passed in both, lines and branches were covered in
-full and every bin of the cover points was hit. All 17 proof tasks passed,
-and of the 30 planted faults 26 were killed, 3 proved equivalent and 1
-waived. Outside CI, the 36 tasks of ``make formal-cordic`` and the task of
-``make formal-vector`` passed on this version. The eight-core figure of CI
-was not measured on this version.
+On this version ``make test`` ran all 88 tests in the simulator and passed
+(JOBS=3, beside other jobs), and ``make coverage`` ran them again in
+Verilator on four cores, where every test passed, lines and branches were
+covered in full and every bin of the cover points was hit. ``make lint`` and
+``make elab`` passed. Of the 17 proof tasks of ``make formal`` 16 passed in
+one run under load, and ``fill_prove`` ran out of its 900 s while the
+design was read. Its timeout is now 1,800 s, as for the other proofs of the
+reduced top, and with that it passed alone. The planted faults ran through
+``dv/mutants/prove.py`` and ``dv/mutants/run.py`` on three cores, with 26
+killed, 3 proved equivalent and 1 waived. Outside CI, ``make formal-vector``
+passed at depth 141 and ``make accuracy`` passed at all seven points. Of
+``make formal-cordic`` the 19 word-range tasks passed, each run alone with
+its own sby command, and the stage proofs were not run again, because the
+CORDIC cells did not change. The two-core run of ``.ci/run`` was stopped
+unfinished after 5,412 s (above), so no whole run of the test command
+has passed on this version, and the eight-core figure was not measured.
 
 ``make test-verilator``, which runs the same builds without coverage, has
 not run the whole suite on this version. Its one whole run, of the 49 tests
