@@ -1687,7 +1687,7 @@ time includes the time its jobs waited for a token.
      - ``taskset -c 0,1 bash .ci/run``, nothing else on the machine
      - over 5,412 s
      - not measured
-     - stopped unfinished, elab and lint and mutants-prove and formal and mutants passed, test 56 of 88, coverage 36 of 88, formal 17 of 17 started
+     - stopped unfinished, elab, lint, formal, mutants-prove and mutants passed, test 56 and coverage 36 of 88 tests started
 
 The two-core commands ran as ``HOME=$(mktemp -d) taskset -c 0,1 bash
 .ci/run``, with ``nproc`` reporting 2. CPU is user plus system time. With
