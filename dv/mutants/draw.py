@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Draw the RTL lines of the mutation check and write their faults to mutants.tsv."""
+"""Draw the RTL lines of the mutation check and write their faults to mutants.tsv.
+
+A draw with --lines is limited to the named files or line ranges, packages
+included, and takes --add rows from each of them. A line that continues a
+statement is drawn like the line that starts it.
+"""
 import argparse
 import hashlib
 import os
@@ -314,26 +319,112 @@ def mutate(line, code):
     return None
 
 
+def continuation(code, depth):
+    """(mutable start, mutable end, depth after the line) of a line that continues a statement.
+
+    depth is the open bracket count of a multi-line if condition, or None for
+    an assignment or return that runs on to its semicolon."""
+    start = len(code) - len(code.lstrip())
+    if depth is None:
+        end = len(code.rstrip())
+        return start, end, None if not code.rstrip().endswith(";") else -1
+    for index in range(start, len(code)):
+        char = code[index]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+            if depth == 0:
+                return start, index, -1
+    return start, len(code.rstrip()), depth
+
+
+def mutate_region(line, code, start, end, after_operand):
+    """(new line, operator) for one fault in code[start:end], ternary and invert left out.
+
+    When the line above ends in an operand, an operator that opens this line
+    is binary, so a stand-in operand is put ahead of the region."""
+    pad = "x " if after_operand else ""
+    region = pad + code[start:end]
+    mask = protected(region)
+    for name, operator in OPERATORS:
+        if operator is None or name == "ternary":
+            continue
+        hit = operator(region, mask)
+        if hit:
+            first, last, text = hit
+            first, last = first - len(pad), last - len(pad)
+            return line[:start + first] + text + line[start + last:], name
+    return None
+
+
+def file_rows(path):
+    """Eligible rows of one file. A line that continues a statement of the lines
+    above is eligible as well, with the names of that statement."""
+    unit, test = unit_of(path)
+    text = open(os.path.join(ROOT, path)).read()
+    rows = []
+    carry = None  # (depth, names) of a statement that runs on
+    previous = 0
+    above = ""
+    for number, line, code in code_lines(text):
+        if carry is not None and number == previous + 1:
+            depth, names = carry
+            start, end, depth = continuation(code, depth)
+            carry = (depth, names + signal_names(code)) if depth != -1 else None
+            result = mutate_region(line, code, start, end, OPERAND_END.search(above) is not None)
+            if result:
+                result = result + (names,)
+        else:
+            carry = None
+            found = statement(code)
+            result = mutate(line, code)
+            if found and found[0] == "if-open":
+                opened = code[found[1] - 1:]
+                depth = sum(opened.count(c) for c in "([{") - sum(opened.count(c) for c in ")]}")
+                carry = (depth, found[3])
+            elif found and found[0] in ("assign", "return") and not code.rstrip().endswith(";"):
+                carry = (None, found[3])
+        previous = number
+        above = code
+        if not result:
+            continue
+        new_line, operator, names = result
+        control = "yes" if is_control(names) else "no"
+        if "\t" in line:
+            sys.exit(f"draw: tab in {path}:{number}")
+        rows.append({
+            "unit": unit, "control": control, "file": path, "line": str(number),
+            "old": line.strip(), "new": new_line.strip(), "test": test,
+            "operator": operator,
+        })
+    return rows
+
+
 def candidates():
     pools = {}
     for path in git_files():
-        unit, test = unit_of(path)
-        text = open(os.path.join(ROOT, path)).read()
-        for number, line, code in code_lines(text):
-            result = mutate(line, code)
-            if not result:
-                continue
-            new_line, operator, names = result
-            control = "yes" if is_control(names) else "no"
-            if "\t" in line:
-                sys.exit(f"draw: tab in {path}:{number}")
-            row = {
-                "unit": unit, "control": control, "file": path, "line": str(number),
-                "old": line.strip(), "new": new_line.strip(), "test": test,
-                "operator": operator,
-            }
-            pools.setdefault((unit, control), []).append(row)
+        for row in file_rows(path):
+            pools.setdefault((row["unit"], row["control"]), []).append(row)
     return pools
+
+
+def parse_ranges(text):
+    """(file, first, last, test) of every entry of a --lines list.
+
+    An entry is FILE, FILE:LINE or FILE:FIRST-LAST, and =TEST after it names
+    the test of its rows in place of the one of the file's unit."""
+    tracked = set(subprocess.run(["git", "ls-files", "rtl"], cwd=ROOT, capture_output=True,
+                                 text=True, check=True).stdout.split())
+    ranges = []
+    for entry in text.split(","):
+        match = re.fullmatch(r"([^:=]+\.sv)(?::(\d+)(?:-(\d+))?)?(?:=(\w+))?", entry.strip())
+        if not match or match.group(1) not in tracked:
+            sys.exit(f"draw: {entry}: expected a tracked rtl/ file, :FIRST-LAST and =TEST optional")
+        first = int(match.group(2) or 1)
+        last = int(match.group(3) or match.group(2) or 10 ** 9)
+        ranges.append((match.group(1), first, last, match.group(4)))
+    return ranges
 
 
 def random_source(seed, label, folder):
@@ -403,15 +494,29 @@ def read_table(path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", type=int, default=0,
-                        help="append this many rows per unit to an existing table")
+                        help="append this many rows per unit, or per range of --lines, "
+                        "to an existing table")
     parser.add_argument("--units", default="", help="comma-separated units of an added draw")
     parser.add_argument("--seed", default=SEED, help="seed string of this draw")
+    parser.add_argument("--lines", default="",
+                        help="comma-separated FILE[:FIRST-LAST][=TEST], each drawn from alone")
     parser.add_argument("--list", action="store_true", help="print the eligible lines only")
     args = parser.parse_args()
 
     table = os.path.join(ROOT, TABLE)
     folder = os.path.join(ROOT, "build", "mutants", "random")
-    pools = candidates()
+    ranges = parse_ranges(args.lines) if args.lines else []
+    if ranges and not args.list and (args.units or not args.add):
+        sys.exit("draw: --lines takes --add N rows from each range and no --units")
+    if ranges:
+        # one pool per range, by position so that a range may repeat a file
+        pools = {}
+        for index, (path, first, last, test) in enumerate(ranges):
+            pools[("lines", str(index))] = [dict(row, test=test or row["test"])
+                                            for row in file_rows(path)
+                                            if first <= int(row["line"]) <= last]
+    else:
+        pools = candidates()
 
     if args.list:
         for key in sorted(pools):
@@ -441,19 +546,29 @@ def main():
     elif args.add:
         sys.exit(f"draw: no {TABLE} to add to")
 
-    units = [u for u, _ in UNITS]
-    if args.units:
-        units = [u for u in units if u in args.units.split(",")]
-        if len(units) != len(args.units.split(",")):
-            sys.exit(f"draw: units are {', '.join(u for u, _ in UNITS)}")
-    per_unit = args.add or PER_UNIT
-    wanted = quotas(pools, units, per_unit, per_unit * len(units) // 2)
-    drawn = []
-    for unit in units:
-        control, data = wanted[unit]
-        drawn += shuffle(pools.get((unit, "yes"), []), control, args.seed, f"{unit}-control",
-                         folder)
-        drawn += shuffle(pools.get((unit, "no"), []), data, args.seed, f"{unit}-data", folder)
+    if ranges:
+        drawn = []
+        for index, (path, first, last, _) in enumerate(ranges):
+            picked = {(r["file"], r["line"]) for r in drawn}
+            pool = [r for r in pools[("lines", str(index))] if (r["file"], r["line"]) not in picked]
+            if len(pool) < args.add:
+                sys.exit(f"draw: {path}:{first}-{last} holds {len(pool)} free lines")
+            drawn += shuffle(pool, args.add, args.seed, f"lines-{index}", folder)
+    else:
+        units = [u for u, _ in UNITS]
+        if args.units:
+            units = [u for u in units if u in args.units.split(",")]
+            if len(units) != len(args.units.split(",")):
+                sys.exit(f"draw: units are {', '.join(u for u, _ in UNITS)}")
+        per_unit = args.add or PER_UNIT
+        wanted = quotas(pools, units, per_unit, per_unit * len(units) // 2)
+        drawn = []
+        for unit in units:
+            control, data = wanted[unit]
+            drawn += shuffle(pools.get((unit, "yes"), []), control, args.seed,
+                             f"{unit}-control", folder)
+            drawn += shuffle(pools.get((unit, "no"), []), data, args.seed, f"{unit}-data",
+                             folder)
 
     first = 1 + max(used_ids or [0]) if existing else 1
     mode = "a" if existing else "w"
@@ -467,6 +582,8 @@ def main():
                       "is gone.\n")
             out.write("\t".join(COLUMNS) + "\n")
         out.write(f"# draw seed {args.seed}\n")
+        if ranges:
+            out.write(f"# draw lines {args.lines}\n")
         for offset, row in enumerate(drawn):
             row["id"] = f"M{first + offset:02d}"
             out.write("\t".join(row[c] for c in COLUMNS) + "\n")
