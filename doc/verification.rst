@@ -1374,20 +1374,37 @@ writes. The proof script run as
 a load average of about 20, passed all 18 jobs in 617 s of wall time and
 715 s of CPU. M20 took 102 s, M24 26 s and each M10 step 18 s to 49 s.
 
-Of the 30 faults, 26 are killed by their tests, M10, M20 and M24 are proved
+Of the 36 faults, 32 are killed by their tests, M10, M20 and M24 are proved
 equivalent, and M32 is waived as equivalent on reading, with its reason in
 ``dv/mutants/waivers.txt``. M02 left the table
 with the tag counter it faulted, and a later draw of ``dv/mutants/draw.py``
 added M34 in the same unit.
 
-After the eight-antenna change every one of the 30 rows still stood on its
-line, where the owners of the units had moved it, and every mutant built, so
-no row left the table and no new draw was made. Only M05 lies in code written
-for eight antennas (the rotation's sum over eight antennas). The ingest's
-group check, the QR's hold of absent rows and its schedule carry no planted
-fault. ``python3 dv/mutants/run.py --jobs 3``, the script of ``make mutants``
-on three job slots, gave the outcome above in 226 s of wall time and 694 s
-of CPU, beside other jobs at a load average of about 11.
+After the eight-antenna change every one of the first 30 rows still stood on
+its line, where the owners of the units had moved it, and every mutant
+built, so no row left the table. Only M05 of them lay in code written for
+eight antennas (the rotation's sum over eight antennas), so a seventh draw
+(seed ``butterbur-mutants-7``) placed one fault in each of six parts of that
+code: the group check (M37), the masking of absent antennas (M38), the
+antenna count check of the descriptor (M39), the QR's hold of absent rows
+(M40), the eight-row Givens table (M41) and the rotation's eight-antenna sum
+(M42). ``dv/mutants/draw.py --lines`` limits a draw to named files or line
+ranges, packages included, and gives each range its own test, which is the
+cheapest bench that kills its fault. Lines that continue a statement are
+drawn like its first line, so the third line of the antenna count check
+could be drawn. A first draw in the same seed fell on two lines older than
+the change, so those two ranges were narrowed and the draw was made again.
+The schedule rule of ``bb_qr_pkg`` (``qr_rounds`` to ``qr_op_partner``)
+has no fault, because every fault the draw can make there also changes the
+four-row schedule, which the elaboration check of ``bb_qr`` refuses, so the
+mutant would not build. The eight-row table lies outside that check.
+
+``python3 dv/mutants/run.py --ids M37,M38,M39,M40,M41,M42 --jobs 1`` killed
+all six, beside other jobs at a load average of about 20, in 109 s of wall
+time and 56 s of CPU. M39 is killed by the bench's cycle watchdog, after the
+refused four-antenna descriptors leave their streams undrained. On one core
+and beside the same load, ``make mutants-prove`` then passed in 774 s
+(600 s of CPU) and ``make mutants`` in 784 s (480 s of CPU).
 
 Running the suite
 -----------------
