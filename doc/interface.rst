@@ -304,6 +304,11 @@ cycles. The QR writes a subcarrier's row a constant 190 cycles or fewer after
 it accepts the subcarrier's matrix (the exact figure is QR latency in the
 design description). The last QR row of a packet is written within
 2 N_sc + 200 cycles of its last channel beat, and then the bank is READY.
+A beat that passes the port while the packet's start beat still waits for a
+bank stays in the input slice, and its time counts from the cycle before it
+leaves the slice. For example, both beats of an 8x1 packet of one
+subcarrier can pass the port while both banks are held, and the bound then
+starts when the packet has claimed its bank.
 
 Length errors raise CHANNEL_LENGTH. With N = N_s x N_sc x N_rx / 4, the
 last beat of a packet is beat N - 1, counting from 0 as above:

@@ -1032,10 +1032,13 @@ void Top::chan_beat(const int re[kBeatEntries], const int im[kBeatEntries], unsi
   unsigned pkt_id = chan_packet(user);
   unsigned group = chan_group(user);
   uint64_t taken_cycle = taken < 0 ? cycle + 1 : static_cast<uint64_t>(taken);
+  // A beat held in the slice behind a start beat that waited for a bank
+  // reaches the QR only when it leaves the slice, so the QR time counts from there.
+  uint64_t placed_cycle = std::max<uint64_t>(cycle, taken_cycle - 1);
 
   switch (chan_mode_) {
     case ChanMode::kOpen:
-      chan_place(re, im, group, last, cycle);
+      chan_place(re, im, group, last, placed_cycle);
       return;
     case ChanMode::kDropFraming:
       count(kEvFramingDrop);
@@ -1103,7 +1106,7 @@ void Top::chan_beat(const int re[kBeatEntries], const int im[kBeatEntries], unsi
   chan_count_ = 0;
   chan_mode_ = ChanMode::kOpen;
   retire();
-  chan_place(re, im, group, last, cycle);
+  chan_place(re, im, group, last, placed_cycle);
 }
 
 // Beats are placed by count: group, then column, then subcarrier.
