@@ -823,6 +823,10 @@ module bb_tb
     sb                 = new(LATENCY, bb_ts_delay(CFG));
     sink_ready_percent = 100;
     bb_model_config(int'(CFG.k), int'(CFG.window), int'(CFG.subcarriers), int'(CFG.desc_depth));
+    // L comes from the design's package, so hold it to the model's figure
+    if (int'(LATENCY) != bb_model_latency() || int'(bb_ts_delay(CFG)) != bb_model_latency() - 2)
+      fail($sformatf("L %0d and stamp delay %0d, the model gives %0d and %0d", LATENCY,
+                     bb_ts_delay(CFG), bb_model_latency(), bb_model_latency() - 2));
     $display("test %s seed %0d", test_name, seed);
 
     do_reset(4);

@@ -424,10 +424,16 @@ task automatic test_rx8_reset_half_column();
           "rx8_reset_half_column: %0d beats taken before the reset, expected 1",
           chan_beats - beats_before));
 
+  // the rest of the cut channel is dropped at once, with no descriptor in the queue
+  for (int n = 0; n < int'(cut.chan_total()) + 20 && !u_chan_src.idle(); n++) @(negedge clk);
+  wait_cycles(4);
+  require(u_chan_src.idle(), "rx8_reset_half_column: a beat after the reset waited at the port");
+  expect_count(BB_EV_FRAMING_DROP, cut.chan_total() - 1);
+
   k = chan_tlast_cycles.size();
   push_packet(next);
   queue_chan(next, full_rate());
-  wait_chan_last(k + 1, t);
+  wait_chan_last(k, t);
   queue_symbols(next, 0, next.n_sym, full_rate(), qr_ready_cycle(next, t));
   drain();
   require(sb.ready_of(next.id()) == n_sc * next.n_sym && sb.not_ready_of(next.id()) == 0,
@@ -501,12 +507,36 @@ task automatic test_rx8_group_check();
   expect_count(BB_EV_CHANNEL_LENGTH, 4);
   expect_count(BB_EV_FRAMING_DROP, 0);
 
+  // the group-0 beat of column 0 missing at one subcarrier, so a group-1
+  // beat comes where group 0 is due
+  cut = n_sc / 2 - 1;
+  p   = new_packet(n_sc, 1, 2, '{3, 0, 0, 0}, -1.0, 8);
+  beats.delete();
+  p.chan_beats(beats, rng, chan_pace());
+  beats.delete(2 * 2 * cut);
+  group_case("8x2 without one group-0 beat", p, beats, cut);
+  expect_count(BB_EV_CHANNEL_LENGTH, 5);
+
+  // the last beat in the wrong group with its TLAST: the packet ends there
+  p = new_packet(n_sc, 1, 2, '{2, 1, 0, 0}, -1.0, 8);
+  beats.delete();
+  p.chan_beats(beats, rng, chan_pace());
+  begin
+    bb_chan_user_t user;
+    user                         = bb_chan_user_t'(beats[p.chan_total()-1].user[$bits(bb_chan_user_t)-1:0]);
+    user.group                   = 1'b0;
+    beats[p.chan_total()-1].user = 33'(user);
+  end
+  group_case("8x2 with its TLAST beat in group 0", p, beats, n_sc - 1);
+  expect_count(BB_EV_CHANNEL_LENGTH, 6);
+  expect_count(BB_EV_FRAMING_DROP, 0);
+
   // and a packet that follows is whole
   p = new_packet(n_sc, 2, 2, '{4, 2, 0, 0}, -1.0, 8);
   run_packet(p, chan_pace(), line_pace(), start);
   drain();
   require(sb.ready_of(p.id()) == n_sc * p.n_sym, "rx8_group_check: the packet after is not whole");
-  expect_count(BB_EV_CHANNEL_LENGTH, 4);
+  expect_count(BB_EV_CHANNEL_LENGTH, 6);
   expect_count(BB_EV_FRAMING_DROP, 0);
 endtask
 
