@@ -3,7 +3,8 @@
 #
 # Writes OUTDIR/TOP.v, TOP.log, TOP.port_paths and TOP.summary. The summary
 # holds the figures of the run as "name value" lines; a figure that the log
-# lacks fails the run.
+# lacks fails the run. BOX_MODELS names Liberty models of black boxes and
+# BOX_SDC constraints that are read after the SDC.
 set -euo pipefail
 top=$1
 filelist=$2
@@ -23,12 +24,18 @@ for macro in fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46
   libs+=("$lib_dir/$macro.lib")
 done
 
+box_models=(${BOX_MODELS:-})
+for model in "${box_models[@]}"; do
+  [[ -f $model ]] || { echo "synth.sh: no box model $model" >&2; exit 1; }
+done
+
 mkdir -p "$out"
 rm -f "$out/$top.summary" "$out/$top.port_paths"
 log=$out/$top.log
 
 SYNTH_TOP=$top SYNTH_FILES=$filelist SYNTH_SDC=$sdc SYNTH_OUT=$out \
-  SYNTH_LIBS="${libs[*]}" SYNTH_BLACKBOX="$*" SYNTH_THREADS=${SYNTH_THREADS:-$(nproc)} \
+  SYNTH_LIBS="${libs[*]}" SYNTH_BOX_LIBS="${box_models[*]}" SYNTH_BOX_SDC="${BOX_SDC:-}" \
+  SYNTH_BLACKBOX="$*" SYNTH_THREADS=${SYNTH_THREADS:-$(nproc)} \
   gatesyn "$(dirname "$0")/synth.tcl" 2>&1 | tee "$log"
 
 # figures of report_results and of the layout estimate (FLOW-040)
@@ -62,5 +69,6 @@ paths=$(sed -n 's/^paths \([0-9]*\)$/\1/p' "$out/$top.port_paths")
   echo "slack_ideal $(figure 'worst slack')"
   echo "port_paths $paths"
   echo "blackbox ${*:-none}"
+  echo "box_models ${box_models[*]:-none}"
 } >"$out/$top.summary"
 cat "$out/$top.summary"

@@ -7,6 +7,12 @@ foreach lib $env(SYNTH_LIBS) {
   read_liberty $lib
 }
 
+# A Liberty cell of a black box's name takes the place of its text (SV-003
+# cell-text) and gives its pins their timing.
+foreach lib $env(SYNTH_BOX_LIBS) {
+  read_liberty $lib
+}
+
 # plain file lists only, so that nothing in them is skipped unread
 set files {}
 set list [open $env(SYNTH_FILES)]
@@ -32,6 +38,9 @@ set_design_rules -same_polarity
 
 read_rtl {*}$options {*}$files
 read_sdc $env(SYNTH_SDC)
+foreach sdc $env(SYNTH_BOX_SDC) {
+  read_sdc $sdc
+}
 
 synthesize
 report_results

@@ -35,6 +35,9 @@ elab_check = $(or $(PYTHON),python3) $(TOOLS_DIR)/elab_check.py --accepted $(TOO
 # synthesis: $(call synth_cmd,top,file list,sdc,output folder,black-box modules)
 synth_cmd = bash $(TOOLS_DIR)/synth.sh $(1) $(2) $(3) $(4) $(5)
 
+# ports of a module as JSON in the layout of Yosys's: $(call ports_cmd,module,file list,output)
+ports_cmd = gatesyn ports --top $(1) -f $(2) -o $(3)
+
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 # the team's tools must be installed; a missing one fails the step
