@@ -392,7 +392,7 @@ SYNTH_UNITS  := bb_qr bb_rotation bb_chan_mem bb_output bb_ingest bb_desc_queue 
 SYNTH_BOXES  := bb_kbest_level
 PORT_PATHS   := $(SYNTH_DIR)/$(TOP)/$(TOP).port_paths
 
-.PHONY: synth-units synth-top synth-ports synth-table
+.PHONY: synth-units synth-boxes synth-top synth-ports synth-table
 # one synthesis at a time, also under make -j
 synth:
 	$(MAKE) synth-units
@@ -405,8 +405,25 @@ synth-units:
 	  $(call synth_cmd,$$unit,$(RTL_F),$(SDC),$(SYNTH_DIR)/$$unit) || exit 1; \
 	done
 
-synth-top:
-	$(call synth_cmd,$(TOP),$(RTL_F),$(SDC),$(SYNTH_DIR)/$(TOP),$(SYNTH_BOXES))
+# Every black box gets a Liberty model from syn/NAME.pins: its register pins
+# time from the register cell below, the others keep the port delays of the
+# SDC, and paths between two such pins of two boxes are cut (syn/box_model.py).
+BOX_DIR      := $(SYNTH_DIR)/boxes
+BOX_REGISTER := DFFHQx4_ASAP7_75t_R
+BOX_SEQ_LIB   = $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+
+synth-boxes:
+	mkdir -p $(BOX_DIR)
+	for box in $(SYNTH_BOXES); do \
+	  $(call ports_cmd,$$box,$(RTL_F),$(BOX_DIR)/$$box.ports.json) && \
+	  $(PYTHON) syn/box_model.py --cell $$box --ports $(BOX_DIR)/$$box.ports.json \
+	    --pins syn/$$box.pins --sdc $(SDC) --register-lib $(BOX_SEQ_LIB) --register $(BOX_REGISTER) \
+	    -o $(BOX_DIR)/$$box.lib --exceptions $(BOX_DIR)/$$box.sdc || exit 1; \
+	done
+
+synth-top: synth-boxes
+	BOX_MODELS="$(SYNTH_BOXES:%=$(BOX_DIR)/%.lib)" BOX_SDC="$(SYNTH_BOXES:%=$(BOX_DIR)/%.sdc)" \
+	  $(call synth_cmd,$(TOP),$(RTL_F),$(SDC),$(SYNTH_DIR)/$(TOP),$(SYNTH_BOXES))
 
 synth-level:
 	$(call synth_cmd,bb_kbest_level,rtl/bb_kbest_level.f,$(SDC),$(BUILD)/synth_level)
