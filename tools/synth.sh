@@ -3,8 +3,9 @@
 #
 # Writes OUTDIR/TOP.v, TOP.log, TOP.port_paths and TOP.summary. The summary
 # holds the figures of the run as "name value" lines; a figure that the log
-# lacks fails the run. BOX_MODELS names Liberty models of black boxes and
-# BOX_SDC constraints that are read after the SDC.
+# lacks fails the run. BOX_MODELS names Liberty models of black boxes,
+# BOX_SDC constraints that are read after the SDC, and KEEP_MODULES modules
+# that are built once, apart from the rest.
 set -euo pipefail
 top=$1
 filelist=$2
@@ -35,7 +36,7 @@ log=$out/$top.log
 
 SYNTH_TOP=$top SYNTH_FILES=$filelist SYNTH_SDC=$sdc SYNTH_OUT=$out \
   SYNTH_LIBS="${libs[*]}" SYNTH_BOX_LIBS="${box_models[*]}" SYNTH_BOX_SDC="${BOX_SDC:-}" \
-  SYNTH_BLACKBOX="$*" SYNTH_THREADS=${SYNTH_THREADS:-$(nproc)} \
+  SYNTH_KEEP="${KEEP_MODULES:-}" SYNTH_BLACKBOX="$*" SYNTH_THREADS=${SYNTH_THREADS:-$(nproc)} \
   gatesyn "$(dirname "$0")/synth.tcl" 2>&1 | tee "$log"
 
 # figures of report_results and of the layout estimate (FLOW-040)
@@ -70,5 +71,6 @@ paths=$(sed -n 's/^paths \([0-9]*\)$/\1/p' "$out/$top.port_paths")
   echo "port_paths $paths"
   echo "blackbox ${*:-none}"
   echo "box_models ${box_models[*]:-none}"
+  echo "kept ${KEEP_MODULES:-none}"
 } >"$out/$top.summary"
 cat "$out/$top.summary"

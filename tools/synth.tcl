@@ -36,6 +36,12 @@ set_thread_count $env(SYNTH_THREADS)
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_design_rules -same_polarity
 
+# Modules kept by name are built once for all their places, which takes far
+# less memory in a top that repeats them hundreds of times.
+if {$env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$env(SYNTH_KEEP)
+}
+
 read_rtl {*}$options {*}$files
 read_sdc $env(SYNTH_SDC)
 foreach sdc $env(SYNTH_BOX_SDC) {
@@ -71,4 +77,16 @@ close $report
 puts "port-to-port paths: $pairs"
 if {$pairs > 0} {
   report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 100 -format end
+}
+
+# latest paths from and to the black boxes' pins
+foreach box $boxes {
+  set cells [get_cells -hierarchical -filter "ref_name == $box"]
+  if {[llength $cells] == 0} {
+    continue
+  }
+  puts "paths from the outputs of $box"
+  report_checks -through [get_pins -of_objects $cells -filter {direction == output}] -path_count 4
+  puts "paths to the inputs of $box"
+  report_checks -to [get_pins -of_objects $cells -filter {direction == input}] -path_count 4
 }
