@@ -421,19 +421,27 @@ synth-boxes:
 	    -o $(BOX_DIR)/$$box.lib --exceptions $(BOX_DIR)/$$box.sdc || exit 1; \
 	done
 
+# SYNTH_KEEP builds the modules named once for all their places, to save memory
+SYNTH_KEEP ?=
 synth-top: synth-boxes
 	BOX_MODELS="$(SYNTH_BOXES:%=$(BOX_DIR)/%.lib)" BOX_SDC="$(SYNTH_BOXES:%=$(BOX_DIR)/%.sdc)" \
+	  KEEP_MODULES="$(SYNTH_KEEP)" \
 	  $(call synth_cmd,$(TOP),$(RTL_F),$(SDC),$(SYNTH_DIR)/$(TOP),$(SYNTH_BOXES))
 
 synth-level:
 	$(call synth_cmd,bb_kbest_level,rtl/bb_kbest_level.f,$(SDC),$(BUILD)/synth_level)
 
-# one module alone, with its layout wrapper from pnr/units.txt if it has one
-synth-unit-%:
+# One module alone, with its layout wrapper from pnr/units.txt if it has one.
+# UNIT_BOXES keeps some of SYNTH_BOXES as black boxes with their models, as
+# in synth-top (make synth-unit-bb_lane UNIT_BOXES=bb_kbest_level).
+UNIT_BOXES ?=
+synth-unit-%: $(if $(UNIT_BOXES),synth-boxes)
 	mkdir -p $(SYNTH_DIR)/$*
 	cat $(RTL_F) > $(SYNTH_DIR)/$*/files.f
 	for file in $(call pnr_extra,$*); do echo $$file >> $(SYNTH_DIR)/$*/files.f; done
-	$(call synth_cmd,$(or $(call pnr_field,$*,2),$*),$(SYNTH_DIR)/$*/files.f,$(SDC),$(SYNTH_DIR)/$*)
+	$(if $(filter-out $(SYNTH_BOXES),$(UNIT_BOXES)),@echo "synth-unit: $(filter-out $(SYNTH_BOXES),$(UNIT_BOXES)) not in SYNTH_BOXES"; exit 1)
+	$(if $(UNIT_BOXES),BOX_MODELS="$(UNIT_BOXES:%=$(BOX_DIR)/%.lib)" BOX_SDC="$(UNIT_BOXES:%=$(BOX_DIR)/%.sdc)") \
+	  $(call synth_cmd,$(or $(call pnr_field,$*,2),$*),$(SYNTH_DIR)/$*/files.f,$(SDC),$(SYNTH_DIR)/$*,$(UNIT_BOXES))
 
 # figures of every summary found, the level's included if it was run
 synth-table:
