@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Liberty timing model of a module that synthesis keeps as a black box.
-
-The pins and their widths come from a JSON port list (the layout of Yosys's
-JSON), the class of each pin bit from a pins file (see syn/bb_kbest_level.pins),
-the register timing from one register cell of the kit's Liberty, and the port
-budget from the SDC that the module alone is synthesized against.
-"""
+"""Liberty model of a black box, its pins timed as syn/NAME.pins classes them."""
 
 import argparse
 import json
