@@ -6,8 +6,8 @@
 [tasks]
 vector vector_path
 vector_apb vector_path
-bank_prove
-queue_prove
+bank_prove qr_cut
+queue_prove qr_cut
 
 [options]
 mode bmc
@@ -26,11 +26,17 @@ bank_prove: abc pdr
 queue_prove: abc pdr
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top bb_mimo_formal fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv bb_pkg.sv bb_qr_pkg.sv bb_kbest_pkg.sv bb_reset_sync.sv bb_ram_1p.sv bb_ram_1r1w.sv bb_regs.sv bb_timebase.sv bb_axis_slice.sv bb_desc_queue.sv bb_ingest_chan.sv bb_ingest_data.sv bb_ingest.sv bb_cordic_gain.sv bb_cordic_vec.sv bb_cordic_rot.sv bb_qr_delay.sv bb_qr_scale.sv bb_qr_sort.sv bb_qr_op.sv bb_qr_row.sv bb_qr.sv bb_chan_mem.sv bb_rotation_stream.sv bb_rotation_side.sv bb_rotation.sv bb_kbest_expand.sv bb_kbest_rank.sv bb_kbest_merge.sv bb_kbest_update.sv bb_kbest_level.sv bb_kbest_engine.sv bb_survivor_mem.sv bb_llr_unit.sv bb_lane.sv bb_output.sv bb_mimo_top.sv bb_mimo_top_reduced.sv bb_top_props.sv bb_bank_props.sv bb_queue_props.sv bb_props_bind.sv bb_mimo_formal.sv
+# Units whose outputs reach only nets cut below are read as black boxes
+# with free outputs, so they are never elaborated and no property sees the
+# change. These are the CORDIC cells (QR matrices), the K-best levels,
+# survivor memories and LLR units (LLRs), and in qr_cut the QR's stages.
+vector_path: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module bb_cordic_rot --blackboxed-module bb_cordic_vec --blackboxed-module bb_kbest_level --blackboxed-module bb_survivor_mem --blackboxed-module bb_llr_unit --top bb_mimo_formal fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv bb_pkg.sv bb_qr_pkg.sv bb_kbest_pkg.sv bb_reset_sync.sv bb_ram_1p.sv bb_ram_1r1w.sv bb_regs.sv bb_timebase.sv bb_axis_slice.sv bb_desc_queue.sv bb_ingest_chan.sv bb_ingest_data.sv bb_ingest.sv bb_cordic_gain.sv bb_cordic_vec.sv bb_cordic_rot.sv bb_qr_delay.sv bb_qr_scale.sv bb_qr_sort.sv bb_qr_op.sv bb_qr_row.sv bb_qr.sv bb_chan_mem.sv bb_rotation_stream.sv bb_rotation_side.sv bb_rotation.sv bb_kbest_expand.sv bb_kbest_rank.sv bb_kbest_merge.sv bb_kbest_update.sv bb_kbest_level.sv bb_kbest_engine.sv bb_survivor_mem.sv bb_llr_unit.sv bb_lane.sv bb_output.sv bb_mimo_top.sv bb_mimo_top_reduced.sv bb_top_props.sv bb_bank_props.sv bb_queue_props.sv bb_props_bind.sv bb_mimo_formal.sv
+qr_cut: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module bb_qr_scale --blackboxed-module bb_qr_sort --blackboxed-module bb_qr_op --blackboxed-module bb_qr_row --blackboxed-module bb_kbest_level --blackboxed-module bb_survivor_mem --blackboxed-module bb_llr_unit --top bb_mimo_formal fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv bb_pkg.sv bb_qr_pkg.sv bb_kbest_pkg.sv bb_reset_sync.sv bb_ram_1p.sv bb_ram_1r1w.sv bb_regs.sv bb_timebase.sv bb_axis_slice.sv bb_desc_queue.sv bb_ingest_chan.sv bb_ingest_data.sv bb_ingest.sv bb_cordic_gain.sv bb_cordic_vec.sv bb_cordic_rot.sv bb_qr_delay.sv bb_qr_scale.sv bb_qr_sort.sv bb_qr_op.sv bb_qr_row.sv bb_qr.sv bb_chan_mem.sv bb_rotation_stream.sv bb_rotation_side.sv bb_rotation.sv bb_kbest_expand.sv bb_kbest_rank.sv bb_kbest_merge.sv bb_kbest_update.sv bb_kbest_level.sv bb_kbest_engine.sv bb_survivor_mem.sv bb_llr_unit.sv bb_lane.sv bb_output.sv bb_mimo_top.sv bb_mimo_top_reduced.sv bb_top_props.sv bb_bank_props.sv bb_queue_props.sv bb_props_bind.sv bb_mimo_formal.sv
 hierarchy -top bb_mimo_formal
+cutpoint -blackbox
 
 # datapath: QR matrices and rows, channel rows, rotation, K-best search and LLRs
-cutpoint w:u_dut.u_top.u_qr.scale_a w:u_dut.u_top.u_qr.scale_norm w:u_dut.u_top.u_qr.step_data w:u_dut.u_top.u_qr.row
+vector_path: cutpoint w:u_dut.u_top.u_qr.scale_a w:u_dut.u_top.u_qr.scale_norm w:u_dut.u_top.u_qr.step_data w:u_dut.u_top.u_qr.row
 cutpoint w:u_dut.u_top.u_chan_mem.rdata w:u_dut.u_top.u_rotation.g_stream*.u_stream.ytil_q w:u_dut.u_top.g_lane*.u_lane.llr
 
 # The vector path is checked for every answer of the queue and the banks,
