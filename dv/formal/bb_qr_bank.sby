@@ -18,8 +18,11 @@ qr_count: smtbmc yices
 fill_prove: smtbmc yices
 
 [script]
-qr: read_slang -D SYNTHESIS -D FORMAL --top bb_qr_formal bb_pkg.sv bb_qr_pkg.sv bb_qr_delay.sv bb_cordic_gain.sv bb_cordic_vec.sv bb_cordic_rot.sv bb_qr_scale.sv bb_qr_sort.sv bb_qr_op.sv bb_qr_row.sv bb_qr.sv bb_qr_props.sv bb_qr_bind.sv bb_qr_formal.sv
+# The CORDIC cells reach only the working matrices cut below, so they are
+# read as black boxes with free outputs, which no property sees.
+qr: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module bb_cordic_rot --blackboxed-module bb_cordic_vec --top bb_qr_formal bb_pkg.sv bb_qr_pkg.sv bb_qr_delay.sv bb_cordic_gain.sv bb_cordic_vec.sv bb_cordic_rot.sv bb_qr_scale.sv bb_qr_sort.sv bb_qr_op.sv bb_qr_row.sv bb_qr.sv bb_qr_props.sv bb_qr_bind.sv bb_qr_formal.sv
 qr: hierarchy -top bb_qr_formal
+qr: cutpoint -blackbox
 
 # datapath: scaled matrix, norms, working matrices and output row
 qr: cutpoint w:u_qr.scale_a w:u_qr.scale_norm w:u_qr.step_data w:u_qr.row
@@ -34,8 +37,12 @@ qr_count: chformal -assert2assume c:*a_out_valid c:*a_out_bank
 qr: opt_clean
 qr: prep -top bb_qr_formal
 
-fill_prove: read_slang -D SYNTHESIS -D FORMAL --top bb_mimo_formal fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv bb_pkg.sv bb_qr_pkg.sv bb_kbest_pkg.sv bb_reset_sync.sv bb_ram_1p.sv bb_ram_1r1w.sv bb_regs.sv bb_timebase.sv bb_axis_slice.sv bb_desc_queue.sv bb_ingest_chan.sv bb_ingest_data.sv bb_ingest.sv bb_cordic_gain.sv bb_cordic_vec.sv bb_cordic_rot.sv bb_qr_delay.sv bb_qr_scale.sv bb_qr_sort.sv bb_qr_op.sv bb_qr_row.sv bb_qr.sv bb_chan_mem.sv bb_rotation_stream.sv bb_rotation_side.sv bb_rotation.sv bb_kbest_expand.sv bb_kbest_rank.sv bb_kbest_merge.sv bb_kbest_update.sv bb_kbest_level.sv bb_kbest_engine.sv bb_survivor_mem.sv bb_llr_unit.sv bb_lane.sv bb_output.sv bb_mimo_top.sv bb_mimo_top_reduced.sv bb_top_props.sv bb_bank_props.sv bb_queue_props.sv bb_qr_props.sv bb_fill_props.sv bb_props_bind.sv bb_fill_bind.sv bb_mimo_formal.sv
+# The QR's stages reach only its cut outputs, and the K-best levels,
+# survivor memories and LLR units only the cut LLRs, so they are read as
+# black boxes with free outputs, which no property sees.
+fill_prove: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module bb_qr_scale --blackboxed-module bb_qr_sort --blackboxed-module bb_qr_op --blackboxed-module bb_qr_row --blackboxed-module bb_kbest_level --blackboxed-module bb_survivor_mem --blackboxed-module bb_llr_unit --top bb_mimo_formal fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv bb_pkg.sv bb_qr_pkg.sv bb_kbest_pkg.sv bb_reset_sync.sv bb_ram_1p.sv bb_ram_1r1w.sv bb_regs.sv bb_timebase.sv bb_axis_slice.sv bb_desc_queue.sv bb_ingest_chan.sv bb_ingest_data.sv bb_ingest.sv bb_cordic_gain.sv bb_cordic_vec.sv bb_cordic_rot.sv bb_qr_delay.sv bb_qr_scale.sv bb_qr_sort.sv bb_qr_op.sv bb_qr_row.sv bb_qr.sv bb_chan_mem.sv bb_rotation_stream.sv bb_rotation_side.sv bb_rotation.sv bb_kbest_expand.sv bb_kbest_rank.sv bb_kbest_merge.sv bb_kbest_update.sv bb_kbest_level.sv bb_kbest_engine.sv bb_survivor_mem.sv bb_llr_unit.sv bb_lane.sv bb_output.sv bb_mimo_top.sv bb_mimo_top_reduced.sv bb_top_props.sv bb_bank_props.sv bb_queue_props.sv bb_qr_props.sv bb_fill_props.sv bb_props_bind.sv bb_fill_bind.sv bb_mimo_formal.sv
 fill_prove: hierarchy -top bb_mimo_formal
+fill_prove: cutpoint -blackbox
 
 # The QR is replaced by what qr_prove and qr_count proved of it. Its outputs
 # and ready are free, and u_qr_flight assumes that a row of a bank leaves
