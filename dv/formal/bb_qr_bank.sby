@@ -37,6 +37,14 @@ qr_count: chformal -assert2assume c:*a_out_valid c:*a_out_bank
 qr: opt_clean
 qr: prep -top bb_qr_formal
 
+# The latency proof reads only the valid, bank and address bits of the wide
+# side words in the steps' delay lines. Mapping the memories to flops and the
+# cells to gates here lets opt_clean drop the rest before the model is written.
+qr_prove: memory_map -formal
+qr_prove: opt_clean
+qr_prove: simplemap
+qr_prove: opt_clean
+
 # The QR's stages reach only its cut outputs, and the K-best levels,
 # survivor memories and LLR units only the cut LLRs, so they are read as
 # black boxes with free outputs, which no property sees.
