@@ -14,7 +14,9 @@ timeout 1800
 
 [engines]
 qr_prove: abc pdr
-qr_count: smtbmc yices
+# Bitwuzla closes the induction of qr_count in about a third of the CPU time
+# that Yices takes.
+qr_count: smtbmc bitwuzla
 fill_prove: smtbmc yices
 
 [script]
