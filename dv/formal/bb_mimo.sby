@@ -57,6 +57,14 @@ queue_prove: chformal -remove c:*u_top_props* c:*u_bank_props*
 opt_clean
 prep -top bb_mimo_formal
 
+# The vector path reads a few bits of the wide beat, side and output words.
+# Mapping the memories to flops and the cells to gates here lets opt_clean
+# drop the unread bits, which the model would otherwise carry whole.
+vector_path: memory_map -formal
+vector_path: opt_clean
+vector_path: simplemap
+vector_path: opt_clean
+
 [files]
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x256.sv
