@@ -302,10 +302,10 @@ mutants-prove:
 # task sharing its core, would let the solver spend less CPU than the timeout
 # allows. The longest tasks start first.
 FORMAL_DIR   := $(BUILD)/formal
-FORMAL_TASKS := bb_mimo:vector bb_qr_bank:qr_prove bb_qr_bank:fill_prove \
-  bb_output:latency2 bb_output:progress2 bb_output:progress4 bb_output:order2 bb_output:order4 \
-  bb_mimo:queue_prove bb_mimo:bank_prove bb_queue:room bb_queue:prove bb_output:latency4 \
-  bb_qr_bank:qr_count bb_output:hold4 bb_output:hold2 bb_queue:room_reduced
+FORMAL_TASKS := bb_mimo:vector bb_qr_bank:qr_prove bb_output:progress4 bb_qr_bank:qr_count \
+  bb_output:order4 bb_output:latency2 bb_queue:room bb_output:progress2 bb_queue:prove \
+  bb_output:order2 bb_output:latency4 bb_mimo:queue_prove bb_mimo:bank_prove bb_output:hold4 \
+  bb_output:hold2 bb_qr_bank:fill_prove bb_queue:room_reduced
 # The CORDIC stages of the rotation cell and the vectoring unit against the
 # reference iterations take about 19 minutes of CPU, so they run outside CI,
 # in formal-cordic. The units' own assertions check the same in every
