@@ -21,7 +21,9 @@ bank_prove: timeout 1800
 queue_prove: timeout 1800
 
 [engines]
-vector_path: abc bmc3
+# bmc3 runs on Glucose (-g), which takes vector to depth 124 in about two
+# thirds of the CPU time of the default solver. CaDiCaL (-c) is slower here.
+vector_path: abc bmc3 -g
 bank_prove: abc pdr
 queue_prove: abc pdr
 
