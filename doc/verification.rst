@@ -793,26 +793,24 @@ give it:
      - Result
      - Time
    * - ``vector``
-     - abc bmc3, depth 124
+     - abc bmc3 on Glucose, depth 124
      - pass
-     - 1,267 s wall and 717 s CPU in ``make formal CORES=3`` beside other
-       jobs at a load average of about 20 on eight cores, of which the
-       design's reading and preparation took about 10 minutes
+     - 207 s of CPU in ``make formal CORES=2``, beside other jobs at a
+       load average of 6 to 9 on eight cores
    * - ``vector_apb``
-     - abc bmc3, depth 141
-     - pass
-     - 2,461 s wall and 2,220 s CPU in ``make formal-vector CORES=1``
-       beside other jobs at a load average of 5 to 17 on eight cores.
-       Steps 110, 120, 130 and 140 were reached after 59 s, 373 s,
-       1,067 s and 2,156 s
+     - abc bmc3 on Glucose, depth 141
+     - pass before the cheaper reading below (2,461 s wall and 2,220 s CPU
+       in ``make formal-vector CORES=1``, load average 5 to 17); see the
+       run after it below
+     - 
    * - ``bank_prove``
      - abc pdr
      - pass, unbounded
-     - 145 s wall and 174 s CPU in the same run
+     - 9 s of CPU in the same run
    * - ``queue_prove``
      - abc pdr
      - pass, unbounded
-     - 166 s wall and 190 s CPU in the same run
+     - 10 s of CPU in the same run
 
 The timeout of ``vector_apb`` is two hours (``timeout 7200``), about three
 times its wall time at depth 141 on a loaded machine. The other three tasks
@@ -915,8 +913,7 @@ assumptions chain as follows, and none rests on the proof that uses it:
 With the RTL changed so that a bank leaves FILL one row early, the induction
 of ``fill_prove`` fails on ``a_fill_only``.
 
-``make formal-qr-bank`` took 2 minutes 29 seconds of wall time and 612 s of
-CPU over its three tasks, at a load average of about 23:
+In ``make formal CORES=2``, beside other jobs at a load average of 6 to 9:
 
 .. list-table::
    :header-rows: 1
@@ -924,19 +921,39 @@ CPU over its three tasks, at a load average of about 23:
    * - Task
      - Engine
      - Result
-     - Time
+     - CPU
    * - ``qr_prove``
      - abc pdr
      - pass, unbounded
-     - 135 s (175 s of CPU)
+     - 105 s
    * - ``qr_count``
-     - smtbmc yices, k-induction depth 2
+     - smtbmc bitwuzla, k-induction depth 2
      - pass, unbounded
-     - 147 s (253 s of CPU)
+     - 41 s
    * - ``fill_prove``
      - smtbmc yices, k-induction depth 2
      - pass, unbounded
-     - 144 s (184 s of CPU)
+     - 6 s
+
+Most of the CPU of the top and QR proofs used to go into reading the
+design, because the eight-row QR and the K-best lanes were elaborated whole
+before the cuts removed them (reading alone took 230 s in ``fill_prove``).
+A unit whose outputs reach only nets that the task cuts is therefore read
+as a black box, and ``cutpoint -blackbox`` leaves its outputs free. These
+are the CORDIC cells, the K-best levels, survivor memories and LLR units,
+and the QR's stages where the QR's outputs are cut. Free outputs can only
+widen what the solver explores, and after ABC's cleanup each model has the
+inputs, latches and AND nodes it had before. ``vector`` and ``qr_prove``
+also map memories and cells to gates before the model is written, because
+their properties read only a few bits of wide buffer words and a register
+would otherwise be kept whole. Their latches are the same as before, and
+the AND nodes differ by a few (49,164 against 49,172 in ``vector``). A
+``dsec`` of the two ``qr_prove`` models did not show them equal, which we
+take to be the changed input order, but that was not confirmed. ``vector``
+runs ``bmc3`` on Glucose and ``qr_count`` on Bitwuzla, each the fastest of
+the engines tried on it. ``make formal CORES=2`` then passed all 17 tasks in
+325 s of wall time and 644 s of CPU, against 1,861 s of CPU in the last
+two-core CI run before the change.
 
 ``make formal`` starts all of these together: the output unit's tasks, the
 three tasks of the reduced top, the three queue tasks and the three QR bank
