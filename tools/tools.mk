@@ -5,8 +5,12 @@ TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 
 # simulation: $(call sim_cmd,file lists,C++ sources,top,seed,plusargs)
 # One thread for the build and the run, so that a test takes the one core
-# that the suite runner counts for it.
-sim_cmd = poppy sim --threads 1 --build-threads 1 $(foreach list,$(1),-f $(list)) $(2) --top $(3) --seed $(4) $(5)
+# that the suite runner counts for it. The build's self-check is off because
+# it forks twin runs beside the test, which draw on a second core, and in
+# top_qr_time_8rx and top_event_order it hits an internal fault that sends
+# the run on without n051-tuned, two to four times as slow. It checks
+# Poppy's own build, not the design, and Verilator runs every test again.
+sim_cmd = poppy sim --threads 1 --build-threads 1 --check off $(foreach list,$(1),-f $(list)) $(2) --top $(3) --seed $(4) $(5)
 
 # a DPI library that the run loads instead of compiling C++ sources: $(call sim_lib,library.so)
 sim_lib = -sv_lib $(basename $(1))
