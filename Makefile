@@ -39,11 +39,17 @@ LINT_PARTS := $(LINT_VLT) $(LINT_SLANG) lint-header
 lint:
 	$(JOB_TOKEN) $(MAKE) --no-print-directory -k $(if $(JOB_SERVER),,-j $(words $(LINT_PARTS))) -O $(LINT_PARTS)
 
-# Verilator's lint runs its whole optimizer on the flattened design. Statement
-# splitting and reordering only arrange code for the C++ and warn of nothing,
-# and without them the product build lints in a sixth less time.
+# Verilator's lint runs its whole optimizer on the flattened design and
+# writes the C++ to /dev/null. Statement splitting and reordering only
+# arrange code for the C++ and warn of nothing, and without them the product
+# build lints in a sixth less time. The passes that follow the scheduler,
+# which reports the combinational loops, only shape the C++ as well, so they
+# are off too (reduced build 73 s of CPU instead of 82 s, product 205 s
+# instead of 214 s).
+LINT_VLT_FLAGS := -fno-split -fno-reorder -fno-life-post -fno-localize -fno-combine \
+  -fno-func-opt -fno-subst -fno-subst-const
 $(LINT_VLT): lint-vlt-%:
-	verilator --lint-only -Wall -fno-split -fno-reorder $(LINT_CFG) -f $(RTL_F) -f $(MACRO_F) --top-module $*
+	verilator --lint-only -Wall $(LINT_VLT_FLAGS) $(LINT_CFG) -f $(RTL_F) -f $(MACRO_F) --top-module $*
 
 $(LINT_SLANG): lint-slang-%:
 	slang --top $* -f $(RTL_F) -f $(MACRO_F)
