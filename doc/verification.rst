@@ -1662,7 +1662,17 @@ and the vector proof hold their tokens. Each target writes its own log
 (``build/ci_<target>.log``), which is printed whole at the end, every target
 runs to its end, and the run fails when any of them fails. The simulator
 runs on one thread and loads the C++ model as a DPI library compiled once
-per build folder.
+per build folder. Its self-check of its own build is turned off, for the
+reason given in ``tools/README.rst``. The check forked twin runs beside
+every test, so a test also took part of a second core, and in
+``top_qr_time_8rx``, ``top_event_order`` and ``top_apriori_8x4`` it made the
+run three to six times as long. It checks the simulator's compile and not
+the design, and assertions, ``$error`` and ``$fatal`` still fail a run.
+On one core, with other jobs on the machine, ``make test`` took 856 s of
+CPU instead of 1,155 s, and all 88 tests passed in both runs. Lint skips the
+Verilator passes that only shape the C++ and keeps the parts of the K-best
+level out of line, and took 248 s of CPU instead of 275 s with the same
+report.
 
 Each run below was made in a clean clone with an empty HOME. A target's wall
 time includes the time its jobs waited for a token.
