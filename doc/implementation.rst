@@ -39,9 +39,9 @@ The slack in the table is the synthesis estimate of the layout, which counts
 wires, the clock tree and port buffers. Synthesis trades spare time for area,
 so a met clock shows only a few picoseconds of slack whatever the logic
 depth. The plain timing report of the same netlists, with ideal clocks and
-no buffers, is negative in most large units (-421 ps in the top, on the
-first CORDIC stage of a phase step of the QR behind the delay line of an
-idle row, and -340 ps in the K-best level, on the a-priori cost of every
+no buffers, is negative in most large units (-590 ps in the top with its
+Givens steps built once, -309 ps in the whole QR, on a rotation cell of the
+first step, and -340 ps in the K-best level, on the a-priori cost of every
 point). Layout has to buffer and resize these paths, and only a layout can
 settle them.
 
@@ -54,12 +54,19 @@ settle them.
      - Registers
      - Area (um2)
      - Worst setup slack (ps)
-   * - ``bb_mimo_top``, K-best levels as black boxes
-     - ``make synth-top``
-     - 3,273,663
-     - 614,217
-     - 987,278
-     - -34
+   * - ``bb_mimo_top``, K-best levels as black boxes with their timing
+       model, each Givens step built once
+     - ``make synth-top SYNTH_KEEP=bb_qr_op``
+     - 3,403,438
+     - 656,670
+     - 1,002,186
+     - -100
+   * - ``bb_qr``, the whole QR
+     - ``make synth-unit-bb_qr``
+     - 2,981,293
+     - 543,270
+     - 444,381
+     - 28
    * - ``bb_kbest_level``, one of sixteen
      - ``make synth-level``
      - 811,825
@@ -146,23 +153,40 @@ settle them.
      - 28
 
 Every row is from the RTL of release 3.0 with eight receive antennas. The
-whole QR (``bb_qr``) was not synthesized alone for release 3.0. The top
-holds it, so the top's figures include it, and its parts are in the table. Of its 16
-Givens steps only the last is a unit of its own (``pnr/bb_qr_op_last.sv``),
-and the steps are described under Units and sizes below.
+whole QR meets the clock alone with 28 ps by the estimate, its latest path
+in stage 2 of a rotation cell of the first Givens step, and it took 8.1 GB of
+memory. Each Givens step has a layout wrapper of its own
+(``pnr/bb_qr_op_stepN.sv``), and the steps are described under Units and
+sizes below.
 
-The top with the K-best levels as black boxes misses 480 MHz by 34 ps by the
-estimate, although every unit meets the clock alone. Its latest path starts
-at ``out_list`` of the eighth K-best level and ends in ``key_q`` of the LLR
-unit, through the 20-bit saturating sum of the two costs, which synthesis
-built as a ripple of 19 full adders. The level is a black box without a
-timing model, so synthesis takes its outputs to arrive 0.4 of the period
-after the edge (about 830 ps). In the RTL ``out_list`` comes straight from
-the output register of the last merge stage, so the real start of this path
-is one clock-to-output delay after the edge. The LLR unit alone, whose
-inputs are due 600 ps after the edge, meets the clock with 126 ps. The
-estimate is therefore pessimistic on this path, but the miss stands until a
-run with a timing model of the level, or the whole block, shows otherwise.
+The top takes the K-best levels as black boxes with a timing model that
+``syn/box_model.py`` writes from ``syn/bb_kbest_level.pins`` (``make
+synth-boxes``). The level's list, records, valid bit and most of its context
+leave registers, so these pins switch one clock-to-output delay of the kit's
+DFFHQx4 after the edge. Every input, and the decremented row and the r
+chosen by it, pass logic inside the level, so they keep the port delays that
+the level alone is synthesized against. The row and r of one level reach
+the next level with no logic of the top between them, and their two budgets
+add up to more than the period, so these 24 bits a level are cut in the top
+and timed by neither run (see Known issues in the README). Without the
+model, synthesis took the level's outputs to arrive 0.4 of the period after
+the edge, and the top missed by 34 ps on the path from ``out_list`` of the
+eighth level to ``key_q`` of the LLR unit. With the model that path has
+580 ps to spare (``make synth-unit-bb_lane UNIT_BOXES=bb_kbest_level``,
+ideal clocks), and every path at a level's pins meets in the top.
+
+The flat top with the model did not finish. Beside other jobs it reached
+9.7 GB, and the kernel or we stopped each of seven attempts when the machine
+ran short of memory. With the QR's Givens steps built once each (``make
+synth-top SYNTH_KEEP=bb_qr_op``, 2.8 GB) the top misses 480 MHz by 100 ps by
+the estimate, on a CORDIC vectoring stage of step 13
+(``g_step[13].u_op/g_row[5].g_givens.u_vec``, ``state_q[3]`` to
+``state_q[4]``). With the rotation cell built once instead
+(``SYNTH_KEEP=bb_cordic_rot``) it misses by 124 ps on a vectoring stage of
+step 8. A module built apart is optimized for its own estimate but timed with
+the whole design's wires, which is the likely cause, because the QR alone
+meets the clock and so does every step after layout. The miss stands until a
+flat run shows otherwise.
 
 In the K-best level the ``phase`` input feeds only two registers, which
 hold the next cycle's phase for the enables and for the parent selection
@@ -175,7 +199,8 @@ top to an output port, and fails if it finds one or if the list is missing.
 It finds none (``make synth-ports``).
 
 Not run in synthesis: the whole block in one run, which ran out of memory on
-a 24 GB machine, ``bb_qr`` alone, hold timing and the fast corner.
+a 24 GB machine, the flat top with the level's timing model, hold timing and
+the fast corner.
 
 Layout
 ------
@@ -205,8 +230,8 @@ compared at their pins, and fails unless every unit passed.
 Units and sizes
 ~~~~~~~~~~~~~~~
 
-One layout run takes about 40,000 cells here, so units under that size in
-synthesis run whole. The others are handled as follows:
+Units under about 40,000 cells in synthesis run whole as a matter of course.
+The larger ones are handled as follows:
 
 * The K-best level and the survivor memory run in the reduced configuration
   (K = 2, 10 cycles per level) through the wrappers in ``pnr/``, which set
@@ -224,16 +249,16 @@ synthesis run whole. The others are handled as follows:
   has 4,217 pins and the row assembly 4,130, and either needs a die
   perimeter of about 400 um for them. The sort therefore runs at 15%
   utilization and the row assembly at 10%.
-* The Givens schedule of eight rows has 16 steps (``bb_qr_op``), and the last
-  is the smallest. It rotates the pair (3, 7) at column 3 and carries the
-  other six rows through delay lines (118,632 cells), and runs through
-  ``pnr/bb_qr_op_last.sv``. The others are far past one run. Trial
-  syntheses through wrappers that are not kept gave 295,079 cells for step 0,
-  the phase step on eight rows, and 270,790 for step 1, with four pairs. The
-  steps are built from the same two CORDIC modules, which have no
-  parameters, so the rotation cell (``bb_cordic_rot``) and the vectoring unit
-  (``bb_cordic_vec``) run on their own and stand for every step. The steps
-  differ only in how rows reach the cells.
+* The Givens schedule of eight rows has 16 steps (``bb_qr_op``). Every step
+  but steps 8 and 9 is laid out whole through a wrapper that sets its index
+  (``pnr/bb_qr_op_stepN.sv``, and ``pnr/bb_qr_op_last.sv`` for step 15). The
+  steps synthesize to 118,000 to 295,000 cells and reach 223,000 to 354,000
+  after layout, and each ran in 3 to 15 minutes on two cores. Steps 8 (the
+  phase step of column 2 on six rows) and 9 (the pairs (2, 3), (4, 5) and
+  (6, 7) of column 2) were not run for lack of time. The steps are built from
+  the same two CORDIC modules, which have no parameters, and the rotation cell
+  (``bb_cordic_rot``) and the vectoring unit (``bb_cordic_vec``) also run on
+  their own.
 * The rotation (112,562 cells) is laid out by its submodules. Its four sorted
   streams are the same module, so ``bb_rotation_stream`` runs once, and
   ``bb_rotation_side`` carries the lane request beside them. ``bb_rotation``
@@ -269,7 +294,9 @@ budget that the repair accepts (100% of the instances), the full one at 50%
 utilization and the reduced one at 40%.
 
 The last Givens step of the QR keeps 10 ps of hold in hand in both hold
-repairs, with the full buffer budget (``pnr/bb_qr_op_last.mk``). Without the
+repairs, with the full buffer budget (``pnr/bb_qr_op_last.mk``), and the
+other steps include the same settings. They were never laid out without
+them, so whether they need them is not known. Without the
 margin its detailed routes took back up to 3 ps of the hold that the repair
 on global routes had left, on ten ends of the idle rows' delay lines.
 
@@ -429,6 +456,123 @@ routed unit with its clock, port and hold buffers.
      - 18,598 of 18,598
      - pass
      - ``pnr-bb_qr_row``
+   * - ``bb_qr_op``, step 0 of the QR, phase step on eight rows
+     - 353,878
+     - 47,198
+     - 49.6 / 0
+     - 7.8
+     - 0
+     - 413,801 of 413,801
+     - pass
+     - ``pnr-bb_qr_op_step0``
+   * - ``bb_qr_op``, step 1 of the QR, the pairs (0,1), (2,3), (4,5), (6,7)
+     - 324,787
+     - 43,480
+     - 66.9 / 0
+     - 8.5
+     - 0
+     - 382,252 of 382,252
+     - pass
+     - ``pnr-bb_qr_op_step1``
+   * - ``bb_qr_op``, step 2 of the QR, the pairs (0,2), (4,6)
+     - 256,002
+     - 33,082
+     - 64.1 / 0
+     - 8.6
+     - 0
+     - 286,682 of 286,682
+     - pass
+     - ``pnr-bb_qr_op_step2``
+   * - ``bb_qr_op``, step 3 of the QR, the pair (0,4)
+     - 224,540
+     - 28,471
+     - 43.6 / 0
+     - 8.6
+     - 0
+     - 241,564 of 241,564
+     - pass
+     - ``pnr-bb_qr_op_step3``
+   * - ``bb_qr_op``, step 4 of the QR, phase step on rows 1 to 7
+     - 336,506
+     - 44,369
+     - 74.0 / 0
+     - 7.7
+     - 0
+     - 389,033 of 389,033
+     - pass
+     - ``pnr-bb_qr_op_step4``
+   * - ``bb_qr_op``, step 5 of the QR, the pairs (1,2), (3,4), (5,6)
+     - 306,573
+     - 40,505
+     - 61.4 / 0
+     - 7.9
+     - 0
+     - 350,068 of 350,068
+     - pass
+     - ``pnr-bb_qr_op_step5``
+   * - ``bb_qr_op``, step 6 of the QR, the pairs (1,3), (5,7)
+     - 245,474
+     - 31,554
+     - 79.3 / 0
+     - 8.3
+     - 0
+     - 275,611 of 275,611
+     - pass
+     - ``pnr-bb_qr_op_step6``
+   * - ``bb_qr_op``, step 7 of the QR, the pair (1,5)
+     - 223,397
+     - 28,062
+     - 65.3 / 0
+     - 7.5
+     - 0
+     - 240,212 of 240,212
+     - pass
+     - ``pnr-bb_qr_op_step7``
+   * - ``bb_qr_op``, step 10 of the QR, the pair (2,4)
+     - 225,242
+     - 28,626
+     - 82.0 / 0
+     - 7.4
+     - 0
+     - 241,771 of 241,771
+     - pass
+     - ``pnr-bb_qr_op_step10``
+   * - ``bb_qr_op``, step 11 of the QR, the pair (2,6)
+     - 222,882
+     - 28,641
+     - 70.3 / 0
+     - 8.6
+     - 0
+     - 239,389 of 239,389
+     - pass
+     - ``pnr-bb_qr_op_step11``
+   * - ``bb_qr_op``, step 12 of the QR, phase step on rows 3 to 7
+     - 284,710
+     - 36,850
+     - 76.9 / 0
+     - 7.4
+     - 0
+     - 323,531 of 323,531
+     - pass
+     - ``pnr-bb_qr_op_step12``
+   * - ``bb_qr_op``, step 13 of the QR, the pairs (3,4), (5,6)
+     - 264,992
+     - 34,488
+     - 68.8 / 0
+     - 8.6
+     - 0
+     - 295,605 of 295,605
+     - pass
+     - ``pnr-bb_qr_op_step13``
+   * - ``bb_qr_op``, step 14 of the QR, the pair (3,5)
+     - 223,301
+     - 28,336
+     - 120.1 / 0
+     - 7.5
+     - 0
+     - 239,826 of 239,826
+     - pass
+     - ``pnr-bb_qr_op_step14``
    * - ``bb_qr_op``, last step of the QR, the pair (3, 7)
      - 224,750
      - 28,323
@@ -471,7 +615,7 @@ layout) runs whole, at more than four times the size of one run, in about a
 quarter of an hour on one core.
 
 Not run: the K-best level and the survivor memory at K = 16, the QR's Givens
-steps other than the last, ``bb_qr`` as a whole, the wiring between the QR's
+steps 8 and 9, ``bb_qr`` as a whole, the wiring between the QR's
 submodules and between the rotation's five instances, the lane, the engine
 and the top. ``bb_qr``'s own logic is its input handshake, 17 cells with one
 register, and is not laid out, because the flow has no abstracts of its
