@@ -104,6 +104,32 @@ running other jobs. ``+PACKETS``, ``+STALLS``, ``+RESETS`` and
 ``+LOADS`` change the number of episodes, and ``+FIRST_RESET`` the place of
 the first reset.
 
+After the eight-antenna change the random test ran in the simulator on 60
+seeds beyond the suite's (``+SEED=101`` to 160, with ``+FIRST_RESET``,
+``+LOADS`` and ``+PACKETS`` varied as the suite's rows vary them), and the
+eight-antenna tests on three further seeds each. Over the 60 seeds every
+shape and modulation bin was hit, 8x1 QPSK at least 16 times, though no
+single seed hits them all. Seeds 114 and 125 failed, both on the model. A
+packet of one subcarrier (8x1 and 4x1) had both beats pass the port while
+both banks were held, so its start beat waited in the input slice for a
+bank, and the model counted the bound of 2 N_sc + 200 cycles from the port
+and took a vector joined about 30 cycles after the claim as surely ready.
+``doc/interface.rst`` now counts such a beat from the cycle before it
+leaves the slice, and so does the model. Both seeds then passed, as did
+``top_qr_time`` and ``top_qr_time_8rx``. The other 58 seeds were not run
+again after the change.
+
+The same review of the tests against the specification added three checks:
+the bench holds L to the model's figure and the stamp delay to L - 2, and
+``top_rx8_group_check`` sends a group-1 beat where group 0 is due and a
+TLAST beat in the wrong group. ``top_rx8_reset_half_column`` now also
+requires the rest of the cut channel to be dropped before any descriptor is
+pushed. Two gaps were left. The R headroom of the mixed 50 dB packets and
+the sort and zero-diagonal checks of ``top_rx8_rank_deficient`` and
+``top_rx8_saturation`` are computed on the model's QR, so the RTL is held to
+them only through bit-exact LLRs. Early and late TLAST on eight-antenna
+packets are drawn only by the random test, and no cover bin records them.
+
 Registers and events
 --------------------
 
