@@ -825,10 +825,10 @@ give it:
        load average of 6 to 9 on eight cores
    * - ``vector_apb``
      - abc bmc3 on Glucose, depth 141
-     - pass before the cheaper reading below (2,461 s wall and 2,220 s CPU
-       in ``make formal-vector CORES=1``, load average 5 to 17); see the
-       run after it below
-     - 
+     - pass
+     - 507 s wall and 510 s CPU in ``make formal-vector``, beside other
+       jobs at a load average falling from about 9 to 2 (2,220 s of CPU
+       before the cheaper reading described under QR bank writes)
    * - ``bank_prove``
      - abc pdr
      - pass, unbounded
