@@ -207,10 +207,14 @@ Runs that have not been made are said so in their row.
      - The QR's constant latency is stated from its acceptance of a matrix:
        188 cycles at every shape, against a limit of 190, so the last row
        of N subcarriers is written within 2N + 200 cycles of the last
-       channel beat.
+       channel beat. A later run of random seeds found that a beat can pass
+       the port while its start beat waits in the input slice for a bank,
+       so the bound of such a beat now counts from the cycle before it
+       leaves the slice, in the specification and the model.
      - ``top_qr_time_8rx`` (N = 1 and 4096 at 4x1, 4x4, 8x1 and 8x4,
        vectors sent at 2N + 200 all ready); ``unit_qr`` (the latency
-       assertion and one matrix every second cycle at every shape).
+       assertion and one matrix every second cycle at every shape); the
+       random test at seeds 114 and 125 (``+SEED``, outside the suite).
    * - S1
      - After a mid-traffic reset, channel 7 is the next channel to start, so
        it takes descriptor 6, and data 6 is detected with channel 7 without
