@@ -1753,11 +1753,16 @@ time includes the time its jobs waited for a token.
      - 1,014 s
      - 7,632 s
      - passed
-   * - this version, eight receive antennas
+   * - eight receive antennas, before the cuts below
      - ``taskset -c 0,1 bash .ci/run``, nothing else on the machine
      - over 5,412 s
      - not measured
      - stopped unfinished, elab, lint, formal, mutants-prove and mutants passed, test 56 and coverage 36 of 88 tests started
+   * - this version, with the cheaper proofs, simulator runs and lint
+     - ``taskset -c 0,1 bash .ci/run``, nothing else on the machine
+     - 4,399 s
+     - 8,711 s
+     - passed
 
 The two-core commands ran as ``HOME=$(mktemp -d) taskset -c 0,1 bash
 .ci/run``, with ``nproc`` reporting 2. CPU is user plus system time. With
@@ -1769,9 +1774,8 @@ builds took 6,281 s of CPU on two cores (coverage 3,549 s, formal 1,172 s,
 test 784 s, mutants 374 s, mutants-prove 200 s, lint 197 s) and passed in
 3,170 s, inside the 90 minutes we keep as a margin under CI's limit of 120.
 
-The two-core run of that version with other jobs on the machine, by target
-(a target's CPU is that of its own jobs, its wall time includes their waits
-for a token):
+The two-core run of this version, by target (a target's CPU is that of its
+own jobs, its wall time includes their waits for a token):
 
 .. list-table::
    :header-rows: 1
@@ -1781,67 +1785,68 @@ for a token):
      - CPU
      - Done after
    * - ``make lint``
-     - 1,608 s
-     - 329 s
-     - 1,671 s
+     - 1,967 s
+     - 191 s
+     - 2,029 s
    * - ``make elab``
-     - 1,721 s
-     - 7 s
-     - 1,784 s
+     - 2,178 s
+     - 4 s
+     - 2,240 s
    * - ``make test``
-     - 5,635 s
-     - 1,467 s
-     - 5,698 s
+     - 4,129 s
+     - 941 s
+     - 4,191 s
    * - ``make coverage``
-     - 5,940 s
-     - 6,436 s
-     - 5,940 s
+     - 4,399 s
+     - 6,226 s
+     - 4,399 s
    * - ``make formal``
-     - 3,936 s
-     - 2,163 s
-     - 3,938 s
+     - 2,935 s
+     - 566 s
+     - 2,937 s
    * - ``make mutants-prove``
-     - 3,332 s
-     - 444 s
-     - 3,395 s
+     - 2,808 s
+     - 371 s
+     - 2,870 s
    * - ``make mutants``
-     - 1,679 s
-     - 680 s
-     - 5,074 s
+     - 936 s
+     - 412 s
+     - 3,806 s
 
-Every core was busy through the run: over a 24-minute window in its middle,
-``/proc/stat`` showed cores 0 and 1 idle for under 0.2% of the time and
-about 1% taken by the host. The run is therefore bound by its CPU time, and
-the two-core figure falls only with less CPU. Under the one job server the
-compiler jobs of a Verilator build wait for tokens in a blocking read and
-take each token given back ahead of the scripts, which look for one five
-times a second, so ``make test`` started its first simulation about 47
-minutes into the run. That changes the order of the jobs, not their total.
-The vector proof of ``make formal`` took 723 s of one core. The largest
-items left are the product bench's build (about 2,000 s of CPU, of which
-about 110 MB of its own C++ is mostly the tests' coroutines at -O0), its
-top-level tests under coverage (about 1,900 s), and the simulator's own
-compile of each of its 72 runs (about 15 s each).
+The eight receive antennas first took the run past 90 minutes: the eight-row
+QR has about four times the cells of the four-row one, and every bench and
+proof that holds it builds and reads it whole. Three cuts brought it back,
+each measured on its own before it went in. The proofs read the units that
+reach only cut nets as black boxes (1,861 s of CPU down to 566 s, see QR
+bank writes), the simulator runs without its self-check of its own build,
+and lint skips the passes that only shape the C++ (see above). Coverage is
+now 72% of the CPU. Its product bench writes about 655 MB of C++, most of
+it the rotation cells of the sixteen Givens steps, each with its own copy
+of the stage assertions, and took about 25 minutes of the run to build. Two
+cuts of it were measured and not taken. Keeping the CORDIC cells out of line
+(``no_inline``) shrank the C++ by a fifth but made ``top_all_modulations``
+run 37% longer, because Verilator still writes the cells' code once for each
+instance. Turning coverage off in the cells, whose every line and branch the
+QR benches cover, and in the range checkers saved only another 4% of the
+C++. Both were measured beside other jobs, the run times with the two
+builds side by side. The two longest tests
+under coverage, ``top_prior_wait`` and ``top_qr_time_8rx``, take about
+550 s of CPU each and ran side by side right after the product build.
 
 What is run and what is not
 ---------------------------
 
-On this version ``make test`` ran all 88 tests in the simulator and passed
-(JOBS=3, beside other jobs), and ``make coverage`` ran them again in
-Verilator on four cores, where every test passed, lines and branches were
-covered in full and every bin of the cover points was hit. ``make lint`` and
-``make elab`` passed. Of the 17 proof tasks of ``make formal`` 16 passed in
-one run under load, and ``fill_prove`` ran out of its 900 s while the
-design was read. Its timeout is now 1,800 s, as for the other proofs of the
-reduced top, and with that it passed alone. The planted faults ran through
-``dv/mutants/prove.py`` and ``dv/mutants/run.py`` on three cores, with 26
-killed, 3 proved equivalent and 1 waived. Outside CI, ``make formal-vector``
-passed at depth 141 and ``make accuracy`` passed at all seven points. Of
-``make formal-cordic`` the 19 word-range tasks passed, each run alone with
-its own sby command, and the stage proofs were not run again, because the
-CORDIC cells did not change. The two-core run of ``.ci/run`` was stopped
-unfinished after 5,412 s (above), so no whole run of the test command
-has passed on this version, and the eight-core figure was not measured.
+On this version the two-core run of ``.ci/run`` above passed: all 88 tests
+in the simulator and again under coverage in Verilator, lines and branches
+of ``rtl/`` at 100% (1,229 lines, 534 branch arms), every bin of the cover
+points hit (the 48 shape and modulation bins among them), lint and the
+whole-design read clean, all 17 proof tasks, and the 36 planted faults with
+32 killed, 3 proved equivalent and 1 waived. Outside CI, ``make
+formal-vector`` passed at depth 141 after the cheaper reading, and ``make
+accuracy`` passed at all seven points before it (the RTL of the datapath has
+not changed since). Of ``make formal-cordic`` the 19 word-range tasks passed
+on the eight-antenna RTL, each run alone with its own sby command, and the
+stage proofs were not run again, because the CORDIC cells did not change.
 
 ``make test-verilator``, which runs the same builds without coverage, has
 not run the whole suite on this version. Its one whole run, of the 49 tests
