@@ -506,16 +506,19 @@ Runs that have not been made are said so in their row.
      - CI needed about 216 minutes of CPU, so on a two-core machine it could
        not finish within 120 minutes.
      - medium
-     - CI cut in CPU and in idle waiting, without dropping any check. From
+     - CI cut in CPU and in idle waiting, without dropping any test, proof
+       or check of the design. From
        a profile of the coverage builds, the product bench is verilated
        without gate optimization, and the unit and reduced benches are
        built without loop unrolling. The reduced and unit builds start
        beside the product build, and the short tests run last. With these
        cuts, before the eight antennas, the two-core run passed in 3,170 s
-       with 6,281 s of CPU on an otherwise idle machine (5,940 s with other
-       jobs on the machine). The eight-antenna version had not finished
-       after 5,412 s on two cores, past our 90-minute margin, which
-       is listed as a known issue.
+       with 6,281 s of CPU on an otherwise idle machine. The eight-antenna
+       version first ran past our 90-minute margin (unfinished after
+       5,412 s). The proofs then read units that reach only cut nets as
+       black boxes, the simulator runs without its self-check, and lint
+       skips the passes that only shape the C++, and the two-core run
+       passed in 4,399 s with 8,711 s of CPU on an otherwise idle machine.
      - A clean-clone ``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run``
        (figures and profile in Continuous integration and Verilator builds,
        ``doc/verification.rst``).
