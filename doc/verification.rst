@@ -1763,6 +1763,11 @@ time includes the time its jobs waited for a token.
      - 4,399 s
      - 8,711 s
      - passed
+   * - the same
+     - ``bash .ci/run``, eight cores, nothing else on the machine
+     - 1,198 s
+     - 9,157 s
+     - passed
 
 The two-core commands ran as ``HOME=$(mktemp -d) taskset -c 0,1 bash
 .ci/run``, with ``nproc`` reporting 2. CPU is user plus system time. With
