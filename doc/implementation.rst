@@ -250,12 +250,12 @@ The larger ones are handled as follows:
   perimeter of about 400 um for them. The sort therefore runs at 15%
   utilization and the row assembly at 10%.
 * The Givens schedule of eight rows has 16 steps (``bb_qr_op``). Every step
-  but steps 8 and 9 is laid out whole through a wrapper that sets its index
+  is laid out whole through a wrapper that sets its index
   (``pnr/bb_qr_op_stepN.sv``, and ``pnr/bb_qr_op_last.sv`` for step 15). The
   steps synthesize to 118,000 to 295,000 cells and reach 223,000 to 354,000
-  after layout, and each ran in 3 to 15 minutes on two cores. Steps 8 (the
-  phase step of column 2 on six rows) and 9 (the pairs (2, 3), (4, 5) and
-  (6, 7) of column 2) were not run for lack of time. The steps are built from
+  after layout. Each ran in 3 to 15 minutes on two cores beside other jobs,
+  and steps 8 and 9 in under 5 minutes each on four cores of an otherwise
+  idle machine. The steps are built from
   the same two CORDIC modules, which have no parameters, and the rotation cell
   (``bb_cordic_rot``) and the vectoring unit (``bb_cordic_vec``) also run on
   their own.
@@ -528,6 +528,24 @@ routed unit with its clock, port and hold buffers.
      - 240,212 of 240,212
      - pass
      - ``pnr-bb_qr_op_step7``
+   * - ``bb_qr_op``, step 8 of the QR, phase step of column 2 on six rows
+     - 307,088
+     - 40,549
+     - 62.3 / 0
+     - 6.3
+     - 0
+     - 353,109 of 353,109
+     - pass
+     - ``pnr-bb_qr_op_step8``
+   * - ``bb_qr_op``, step 9 of the QR, the pairs (2,3), (4,5), (6,7)
+     - 289,328
+     - 38,152
+     - 55.3 / 0
+     - 8.0
+     - 0
+     - 333,232 of 333,232
+     - pass
+     - ``pnr-bb_qr_op_step9``
    * - ``bb_qr_op``, step 10 of the QR, the pair (2,4)
      - 225,242
      - 28,626
@@ -614,8 +632,8 @@ BC too. The scaling front end (134,221 cells in synthesis, 181,918 after
 layout) runs whole, at more than four times the size of one run, in about a
 quarter of an hour on one core.
 
-Not run: the K-best level and the survivor memory at K = 16, the QR's Givens
-steps 8 and 9, ``bb_qr`` as a whole, the wiring between the QR's
+Not run: the K-best level and the survivor memory at K = 16, ``bb_qr`` as a
+whole, the wiring between the QR's
 submodules and between the rotation's five instances, the lane, the engine
 and the top. ``bb_qr``'s own logic is its input handshake, 17 cells with one
 register, and is not laid out, because the flow has no abstracts of its

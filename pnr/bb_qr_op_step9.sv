@@ -1,0 +1,37 @@
+// Step 9 of the QR's Givens schedule (the pairs (2,3), (4,5) and (6,7) at column 2), for layout
+module bb_qr_op_step9
+  import bb_qr_pkg::*;
+(
+    input  logic     clk,
+    input  logic     rst_n,
+    input  logic     in_lead,
+    input  logic     in_trail,
+    input  qr_half_t in_data,
+    input  qr_side_t in_side,
+    output logic     out_lead,
+    output logic     out_trail,
+    output qr_half_t out_data,
+    output qr_side_t out_side
+);
+
+  localparam int unsigned STEP = 9;
+
+  bb_qr_op #(
+      .PHASE  (OP_PHASE[STEP]),
+      .COL    (int'(OP_COL[STEP])),
+      .LEAD   (OP_LEAD[STEP]),
+      .PARTNER(OP_PARTNER[STEP])
+  ) u_op (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_lead  (in_lead),
+      .in_trail (in_trail),
+      .in_data  (in_data),
+      .in_side  (in_side),
+      .out_lead (out_lead),
+      .out_trail(out_trail),
+      .out_data (out_data),
+      .out_side (out_side)
+  );
+
+endmodule
