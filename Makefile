@@ -528,15 +528,31 @@ PNR_UNITS  := $(shell sed -n 's/^\([a-z_0-9]\+\).*/\1/p' pnr/units.txt)
 pnr_field   = $(word $(2),$(shell grep '^$(1) ' pnr/units.txt))
 pnr_extra   = $(filter-out -,$(call pnr_field,$(1),4))
 
+# The flow writes a database at every stage, which fills the disk over a
+# full run. Once a unit's reports are checked, pnr/prune.py removes all but
+# its logs, reports, routed netlist and synthesis stages. A unit that fails
+# keeps everything for debugging. PNR_KEEP=1 keeps every file of every unit,
+# and PNR_KEEP_FAILED=0 prunes a failed unit as well.
+PNR_KEEP        ?= 0
+PNR_KEEP_FAILED ?= 1
+pnr_prune = $(PYTHON) pnr/prune.py $(1) --keep $(call pnr_netlist,$(1),$(2)) --keep $(call pnr_stages,$(1))
+
 .PHONY: pnr pnr-check equivalence
 pnr:
 	status=0; \
 	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
-	$(MAKE) --no-print-directory pnr-check; exit $$status
+	$(MAKE) --no-print-directory pnr-check || status=1; \
+	exit $$status
 
 pnr-%:
+	status=0; \
 	CORE_UTILIZATION=$(call pnr_field,$*,3) NUM_CORES=$(or $(NUM_CORES),4) \
-	  $(call pnr_cmd,$*,$(call pnr_field,$*,2),$(PNR_DIR)/$*,pnr/config.mk,$(SDC),$(call pnr_extra,$*))
+	  $(call pnr_cmd,$*,$(call pnr_field,$*,2),$(PNR_DIR)/$*,pnr/config.mk,$(SDC),$(call pnr_extra,$*)) || status=1; \
+	$(PYTHON) pnr/check_reports.py --build $(PNR_DIR) $* || status=1; \
+	if [ "$(PNR_KEEP)" != 1 ] && { [ $$status = 0 ] || [ "$(PNR_KEEP_FAILED)" != 1 ]; }; then \
+	  $(call pnr_prune,$(PNR_DIR)/$*,$(call pnr_field,$*,2)) || status=1; \
+	fi; \
+	exit $$status
 
 pnr-check:
 	$(PYTHON) pnr/check_reports.py --build $(PNR_DIR) $(PNR_UNITS)
@@ -548,9 +564,12 @@ equivalence:
 	$(PYTHON) pnr/check_reports.py --build $(PNR_DIR) --equivalence $(PNR_UNITS) || status=1; \
 	exit $$status
 
+# The proof's copies of the netlists and stages are removed when it passes,
+# unless PNR_KEEP=1.
 equivalence-%:
 	$(call equivalence_cmd,$(call pnr_field,$*,2),$(PNR_DIR)/$*/equivalence,\
-	  $(call pnr_netlist,$(PNR_DIR)/$*,$(call pnr_field,$*,2)),$(call pnr_stages,$(PNR_DIR)/$*),$(call pnr_extra,$*))
+	  $(call pnr_netlist,$(PNR_DIR)/$*,$(call pnr_field,$*,2)),$(call pnr_stages,$(PNR_DIR)/$*),$(call pnr_extra,$*)) \
+	  $(if $(filter 1,$(PNR_KEEP)),,&& rm -rf $(PNR_DIR)/$*/equivalence/in)
 
 # ---------------------------------------------------------------------------
 # accuracy: RTL bit error rate against the float K-best (outside CI)
