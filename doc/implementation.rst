@@ -5,20 +5,23 @@ We implement the block on ASAP7 at 480 MHz. The whole block is about
 sixteen million cells, because one K-best level alone synthesizes to about
 812,000, the two lanes hold eight levels each, and the QR of eight rows is
 about three million. No single synthesis or layout run on our 24 GB machines
-takes that much, so synthesis runs unit by unit with the top taking the
-K-best levels as black boxes, and layout runs unit by unit, some units at
-the reduced size or by their submodules. The routed netlists are proved
-equal to their RTL, and the netlist of the reduced build is simulated. None of these
-targets is part of CI. ``tools/README.rst`` names the tool behind each step.
+takes that much. Synthesis therefore runs unit by unit, with the top taking
+the K-best levels as black boxes, and layout runs unit by unit, some units
+at the reduced size or by their submodules. The routed netlists are proved
+equal to their RTL, and the netlist of the reduced build is simulated.
+
+None of these targets is part of CI, and ``tools/README.rst`` names the tool
+behind each step. Every figure below is from the RTL of release 3.0 with
+eight receive antennas.
 
 Constraints
 -----------
 
-Synthesis and layout share ``syn/bb_mimo_top.sdc``: one clock of 480 MHz
-with 50 ps of uncertainty, and on every port a minimum delay of 50 ps and a
-maximum of 600 ps. A unit
-run alone sees these delays on its own ports. That is stricter than the
-register-to-register paths that most units have inside the top.
+Synthesis and layout share ``syn/bb_mimo_top.sdc``. It has one clock of
+480 MHz with 50 ps of uncertainty, and on every port a minimum delay of
+50 ps and a maximum of 600 ps. A unit run alone sees these delays on its own
+ports, which is stricter than the register-to-register paths that most
+units have inside the top.
 
 The port delays count from a virtual clock that layout keeps aligned with
 the arrival of the clock tree at the registers, because inside the top
@@ -27,23 +30,26 @@ every port of a unit faces registers of the same tree at the same corner.
 Synthesis
 ---------
 
-``make synth`` synthesizes every distinct unit alone at full size and the
+``make synth`` synthesizes every distinct unit alone at full size, and the
 top with the sixteen K-best levels as black boxes, at the ASAP7 slow corner
 (RVT cells, fakeram macros). ``make synth-level`` synthesizes one K-best
 level, which stands for all sixteen, and ``make synth-top`` the top alone.
 ``make synth-unit-NAME`` synthesizes one module alone, with its layout
-wrapper from ``pnr/units.txt`` if it has one. ``make synth-table`` prints
-the figures of the last runs.
+wrapper from ``pnr/units.txt`` if it has one (``make
+synth-unit-bb_qr_op_step3`` for a Givens step of the QR). ``make
+synth-table`` prints the figures of the last runs.
+
+``make synth`` also lists every combinational path from an input port of the
+top to an output port, and fails if it finds one or if the list is missing.
+It finds none (``make synth-ports``).
 
 The slack in the table is the synthesis estimate of the layout, which counts
-wires, the clock tree and port buffers. Synthesis trades spare time for area,
-so a met clock shows only a few picoseconds of slack whatever the logic
-depth. The plain timing report of the same netlists, with ideal clocks and
-no buffers, is negative in most large units (-590 ps in the top with its
-Givens steps built once, -309 ps in the whole QR, on a rotation cell of the
-first step, and -340 ps in the K-best level, on the a-priori cost of every
-point). Layout has to buffer and resize these paths, and only a layout can
-settle them.
+wires, the clock tree and port buffers. Synthesis trades spare time for
+area, so a unit that meets the clock shows only a few picoseconds of slack
+whatever its logic depth. The plain timing report of the same netlists,
+with ideal clocks and no buffers, is negative in most large units (-590 ps
+in the top, -309 ps in the whole QR and -340 ps in the K-best level). Layout
+has to buffer and resize these paths, and only a layout can settle them.
 
 .. list-table::
    :header-rows: 1
@@ -152,68 +158,66 @@ settle them.
      - 49
      - 28
 
-Every row is from the RTL of release 3.0 with eight receive antennas. The
-whole QR meets the clock alone with 28 ps by the estimate, its latest path
-in stage 2 of a rotation cell of the first Givens step, and it took 8.1 GB of
-memory. Each Givens step has a layout wrapper of its own
-(``pnr/bb_qr_op_stepN.sv``), and the steps are described under Units and
-sizes below.
+Not run in synthesis: the whole block in one run, which ran out of memory
+on a 24 GB machine, the flat top with the level's timing model (below), hold
+timing and the fast corner.
+
+The top and the K-best levels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The top takes the K-best levels as black boxes with a timing model that
 ``syn/box_model.py`` writes from ``syn/bb_kbest_level.pins`` (``make
 synth-boxes``). The level's list, records, valid bit and most of its context
 leave registers, so these pins switch one clock-to-output delay of the kit's
 DFFHQx4 after the edge. Every input, and the decremented row and the r
-chosen by it, pass logic inside the level, so they keep the port delays that
-the level alone is synthesized against. The row and r of one level reach
-the next level with no logic of the top between them, and their two budgets
-add up to more than the period, so these 24 bits a level are cut in the top
-and timed by neither run (see Known issues in the README). Without the
-model, synthesis took the level's outputs to arrive 0.4 of the period after
-the edge, and the top missed by 34 ps on the path from ``out_list`` of the
-eighth level to ``key_q`` of the LLR unit. With the model that path has
-580 ps to spare (``make synth-unit-bb_lane UNIT_BOXES=bb_kbest_level``,
-ideal clocks), and every path at a level's pins meets in the top.
+chosen by it, pass logic inside the level, and they keep the port delays
+that the level alone is synthesized against. The row and r of one level
+reach the next level with no logic of the top between them, and their two
+budgets add up to more than the period. These 24 bits a level are therefore
+cut in the top and timed by neither run (see Known issues in the README).
 
-The flat top with the model did not finish. Beside other jobs it reached
-9.7 GB, and the kernel or we stopped each of seven attempts when the machine
-ran short of memory. With the QR's Givens steps built once each (``make
-synth-top SYNTH_KEEP=bb_qr_op``, 2.8 GB) the top misses 480 MHz by 100 ps by
-the estimate, on a CORDIC vectoring stage of step 13
+With the model, every path at a level's pins meets in the top. The path
+from ``out_list`` of the eighth level to ``key_q`` of the LLR unit has
+580 ps to spare (``make synth-unit-bb_lane UNIT_BOXES=bb_kbest_level``, ideal
+clocks). It missed by 34 ps when synthesis took the level's outputs to
+arrive 0.4 of the period after the edge, as it does for a box without a
+model.
+
+The level's ``phase`` input feeds only two registers, which hold the next
+cycle's phase for the enables and for the parent selection (see
+``doc/design.rst``). A level run alone sees ``phase`` 600 ps after the clock
+edge, and in the top it comes from the register ``cycle_parity``, so the
+path is short in both.
+
+The top with the model has not finished as one flat run, which passed
+9.7 GB beside other jobs and was stopped for lack of memory in each of seven
+attempts. With each Givens step of the QR built once (``make synth-top
+SYNTH_KEEP=bb_qr_op``), the top misses 480 MHz by 100 ps by the estimate, on
+a CORDIC vectoring stage of step 13
 (``g_step[13].u_op/g_row[5].g_givens.u_vec``, ``state_q[3]`` to
-``state_q[4]``). With the rotation cell built once instead
-(``SYNTH_KEEP=bb_cordic_rot``) it misses by 124 ps on a vectoring stage of
-step 8. A module built apart is optimized for its own estimate but timed with
-the whole design's wires, which is the likely cause, because the QR alone
-meets the clock and so does every step after layout. The miss stands until a
-flat run shows otherwise.
+``state_q[4]``). This is the better of the two builds tried, because the
+rotation cell built once instead (``SYNTH_KEEP=bb_cordic_rot``) missed by
+124 ps. A module built apart is optimized for its own estimate but timed
+with the wires of the whole design. We take this to be the cause, because
+the QR alone meets the clock and so does every Givens step after layout.
+The miss stands until a flat run shows otherwise.
 
-In the K-best level the ``phase`` input feeds only two registers, which
-hold the next cycle's phase for the enables and for the parent selection
-(see ``doc/design.rst``). A level run alone sees ``phase`` 600 ps after the
-clock edge, and in the top it comes from the register ``cycle_parity``, so
-the path is short in both.
-
-``make synth`` also lists every combinational path from an input port of the
-top to an output port, and fails if it finds one or if the list is missing.
-It finds none (``make synth-ports``).
-
-Not run in synthesis: the whole block in one run, which ran out of memory on
-a 24 GB machine, the flat top with the level's timing model, hold timing and
-the fast corner.
+Note that ``make synth`` and ``make synth-top`` run the flat top unless
+``SYNTH_KEEP`` is given, and ``make synth SYNTH_KEEP=bb_qr_op`` passes it on
+to the top's run.
 
 Layout
 ------
 
 ``make pnr`` lays out every unit of ``pnr/units.txt`` on ASAP7 at 480 MHz
 with the stock OpenROAD flow scripts (``$FLOW_HOME``), from one
-``pnr/config.mk`` and the synthesis constraints. Each unit is synthesized at
-the slow corner first. The flow optimizes at the slow corner (WC, 0.63 V,
-100 C) and also repairs hold at the fast corner (BC, 0.77 V, 25 C). Hold is
-repaired after the clock tree with a larger buffer budget than the flow's
-default (``pnr/repair_hold.tcl``), because the clock uncertainty holds at
-the fast corner too and the wide pipelines need several thousand hold
-buffers.
+``pnr/config.mk`` and the synthesis constraints. ``make pnr-UNIT`` lays out
+one unit. Each unit is synthesized at the slow corner first. The flow
+optimizes at the slow corner (WC, 0.63 V, 100 C) and also repairs hold at
+the fast corner (BC, 0.77 V, 25 C). Hold is repaired after the clock tree
+with a larger buffer budget than the flow's default
+(``pnr/repair_hold.tcl``), because the clock uncertainty holds at the fast
+corner too and the wide pipelines need several thousand hold buffers.
 
 The routed unit is then timed at both corners from the extracted parasitics
 (``pnr/signoff.tcl``), each corner in a timing mode of its own with its own
@@ -222,47 +226,42 @@ from the first arrival of the tree at BC to the last at WC, and read the
 ports worse than the top sees them. ``pnr/check_reports.py`` reads this
 final timing and the router's DRC report. It fails on an unrouted net, a DRC
 violation, a pin over its slew or capacitance limit, negative setup or hold
-slack at either corner, or a missing report or figure. ``make equivalence``
-proves every routed netlist equal to its RTL, with the memory macros
-compared at their pins, and fails unless every unit passed.
-``make pnr-UNIT`` and ``make equivalence-UNIT`` run one unit.
+slack at either corner, or a missing report or figure.
+
+``make equivalence`` proves every routed netlist equal to its RTL, with the
+memory macros compared at their pins, and fails unless every unit passed.
+``make equivalence-UNIT`` runs one unit.
 
 Units and sizes
 ~~~~~~~~~~~~~~~
 
-Units under about 40,000 cells in synthesis run whole as a matter of course.
-The larger ones are handled as follows:
+Units under about 40,000 cells in synthesis are laid out whole. The larger
+ones are handled as follows:
 
 * The K-best level and the survivor memory run in the reduced configuration
   (K = 2, 10 cycles per level) through the wrappers in ``pnr/``, which set
-  ``BB_CFG_REDUCED``. The level at K = 2 is past the size of one run
-  since 4096-QAM (76,308 cells in synthesis, 108,713 after layout), but
+  ``BB_CFG_REDUCED``. The level at K = 2 synthesizes to 76,308 cells and
   still runs whole.
 * The channel memory runs whole with its 144 fakeram7_2048x39 macros, and
   also at 16 subcarriers with twelve fakeram7_64x256 macros.
-* The sorted QR is laid out by its submodules. With eight rows it is about
-  three million cells, against 682,207 with four. The scaling front end
+* The sorted QR is laid out by its submodules. The scaling front end
   (``bb_qr_scale``), the sort (``bb_qr_sort``) and the row assembly
-  (``bb_qr_row``) run whole. The scaling front end synthesizes to 134,221
-  cells, over three times the size of one run, and runs whole at 45% because
-  it has neither submodules nor a width parameter. With eight rows the sort
-  has 4,217 pins and the row assembly 4,130, and either needs a die
-  perimeter of about 400 um for them. The sort therefore runs at 15%
-  utilization and the row assembly at 10%.
-* The Givens schedule of eight rows has 16 steps (``bb_qr_op``). Every step
-  is laid out whole through a wrapper that sets its index
-  (``pnr/bb_qr_op_stepN.sv``, and ``pnr/bb_qr_op_last.sv`` for step 15). The
-  steps synthesize to 118,000 to 295,000 cells and reach 223,000 to 354,000
-  after layout. Each ran in 3 to 15 minutes on two cores beside other jobs,
-  and steps 8 and 9 in under 5 minutes each on four cores of an otherwise
-  idle machine. The steps are built from
-  the same two CORDIC modules, which have no parameters, and the rotation cell
+  (``bb_qr_row``) run whole. The scaling front end is over three times the
+  usual size, but it has neither submodules nor a width parameter and runs
+  whole at 45% utilization. With eight rows the sort has 4,217 pins and the row
+  assembly 4,130, and either needs a die perimeter of about 400 um for them.
+  The sort therefore runs at 15% utilization and the row assembly at 10%.
+* The Givens schedule of eight rows has 16 steps (``bb_qr_op``), of 118,000
+  to 295,000 cells each in synthesis. Every step is laid out whole through a
+  wrapper that sets its index (``pnr/bb_qr_op_stepN.sv``, and
+  ``pnr/bb_qr_op_last.sv`` for step 15). The steps are built from the same
+  two CORDIC modules, which have no parameters, and the rotation cell
   (``bb_cordic_rot``) and the vectoring unit (``bb_cordic_vec``) also run on
   their own.
-* The rotation (112,562 cells) is laid out by its submodules. Its four sorted
-  streams are the same module, so ``bb_rotation_stream`` runs once, and
-  ``bb_rotation_side`` carries the lane request beside them. ``bb_rotation``
-  only wires these five instances.
+* The rotation is laid out by its submodules. Its four sorted streams are
+  the same module, so ``bb_rotation_stream`` runs once, and
+  ``bb_rotation_side`` carries the lane request beside them.
+  ``bb_rotation`` only wires these five instances.
 
 Macros get a 2 um halo, and the platform's power grid straps their M4 rails
 to M5 inside it.
@@ -282,7 +281,7 @@ rails, puts the via's M4 pad against the rails and gives spacing faults and
 shorts. Each macro therefore stands where an M5 track runs 12 nm outside its
 pin edge, and its pins lie on M4 tracks.
 
-The full channel memory has the deepest clock tree, so it is the one unit
+The full channel memory has the deepest clock tree, and it is the one unit
 laid out with a timing mode for each corner at every step
 (``pnr/corner_modes.tcl``). Its hold is repaired once more on the extracted
 routes, keeping 10 ps in hand (``pnr/repair_hold_routed.tcl``). That script
@@ -294,11 +293,11 @@ budget that the repair accepts (100% of the instances), the full one at 50%
 utilization and the reduced one at 40%.
 
 The last Givens step of the QR keeps 10 ps of hold in hand in both hold
-repairs, with the full buffer budget (``pnr/bb_qr_op_last.mk``), and the
-other steps include the same settings. They were never laid out without
-them, so whether they need them is not known. Without the
+repairs, with the full buffer budget (``pnr/bb_qr_op_last.mk``). Without the
 margin its detailed routes took back up to 3 ps of the hold that the repair
-on global routes had left, on ten ends of the idle rows' delay lines.
+on global routes had left, on ten ends of the idle rows' delay lines. The
+other steps include the same settings. They were never laid out without
+them, so whether they need them is not known.
 
 Results
 ~~~~~~~
@@ -307,7 +306,9 @@ Every row is from the final timing with a mode for each corner, checked
 against the slew and capacitance limits. WNS and TNS are the setup slack at
 WC and the hold column is the worst hold slack at BC, all in ps. Hold at WC
 and setup at BC are met in every unit too. Cells and area are those of the
-routed unit with its clock, port and hold buffers.
+routed unit with its clock, port and hold buffers. Every unit in the table
+has all of its nets routed with no DRC violation, and its routed netlist
+passes ``make equivalence``.
 
 .. list-table::
    :header-rows: 1
@@ -317,330 +318,221 @@ routed unit with its clock, port and hold buffers.
      - Area (um2)
      - Setup WNS / TNS at WC
      - Hold WNS at BC
-     - DRC
-     - Nets routed
-     - Equivalence
      - Make target
    * - ``bb_timebase``
      - 501
      - 64
      - 280 / 0
      - 9.7
-     - 0
-     - 568 of 568
-     - pass
      - ``pnr-bb_timebase``
    * - ``bb_regs``
      - 4,475
      - 600
      - 246 / 0
      - 8.3
-     - 0
-     - 4,690 of 4,690
-     - pass
      - ``pnr-bb_regs``
    * - ``bb_desc_queue``
      - 5,233
      - 725
      - 221 / 0
      - 11.2
-     - 0
-     - 5,471 of 5,471
-     - pass
      - ``pnr-bb_desc_queue``
    * - ``bb_ingest``, with the input slices
      - 38,572
      - 4,676
      - 248 / 0
      - 5.0
-     - 0
-     - 39,732 of 39,732
-     - pass
      - ``pnr-bb_ingest``
    * - ``bb_output``, 8 fakeregfile_128x64
      - 19,075
      - 4,546
      - 90 / 0
      - 3.0
-     - 0
-     - 20,484 of 20,484
-     - pass
      - ``pnr-bb_output``
    * - ``bb_rotation_stream``, one of four
      - 27,535
      - 3,829
      - 86 / 0
      - 8.0
-     - 0
-     - 33,578 of 33,578
-     - pass
      - ``pnr-bb_rotation_stream``
    * - ``bb_rotation_side``
      - 48,422
      - 5,956
      - 867 / 0
      - 3.4
-     - 0
-     - 49,249 of 49,249
-     - pass
      - ``pnr-bb_rotation_side``
    * - ``bb_llr_unit``, one lane
      - 28,403
      - 3,472
      - 233 / 0
      - 4.6
-     - 0
-     - 31,162 of 31,162
-     - pass
      - ``pnr-bb_llr_unit``
    * - ``bb_chan_mem``, 144 fakeram7_2048x39
      - 82,741
      - 498,054
      - 132 / 0
      - 2.5
-     - 0
-     - 90,305 of 90,305
-     - pass
      - ``pnr-bb_chan_mem``
    * - ``bb_chan_mem`` at 16 subcarriers, 12 fakeram7_64x256
      - 54,197
      - 24,658
      - 718 / 0
      - 0.6
-     - 0
-     - 59,109 of 59,109
-     - pass
      - ``pnr-bb_chan_mem_reduced``
    * - ``bb_kbest_level`` at K = 2
      - 108,713
      - 13,451
      - 96 / 0
      - 5.6
-     - 0
-     - 114,158 of 114,158
-     - pass
      - ``pnr-bb_kbest_level_reduced``
    * - ``bb_survivor_mem`` at K = 2, one lane
      - 13,521
      - 1,733
      - 862 / 0
      - 6.2
-     - 0
-     - 13,641 of 13,641
-     - pass
      - ``pnr-bb_survivor_mem_reduced``
    * - ``bb_qr_scale``, at 45%
      - 181,918
      - 22,470
      - 146 / 0
      - 5.2
-     - 0
-     - 203,075 of 203,075
-     - pass
      - ``pnr-bb_qr_scale``
    * - ``bb_qr_sort``, at 15%
      - 24,107
      - 2,627
      - 348 / 0
      - 6.8
-     - 0
-     - 25,597 of 25,597
-     - pass
      - ``pnr-bb_qr_sort``
    * - ``bb_qr_row``, at 10%
      - 17,422
      - 1,781
      - 392 / 0
      - 6.1
-     - 0
-     - 18,598 of 18,598
-     - pass
      - ``pnr-bb_qr_row``
    * - ``bb_qr_op``, step 0 of the QR, phase step on eight rows
      - 353,878
      - 47,198
      - 49.6 / 0
      - 7.8
-     - 0
-     - 413,801 of 413,801
-     - pass
      - ``pnr-bb_qr_op_step0``
    * - ``bb_qr_op``, step 1 of the QR, the pairs (0,1), (2,3), (4,5), (6,7)
      - 324,787
      - 43,480
      - 66.9 / 0
      - 8.5
-     - 0
-     - 382,252 of 382,252
-     - pass
      - ``pnr-bb_qr_op_step1``
    * - ``bb_qr_op``, step 2 of the QR, the pairs (0,2), (4,6)
      - 256,002
      - 33,082
      - 64.1 / 0
      - 8.6
-     - 0
-     - 286,682 of 286,682
-     - pass
      - ``pnr-bb_qr_op_step2``
    * - ``bb_qr_op``, step 3 of the QR, the pair (0,4)
      - 224,540
      - 28,471
      - 43.6 / 0
      - 8.6
-     - 0
-     - 241,564 of 241,564
-     - pass
      - ``pnr-bb_qr_op_step3``
    * - ``bb_qr_op``, step 4 of the QR, phase step on rows 1 to 7
      - 336,506
      - 44,369
      - 74.0 / 0
      - 7.7
-     - 0
-     - 389,033 of 389,033
-     - pass
      - ``pnr-bb_qr_op_step4``
    * - ``bb_qr_op``, step 5 of the QR, the pairs (1,2), (3,4), (5,6)
      - 306,573
      - 40,505
      - 61.4 / 0
      - 7.9
-     - 0
-     - 350,068 of 350,068
-     - pass
      - ``pnr-bb_qr_op_step5``
    * - ``bb_qr_op``, step 6 of the QR, the pairs (1,3), (5,7)
      - 245,474
      - 31,554
      - 79.3 / 0
      - 8.3
-     - 0
-     - 275,611 of 275,611
-     - pass
      - ``pnr-bb_qr_op_step6``
    * - ``bb_qr_op``, step 7 of the QR, the pair (1,5)
      - 223,397
      - 28,062
      - 65.3 / 0
      - 7.5
-     - 0
-     - 240,212 of 240,212
-     - pass
      - ``pnr-bb_qr_op_step7``
    * - ``bb_qr_op``, step 8 of the QR, phase step of column 2 on six rows
      - 307,088
      - 40,549
      - 62.3 / 0
      - 6.3
-     - 0
-     - 353,109 of 353,109
-     - pass
      - ``pnr-bb_qr_op_step8``
    * - ``bb_qr_op``, step 9 of the QR, the pairs (2,3), (4,5), (6,7)
      - 289,328
      - 38,152
      - 55.3 / 0
      - 8.0
-     - 0
-     - 333,232 of 333,232
-     - pass
      - ``pnr-bb_qr_op_step9``
    * - ``bb_qr_op``, step 10 of the QR, the pair (2,4)
      - 225,242
      - 28,626
      - 82.0 / 0
      - 7.4
-     - 0
-     - 241,771 of 241,771
-     - pass
      - ``pnr-bb_qr_op_step10``
    * - ``bb_qr_op``, step 11 of the QR, the pair (2,6)
      - 222,882
      - 28,641
      - 70.3 / 0
      - 8.6
-     - 0
-     - 239,389 of 239,389
-     - pass
      - ``pnr-bb_qr_op_step11``
    * - ``bb_qr_op``, step 12 of the QR, phase step on rows 3 to 7
      - 284,710
      - 36,850
      - 76.9 / 0
      - 7.4
-     - 0
-     - 323,531 of 323,531
-     - pass
      - ``pnr-bb_qr_op_step12``
    * - ``bb_qr_op``, step 13 of the QR, the pairs (3,4), (5,6)
      - 264,992
      - 34,488
      - 68.8 / 0
      - 8.6
-     - 0
-     - 295,605 of 295,605
-     - pass
      - ``pnr-bb_qr_op_step13``
    * - ``bb_qr_op``, step 14 of the QR, the pair (3,5)
      - 223,301
      - 28,336
      - 120.1 / 0
      - 7.5
-     - 0
-     - 239,826 of 239,826
-     - pass
      - ``pnr-bb_qr_op_step14``
    * - ``bb_qr_op``, last step of the QR, the pair (3, 7)
      - 224,750
      - 28,323
      - 105 / 0
      - 7.1
-     - 0
-     - 241,651 of 241,651
-     - pass
      - ``pnr-bb_qr_op_last``
    * - ``bb_cordic_rot``, QR rotation cell
      - 5,334
      - 762
      - 129 / 0
      - 8.0
-     - 0
-     - 6,560 of 6,560
-     - pass
      - ``pnr-bb_cordic_rot``
    * - ``bb_cordic_vec``, QR vectoring unit
      - 5,986
      - 802
      - 107 / 0
      - 8.9
-     - 0
-     - 7,362 of 7,362
-     - pass
      - ``pnr-bb_cordic_vec``
 
-Every row is from the RTL of release 3.0 with eight receive antennas, and
-every routed netlist was proved equal to that RTL. The time base, the
-survivor memory, the LLR unit, the rotation cell and the vectoring unit gave
-the same figures as in their earlier layouts.
-
 The QR units grow most in layout, and nearly all of the growth is hold
-buffers. The last Givens step goes from 118,632 cells in synthesis to
-224,750, because the delay lines of its six idle rows feed one register from
-the next with no logic between, and the 50 ps of clock uncertainty holds at
-BC too. The scaling front end (134,221 cells in synthesis, 181,918 after
-layout) runs whole, at more than four times the size of one run, in about a
-quarter of an hour on one core.
+buffers. The last Givens step nearly doubles from synthesis (118,632 cells),
+because the delay lines of its six idle rows feed one register from the
+next with no logic between, and the 50 ps of clock uncertainty holds at BC
+too.
 
 Not run: the K-best level and the survivor memory at K = 16, ``bb_qr`` as a
-whole, the wiring between the QR's
-submodules and between the rotation's five instances, the lane, the engine
-and the top. ``bb_qr``'s own logic is its input handshake, 17 cells with one
-register, and is not laid out, because the flow has no abstracts of its
-submodules to place them with. KLayout's DRC of the merged GDS with the
-platform's deck and LVS were not run either. Every unit but the full channel
-memory is laid out in one timing mode, so its repairs see the port paths
-worse than the final timing does.
+whole, the wiring between the QR's submodules and between the rotation's
+five instances, the lane, the engine and the top. ``bb_qr``'s own logic is
+its input handshake, 17 cells with one register, and is not laid out,
+because the flow has no abstracts of its submodules to place them with.
+KLayout's DRC of the merged GDS with the platform's deck and LVS were not
+run either. Every unit but the full channel memory is laid out in one
+timing mode, so its repairs see the port paths worse than the final timing
+does.
 
 Gate-level simulation
 ---------------------
@@ -652,14 +544,12 @@ Every flop of the netlist starts at X, with no random start state, and the
 cells have no timing. The testbench takes the netlist in place of the RTL
 when ``BB_NETLIST`` names its top module.
 
-On release 3.0, with eight receive antennas, the reduced netlist has
-3,852,033 cells and 709,089 registers, and meets 480 MHz with 23 ps to spare
-by the synthesis estimate of the layout. Its growth over release 2.0
-(1,548,302 cells) is nearly all in the QR of eight rows, which the reduced
-build keeps at full size. All five tests pass, the three below on the
-netlist and two of them on the RTL. The netlist simulations took 95 s
-(``gls_qpsk_4x2``), 72 s (``gls_reduced``) and 15 s (``gls_reset_x``) on a
-shared machine.
+The reduced netlist has 3,852,033 cells and 709,089 registers, most of them
+in the QR of eight rows, which the reduced build keeps at full size. It
+meets 480 MHz with 23 ps to spare by the synthesis estimate of the layout.
+All five tests pass, the three below on the netlist, and the qpsk and reset
+benches also on the RTL (``gls_rtl_qpsk_4x2``, ``gls_rtl_reset_x``) with the
+same results.
 
 .. list-table::
    :header-rows: 1
@@ -685,11 +575,41 @@ shared machine.
        high
      - passes
 
-The qpsk and reset benches also run on the RTL (``gls_rtl_qpsk_4x2``,
-``gls_rtl_reset_x``) with the same results. TDATA and TUSER of the LLR
-output are X after a reset from X until the first beat, while TVALID is low,
-because the output buffer has no reset.
+TDATA and TUSER of the LLR output are X after a reset from X until the first
+beat, while TVALID is low, because the output buffer has no reset.
 
 Not run: the full-size netlist, which needs the whole block in one synthesis
 run, the routed netlist, the simulation with cell timing, and the other
 top-level tests on the netlist.
+
+Run times
+---------
+
+These figures are from single runs, most of them on a machine shared with
+other jobs, and are meant for planning a run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Peak memory
+     - Time
+   * - ``make synth-unit-bb_qr``
+     - 8.1 GB
+     - not recorded
+   * - ``make synth-top SYNTH_KEEP=bb_qr_op``
+     - 2.8 GB
+     - 518 s of CPU
+   * - ``make synth-top``, flat
+     - over 9.7 GB
+     - did not finish
+   * - ``make pnr-bb_qr_op_stepN``, one Givens step
+     - not recorded
+     - 3 to 15 minutes on two cores
+   * - ``make pnr-bb_qr_scale``
+     - not recorded
+     - about 15 minutes on one core
+   * - ``make gls``, netlist simulations
+     - not recorded
+     - 95 s (``gls_qpsk_4x2``), 72 s (``gls_reduced``), 15 s
+       (``gls_reset_x``)
