@@ -228,6 +228,17 @@ final timing and the router's DRC report. It fails on an unrouted net, a DRC
 violation, a pin over its slew or capacitance limit, negative setup or hold
 slack at either corner, or a missing report or figure.
 
+Once the reports of a unit are read, ``make pnr-UNIT`` removes the flow's
+databases, DEF, SPEF, GDS and intermediate netlists (``pnr/prune.py``). It
+keeps the logs, the reports, the final timing report, the routed netlist and
+the synthesis stages that ``make equivalence`` reads. A unit that fails keeps
+every file unless ``PNR_KEEP_FAILED=0`` is given, and ``PNR_KEEP=1`` keeps
+every file of every unit, as a GDS merge or a new timing run needs. This
+takes the folder of ``bb_desc_queue`` from 154 MB to 7.9 MB and that of
+``bb_timebase`` from 29 MB to 1 MB (``make pnr-UNIT`` with and without
+``PNR_KEEP=1``). A passing ``make equivalence-UNIT`` also removes its copies
+of the netlists.
+
 ``make equivalence`` proves every routed netlist equal to its RTL, with the
 memory macros compared at their pins, and fails unless every unit passed.
 ``make equivalence-UNIT`` runs one unit.
