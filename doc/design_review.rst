@@ -500,8 +500,8 @@ Runs that have not been made are said so in their row.
      - A short README with the block diagram, features, results, known issues
        and repository, and the synthesis, layout and netlist figures moved
        to ``doc/implementation.rst``.
-     - The README's Results, whose CI row gives each measured run with its
-       command, and Known issues, and ``doc/implementation.rst``.
+     - The README's Results, whose CI row gives this version's two-core run
+       with its command, and Known issues, and ``doc/implementation.rst``.
    * - C22
      - CI needed about 216 minutes of CPU, so on a two-core machine it could
        not finish within 120 minutes.
