@@ -171,7 +171,7 @@ endef
 VLT_DEFINES_top_reduced := +define+BB_TB_REDUCED_TESTS
 # Without Verilator's gate optimization the product bench verilates in a
 # third of the time (212 s of one thread against 683 s) and runs about 5%
-# slower, so it is built without it (see the profile in doc/verification.rst).
+# slower, so it is built without it (see Verilator builds in doc/verification.rst).
 VLT_DEFINES_top := -fno-gate
 
 VLT_BENCHES :=

@@ -520,5 +520,5 @@ Runs that have not been made are said so in their row.
        skips the passes that only shape the C++, and the two-core run
        passed in 4,399 s with 8,711 s of CPU on an otherwise idle machine.
      - A clean-clone ``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run``
-       (figures and profile in Continuous integration and Verilator builds,
-       ``doc/verification.rst``).
+       (figures in Continuous integration and the build options in
+       Verilator builds, ``doc/verification.rst``).
