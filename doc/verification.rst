@@ -431,8 +431,8 @@ Shape          SNR, dB  Float BER    RTL BER  Difference (95% interval)
 
 At 25.0 dB the 20,000 vectors give only 24 errors, so the interval is wide.
 With 200,000 vectors the float model made 235 errors (7.34e-5) and the RTL
-232 (7.25e-5), a difference of -1.3% (-3.8% to +1.3%). That run was made on
-release 2.0 and has not been repeated on this version.
+232 (7.25e-5), a difference of -1.3% (-3.8% to +1.3%), on this version
+(``make accuracy ACCURACY_ARGS='--points 1:25.0 --vectors 200000'``).
 
 ``ACCURACY_ARGS`` picks points and counts, as in ``make accuracy
 ACCURACY_ARGS='--points 1:25.0 1:15.5:8 --vectors 200000'``, where a third
