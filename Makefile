@@ -196,7 +196,7 @@ $(eval $(call vlt_bench,unit_lane,dv/lane/bb_lane_tb.f,bb_lane_tb,$(MODEL)))
 $(eval $(call vlt_bench,unit_lane_k2,dv/lane/bb_lane_tb.f,bb_lane_tb,$(MODEL),K_BEST=2 WINDOW=2 LEVEL_LATENCY=10))
 VLT_UNITS := $(filter unit_%,$(VLT_BENCHES))
 
-# The unit tests and the three tests of the reduced bench run for far less
+# The unit tests and the four tests of the reduced bench run for far less
 # time than their builds take, so those benches compile at VLT_QUICK_OPT
 # (-O0) throughout, the product's K-best level in unit_kbest and unit_lane
 # included.
@@ -313,7 +313,7 @@ FORMAL_TASKS := bb_mimo:vector bb_qr_bank:qr_prove bb_output:progress4 bb_qr_ban
   bb_output:order2 bb_output:latency4 bb_mimo:queue_prove bb_mimo:bank_prove bb_output:hold4 \
   bb_output:hold2 bb_qr_bank:fill_prove bb_queue:room_reduced
 # The CORDIC stages of the rotation cell and the vectoring unit against the
-# reference iterations take about 19 minutes of CPU, so they run outside CI,
+# reference iterations take about 10 minutes of CPU, so they run outside CI,
 # in formal-cordic. The units' own assertions check the same in every
 # simulation.
 CORDIC_DIR   := $(BUILD)/formal_cordic
@@ -328,8 +328,8 @@ CORDIC_TASKS += bb_cordic_range:gain bb_cordic_range:rot0 bb_cordic_range:rot1 \
   bb_cordic_range:vec1 bb_cordic_range:vec2 bb_cordic_range:vec3 bb_cordic_range:vec4 \
   bb_cordic_range:vec5 bb_cordic_range:vec6 bb_cordic_range:vec7 bb_cordic_range:sort
 # The vector path of the reduced top to depth 141, which a packet whose
-# descriptor is pushed over APB needs, took about 40 minutes of one core at
-# depth 137, so it runs outside CI, in formal-vector. CI proves the same path to depth 124.
+# descriptor is pushed over APB needs, takes about 9 minutes of one core, so
+# it runs outside CI, in formal-vector. CI proves the same path to depth 124.
 VECTOR_DIR   := $(BUILD)/formal_vector
 VECTOR_TASKS := bb_mimo:vector_apb
 formal_file = $(word 1,$(subst :, ,$(1)))
