@@ -5,7 +5,9 @@
 # holds the figures of the run as "name value" lines; a figure that the log
 # lacks fails the run. BOX_MODELS names Liberty models of black boxes,
 # BOX_SDC constraints that are read after the SDC, and KEEP_MODULES modules
-# that are built once, apart from the rest.
+# that are built once, apart from the rest. PATHS_FROM and PATHS_TO name
+# ports whose worst paths are reported, with the worst slack of each set in
+# the summary.
 set -euo pipefail
 top=$1
 filelist=$2
@@ -36,7 +38,8 @@ log=$out/$top.log
 
 SYNTH_TOP=$top SYNTH_FILES=$filelist SYNTH_SDC=$sdc SYNTH_OUT=$out \
   SYNTH_LIBS="${libs[*]}" SYNTH_BOX_LIBS="${box_models[*]}" SYNTH_BOX_SDC="${BOX_SDC:-}" \
-  SYNTH_KEEP="${KEEP_MODULES:-}" SYNTH_BLACKBOX="$*" SYNTH_THREADS=${SYNTH_THREADS:-$(nproc)} \
+  SYNTH_KEEP="${KEEP_MODULES:-}" SYNTH_PATHS_FROM="${PATHS_FROM:-}" SYNTH_PATHS_TO="${PATHS_TO:-}" \
+  SYNTH_BLACKBOX="$*" SYNTH_THREADS=${SYNTH_THREADS:-$(nproc)} \
   gatesyn "$(dirname "$0")/synth.tcl" 2>&1 | tee "$log"
 
 # figures of report_results and of the layout estimate (FLOW-040)
@@ -58,6 +61,19 @@ else
   exit 1
 fi
 
+# worst slack of the paths from or to the named ports, the first endpoint of
+# their report
+named_slack() {
+  local value
+  value=$(sed -n "/^named paths $1 begin\$/,/^named paths $1 end\$/p" "$log" \
+    | sed -n 's/^Endpoint .*, slack \([-0-9.]*\)\(, from .*\)\?$/\1/p' | head -n 1)
+  [[ -n $value ]] || { echo "synth.sh: no timed path $1 the named ports in $log" >&2; exit 1; }
+  echo "$value"
+}
+named=()
+[[ -z ${PATHS_FROM:-} ]] || named+=("slack_from_named $(named_slack from)")
+[[ -z ${PATHS_TO:-} ]] || named+=("slack_to_named $(named_slack to)")
+
 paths=$(sed -n 's/^paths \([0-9]*\)$/\1/p' "$out/$top.port_paths")
 [[ -n $paths ]] || { echo "synth.sh: $out/$top.port_paths is cut short" >&2; exit 1; }
 
@@ -72,5 +88,8 @@ paths=$(sed -n 's/^paths \([0-9]*\)$/\1/p' "$out/$top.port_paths")
   echo "blackbox ${*:-none}"
   echo "box_models ${box_models[*]:-none}"
   echo "kept ${KEEP_MODULES:-none}"
+  for line in "${named[@]}"; do
+    echo "$line"
+  done
 } >"$out/$top.summary"
 cat "$out/$top.summary"

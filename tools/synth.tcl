@@ -79,6 +79,28 @@ if {$pairs > 0} {
   report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 100 -format end
 }
 
+# Paths from and to the ports named in SYNTH_PATHS_FROM and SYNTH_PATHS_TO,
+# between markers that synth.sh reads. A name that matches no port stops
+# the run.
+foreach {kind option} {FROM -from TO -to} {
+  set names [expr {[info exists env(SYNTH_PATHS_$kind)] ? $env(SYNTH_PATHS_$kind) : ""}]
+  if {$names eq ""} {
+    continue
+  }
+  set ports {}
+  foreach name $names {
+    set port [get_ports $name]
+    if {[llength $port] == 0} {
+      error "no port $name"
+    }
+    lappend ports {*}$port
+  }
+  puts "named paths [string tolower $kind] begin"
+  report_checks $option $ports -path_count 50 -format end
+  puts "named paths [string tolower $kind] end"
+  report_checks $option $ports
+}
+
 # latest paths from and to the black boxes' pins
 foreach box $boxes {
   set cells [get_cells -hierarchical -filter "ref_name == $box"]
