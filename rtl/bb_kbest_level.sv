@@ -109,6 +109,13 @@ module bb_kbest_level
   bb_kbest_res_t [UpdHold:1][       K-1:0] hold_b;
   bb_kbest_ctx_t [Holds-1:0]               hold_ctx;
 
+  // The last slot loads the next level's row and its r, so that out_ctx
+  // leaves registers. The next level feeds both straight into its row select
+  // and its multiples of r, which take most of the cycle.
+  logic [KB_ROW_W-1:0] next_row;
+
+  assign next_row = hold_ctx[Holds-2].row - 1'b1;
+
   always_ff @(posedge clk) begin
     if (!phase_local) begin
       hold_list <= in_list;
@@ -120,6 +127,8 @@ module bb_kbest_level
       for (int n = 0; n < K; n++) hold_b[1][n] <= hold_list[n].b;
       for (int s = 2; s <= UpdHold; s++) hold_b[s] <= hold_b[s-1];
       for (int s = 1; s < Holds; s++) hold_ctx[s] <= hold_ctx[s-1];
+      hold_ctx[Holds-1].row   <= next_row;
+      hold_ctx[Holds-1].r_row <= hold_ctx[Holds-2].r_diag[next_row[KB_ROW_W-1:1]];
     end
   end
 
@@ -469,10 +478,9 @@ module bb_kbest_level
       out_rec[n].symbol = final_pick[n].symbol;
       out_rec[n].parent = BB_PARENT_W'(final_pick[n].parent);
     end
-    out_ctx       = hold_ctx[Holds-1];
-    out_ctx.row   = hold_ctx[Holds-1].row - 1'b1;
-    out_ctx.r_row = hold_ctx[Holds-1].r_diag[out_ctx.row[KB_ROW_W-1:1]];
   end
+
+  assign out_ctx = hold_ctx[Holds-1];
 
 `ifndef SYNTHESIS
   // one list per two cycles, in the phase-low cycle, also by the local phase
