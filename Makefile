@@ -434,8 +434,13 @@ synth-top: synth-boxes
 	  KEEP_MODULES="$(SYNTH_KEEP)" \
 	  $(call synth_cmd,$(TOP),$(RTL_F),$(SDC),$(SYNTH_DIR)/$(TOP),$(SYNTH_BOXES))
 
+# The row and r that a level hands to the next, reported from the inputs and
+# to the outputs of the level (context bits 766:764 and 656:636).
+LEVEL_CHAIN_BITS := 766 765 764 $(shell seq 656 -1 636)
+
 synth-level:
-	$(call synth_cmd,bb_kbest_level,rtl/bb_kbest_level.f,$(SDC),$(BUILD)/synth_level)
+	PATHS_FROM="$(LEVEL_CHAIN_BITS:%=in_ctx[%])" PATHS_TO="$(LEVEL_CHAIN_BITS:%=out_ctx[%])" \
+	  $(call synth_cmd,bb_kbest_level,rtl/bb_kbest_level.f,$(SDC),$(BUILD)/synth_level)
 
 # One module alone, with its layout wrapper from pnr/units.txt if it has one.
 # UNIT_BOXES keeps some of SYNTH_BOXES as black boxes with their models, as
