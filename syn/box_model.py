@@ -165,6 +165,8 @@ def write_exceptions(path, cell, ports, classes):
         if outputs and inputs:
             handle.write(f"set_false_path -through [get_pins -hierarchical {{{' '.join(outputs)}}}] \\\n"
                          f"  -to [get_pins -hierarchical {{{' '.join(inputs)}}}]\n")
+        else:
+            handle.write("# none, since the box lacks budget outputs or budget inputs\n")
 
 
 def main():
