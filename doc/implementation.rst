@@ -48,7 +48,7 @@ wires, the clock tree and port buffers. Synthesis trades spare time for
 area, so a unit that meets the clock shows only a few picoseconds of slack
 whatever its logic depth. The plain timing report of the same netlists,
 with ideal clocks and no buffers, is negative in most large units (-590 ps
-in the top, -309 ps in the whole QR and -340 ps in the K-best level). Layout
+in the top, -309 ps in the whole QR and -161 ps in the K-best level). Layout
 has to buffer and resize these paths, and only a layout can settle them.
 
 .. list-table::
@@ -63,10 +63,10 @@ has to buffer and resize these paths, and only a layout can settle them.
    * - ``bb_mimo_top``, K-best levels as black boxes with their timing
        model, each Givens step built once
      - ``make synth-top SYNTH_KEEP=bb_qr_op``
-     - 3,403,438
+     - 3,403,288
      - 656,670
-     - 1,002,186
-     - -100
+     - 1,002,335
+     - -109
    * - ``bb_qr``, the whole QR
      - ``make synth-unit-bb_qr``
      - 2,981,293
@@ -75,10 +75,10 @@ has to buffer and resize these paths, and only a layout can settle them.
      - 28
    * - ``bb_kbest_level``, one of sixteen
      - ``make synth-level``
-     - 811,825
-     - 92,530
-     - 112,159
-     - 16
+     - 809,118
+     - 92,550
+     - 112,007
+     - 39
    * - ``bb_qr_scale``
      - ``make synth-unit-bb_qr_scale``
      - 134,221
@@ -167,21 +167,49 @@ The top and the K-best levels
 
 The top takes the K-best levels as black boxes with a timing model that
 ``syn/box_model.py`` writes from ``syn/bb_kbest_level.pins`` (``make
-synth-boxes``). The level's list, records, valid bit and most of its context
-leave registers, so these pins switch one clock-to-output delay of the kit's
-DFFHQx4 after the edge. Every input, and the decremented row and the r
-chosen by it, pass logic inside the level, and they keep the port delays
-that the level alone is synthesized against. The row and r of one level
-reach the next level with no logic of the top between them, and their two
-budgets add up to more than the period. These 24 bits a level are therefore
-cut in the top and timed by neither run (see Known issues in the README).
+synth-boxes``). Every output of the level leaves a register, so these pins
+switch one clock-to-output delay of the kit's DFFHQx4 after the edge. Every
+input passes logic inside the level, so it keeps the port delay that the
+level alone is synthesized against, and no path between two levels is cut.
 
-With the model, every path at a level's pins meets in the top. The path
-from ``out_list`` of the eighth level to ``key_q`` of the LLR unit has
-580 ps to spare (``make synth-unit-bb_lane UNIT_BOXES=bb_kbest_level``, ideal
-clocks). It missed by 34 ps when synthesis took the level's outputs to
-arrive 0.4 of the period after the edge, as it does for a box without a
-model.
+With the model, every path at a level's pins meets in the top, the worst
+into a level's inputs with 172 ps to spare and the worst from its outputs,
+``out_list`` of the eighth level to ``key_q`` of the LLR unit, with 296 ps
+(``make synth-top SYNTH_KEEP=bb_qr_op``). Without a model, synthesis takes a
+box's outputs to arrive 0.4 of the period after the edge, and that path
+missed by 34 ps.
+
+Each level hands the next one its row and the diagonal r of that row's
+stream (``out_ctx`` bits 766:764 and 656:636). The next level uses them at
+once, the row to pick each parent's residual and r to build its multiples,
+which is the longest path from the level's inputs. The last list slot of a
+level loads the decremented row and its r, so they leave registers and the
+level alone times the whole path, with its input taken 600 ps after the
+edge. ``make synth-level`` reports the worst paths from and to these bits
+(``slack_from_named`` and ``slack_to_named`` in its summary, by ideal
+clocks). Release 3.0 decremented the row and picked r behind the last
+register, so the path ran through logic in two levels and no run timed it
+whole.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path between levels, ideal clocks
+     - Release 3.0
+     - This version
+     - Make target
+   * - row and r at the output, after the edge
+     - 440 ps
+     - 107 ps
+     - ``make synth-level``
+   * - r at the input to the multiples (``thresh``), with the input at 600 ps
+     - -114 ps
+     - -12 ps
+     - ``make synth-level``
+   * - whole path, sum of both halves
+     - +47 ps, never timed as one path
+     - +481 ps
+     - ``make synth-level``
 
 The level's ``phase`` input feeds only two registers, which hold the next
 cycle's phase for the enables and for the parent selection (see
@@ -192,7 +220,7 @@ path is short in both.
 The top with the model has not finished as one flat run, which passed
 9.7 GB beside other jobs and was stopped for lack of memory in each of seven
 attempts. With each Givens step of the QR built once (``make synth-top
-SYNTH_KEEP=bb_qr_op``), the top misses 480 MHz by 100 ps by the estimate, on
+SYNTH_KEEP=bb_qr_op``), the top misses 480 MHz by 109 ps by the estimate, on
 a CORDIC vectoring stage of step 13
 (``g_step[13].u_op/g_row[5].g_givens.u_vec``, ``state_q[3]`` to
 ``state_q[4]``). This is the better of the two builds tried, because the
