@@ -769,7 +769,9 @@ with the last merge, so the select picks already updated survivors.
 
 Neither the multiples nor the slice start with a row select. The previous
 level (the engine, for level 1) hands over r of the row beside the diagonal,
-and each parent's residual of the row is picked as the list arrives.
+and each parent's residual of the row is picked as the list arrives. A level
+loads the next row and its r into its last context register, so both reach
+the next level straight from a register.
 
 The slice compares b with r x t for every integer t from -63 to 63, so one
 count gives both the nearest point and the side of it on which b lies. Each
