@@ -458,6 +458,7 @@ task automatic group_case(input string what, input bb_packet p, input bb_beat be
   require(sb.ready_of(p.id()) == kept * p.n_sym &&
               sb.not_ready_of(p.id()) == (p.n_sc - kept) * p.n_sym,
           $sformatf("%s: expected %0d subcarriers kept", what, kept));
+  cover_channel_length(p.desc, beats);
 endtask
 
 task automatic test_rx8_group_check();
@@ -467,6 +468,7 @@ task automatic test_rx8_group_check();
   int unsigned cut;
   longint start;
   n_sc = arg("NSC", 16);
+  cover_declare_channel();
 
   // 4-antenna beats to an 8-antenna descriptor: nothing kept
   p         = new_packet(n_sc, 1, 2, '{1, 0, 0, 0}, -1.0, 8);

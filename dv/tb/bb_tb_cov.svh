@@ -53,6 +53,7 @@ endclass
 bb_cover_table cover_table = new();
 bit            cover_active;
 bit            cover_shapes_active;  // directed tests report the shape bins alone
+bit            cover_channel_active;
 
 string mod_names[MODULATIONS] = '{"qpsk", "qam16", "qam64", "qam256", "qam1024", "qam4096"};
 string overrun_position_names[3] = '{"symbol_start", "symbol_middle", "symbol_end"};
@@ -61,6 +62,13 @@ string reset_position_names[6] = '{
 };
 string stall_names[3] = '{"below", "equal", "above"};
 string prior_names[4] = '{"used", "older_dropped", "newer_alone", "timeout"};
+
+// channel packet outcomes
+localparam int CHANNEL_WHOLE = 0;
+localparam int CHANNEL_EARLY_TLAST = 1;
+localparam int CHANNEL_LATE_TLAST = 2;
+localparam int CHANNEL_GROUP_MISMATCH = 3;
+string channel_outcome_names[4] = '{"whole", "early_tlast", "late_tlast", "group_mismatch"};
 
 // sampled values
 int cov_streams;
@@ -73,6 +81,8 @@ int cov_overrun_position;
 int cov_reset_position;
 int cov_stall;
 int cov_prior;
+int cov_channel_antennas;
+int cov_channel_outcome;
 
 covergroup bb_cg_shape;
   antennas: coverpoint cov_antennas {bins rx4 = {4}; bins rx8 = {8};}
@@ -122,6 +132,15 @@ covergroup bb_cg_prior;
   }
 endgroup
 
+covergroup bb_cg_channel;
+  antennas: coverpoint cov_channel_antennas {bins rx4 = {4}; bins rx8 = {8};}
+  channel_length: coverpoint cov_channel_outcome {
+    bins early_tlast = {CHANNEL_EARLY_TLAST}; bins late_tlast = {CHANNEL_LATE_TLAST};
+    bins group_mismatch = {CHANNEL_GROUP_MISMATCH};
+  }
+  channel_length_x_antennas: cross antennas, channel_length;
+endgroup
+
 bb_cg_shape cg_shape = new();
 bb_cg_settings cg_settings = new();
 bb_cg_event cg_event = new();
@@ -129,6 +148,7 @@ bb_cg_overrun cg_overrun = new();
 bb_cg_reset cg_reset = new();
 bb_cg_stall cg_stall = new();
 bb_cg_prior cg_prior = new();
+bb_cg_channel cg_channel = new();
 
 // The bin name is built with if and else, because Verilator pads the arms
 // of a ?: between string literals to one width.
@@ -159,6 +179,15 @@ function automatic void cover_declare();
   foreach (stall_names[k]) cover_table.declare("stall_length", stall_names[k]);
   foreach (prior_names[k]) cover_table.declare("apriori_outcome", prior_names[k]);
   cover_active = 1'b1;
+endfunction
+
+// Tests that send a channel of the wrong length report these bins alone.
+function automatic void cover_declare_channel();
+  for (int rx = 4; rx <= 8; rx += 4)
+    for (int outcome = CHANNEL_EARLY_TLAST; outcome <= CHANNEL_GROUP_MISMATCH; outcome++)
+      cover_table.declare("channel_length_x_antennas",
+                          $sformatf("rx%0d_%s", rx, channel_outcome_names[outcome]));
+  cover_channel_active = 1'b1;
 endfunction
 
 function automatic void cover_shape(input int n_s, input int mod, input int n_rx);
@@ -206,6 +235,49 @@ function automatic void cover_prior(input int outcome);
   cover_table.hit("apriori_outcome", prior_names[outcome]);
 endfunction
 
+// Outcome of a channel packet from the beats sent and its descriptor. The
+// first fault decides: a beat in the wrong group, a TLAST before beat N - 1,
+// or beat N - 1 without TLAST. Returns -1 for beats that start no packet or
+// never reach TLAST.
+function automatic int channel_outcome(input bb_desc_t desc, input bb_beat beats[$]);
+  int total;
+  total = int'(desc.n_streams) * int'(desc.n_sc) * int'(desc.n_rx) / 4;
+  foreach (beats[n]) begin
+    bb_chan_user_t user;
+    bit group;
+    user  = bb_chan_user_t'(beats[n].user[$bits(bb_chan_user_t)-1:0]);
+    group = (desc.n_rx == BB_NRX_8) && (n % 2 == 1);
+    if (n == 0 && (user.group || user.column != 0 || user.subcarrier != 0)) return -1;
+    if (user.group != group) return CHANNEL_GROUP_MISMATCH;
+    if (n == total - 1) return beats[n].last ? CHANNEL_WHOLE : CHANNEL_LATE_TLAST;
+    if (beats[n].last) return CHANNEL_EARLY_TLAST;
+  end
+  return -1;
+endfunction
+
+function automatic string channel_outcome_name(input bb_desc_t desc, input bb_beat beats[$]);
+  int outcome;
+  outcome = channel_outcome(desc, beats);
+  if (outcome < 0) return "none";
+  return channel_outcome_names[outcome];
+endfunction
+
+// Call once the test has seen the packet's CHANNEL_LENGTH.
+function automatic void cover_channel_length(input bb_desc_t desc, input bb_beat beats[$]);
+  int outcome;
+  outcome = channel_outcome(desc, beats);
+  if (outcome < 0) begin
+    fail($sformatf("channel of packet %0d starts no packet or has no TLAST", desc.pkt_id));
+    return;
+  end
+  if (outcome == CHANNEL_WHOLE) return;
+  cov_channel_antennas = int'(desc.n_rx);
+  cov_channel_outcome  = outcome;
+  cg_channel.sample();
+  cover_table.hit("channel_length_x_antennas",
+                  $sformatf("rx%0d_%s", desc.n_rx, channel_outcome_names[outcome]));
+endfunction
+
 // In the simulator the report also comes out of a run that ends in $fatal,
 // where Verilator aborts without running final blocks.
-final if (cover_active || cover_shapes_active) cover_table.report();
+final if (cover_active || cover_shapes_active || cover_channel_active) cover_table.report();

@@ -362,6 +362,11 @@ task automatic test_errors();
   int unsigned invalid;
   longint c;
   longint offset;
+  bb_packet early;
+  bb_packet late;
+  bb_beat early_beats[$];
+  bb_beat late_beats[$];
+  cover_declare_channel();
 
   // registers
   apb_check(REG_ID, ID_VALUE, "ID");
@@ -405,20 +410,22 @@ task automatic test_errors();
   queue_symbols(p, 1, 1, line_pace());
 
   // early channel TLAST inside subcarrier 10
-  p = new_packet(16, 1, 2, '{1, 0, 0, 0});
-  push_packet(p);
+  early = new_packet(16, 1, 2, '{1, 0, 0, 0});
+  push_packet(early);
   k = chan_tlast_cycles.size();
-  queue_chan(p, chan_pace(), 2 * 10);
+  early.chan_beats(early_beats, rng, chan_pace(), 2 * 10);
+  foreach (early_beats[n]) u_chan_src.push(early_beats[n]);
   wait_chan_last(k, t);
-  queue_symbols(p, 0, 1, line_pace(), qr_ready_cycle(p, t));
+  queue_symbols(early, 0, 1, line_pace(), qr_ready_cycle(early, t));
 
   // late channel TLAST
-  p = new_packet(16, 1, 2, '{0, 1, 0, 0});
-  push_packet(p);
+  late = new_packet(16, 1, 2, '{0, 1, 0, 0});
+  push_packet(late);
   k = chan_tlast_cycles.size();
-  queue_chan(p, chan_pace(), -1, 5);
+  late.chan_beats(late_beats, rng, chan_pace(), -1, 5);
+  foreach (late_beats[n]) u_chan_src.push(late_beats[n]);
   wait_chan_last(k, t);
-  queue_symbols(p, 0, 1, line_pace(), qr_ready_cycle(p, t));
+  queue_symbols(late, 0, 1, line_pace(), qr_ready_cycle(late, t));
   drain();
   require(sb.index_err_out == 4, $sformatf("%0d index errors, expected 4", sb.index_err_out));
   require(sb.not_ready_out == 6, $sformatf(
@@ -464,6 +471,8 @@ task automatic test_errors();
   // counts we know without the model
   expect_count(BB_EV_INDEX_ERROR, 4);
   expect_count(BB_EV_CHANNEL_LENGTH, 2);
+  cover_channel_length(early.desc, early_beats);
+  cover_channel_length(late.desc, late_beats);
   expect_count(BB_EV_DESC_INVALID, invalid);
   expect_count(BB_EV_QUEUE_OVERFLOW, 1);
   expect_count(BB_EV_CHANNEL_DROP, 1);
@@ -1244,6 +1253,7 @@ endtask
 `include "bb_tb_spec.svh"
 `include "bb_tb_qam4096.svh"
 `include "bb_tb_8rx.svh"
+`include "bb_tb_length.svh"
 
 // Every test runs in a process of its own, so that Verilator writes it as a
 // coroutine of its own. Called directly, all the tests and their tasks are
@@ -1308,6 +1318,7 @@ task automatic run_test(input string name);
     "absent_entries":   fork test_absent_entries(); join
     "rx8_reset_half_column": fork test_rx8_reset_half_column(); join
     "rx8_group_check":  fork test_rx8_group_check(); join
+    "rx8_channel_length": fork test_rx8_channel_length(); join
     "antenna_codes":    fork test_antenna_codes(); join
     "apriori_8x4":      fork test_apriori_8x4(); join
     "mixed_8x4_50db":   fork test_mixed_8x4_50db(); join
