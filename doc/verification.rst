@@ -218,8 +218,11 @@ Cover points
 The cover points are sampled from the bench's own view of the traffic,
 never from RTL signals. Each is a covergroup in ``dv/tb/bb_tb_cov.svh``,
 which compiles in the simulator and in Verilator. The random test samples
-all of them, and ``top_all_modulations`` and ``top_rx8_shapes`` report the
-shape bins as well.
+all of them but ``channel_length_x_antennas``, which only directed tests
+sample, and ``top_all_modulations`` and ``top_rx8_shapes`` report the shape
+bins as well. ``top_errors`` hits the two 4-antenna TLAST bins of
+``channel_length_x_antennas``, ``top_rx8_group_check`` both group bins and
+``top_rx8_channel_length`` the three 8-antenna bins.
 
 ======================  ==================================  ===================================
 Cover point             Bins                                Sampled when
@@ -242,6 +245,10 @@ Cover point             Bins                                Sampled when
                         the tolerance of 64
 ``apriori_outcome``     ``used``, ``older_dropped``,        a flagged vector leaves with the
                         ``newer_alone``, ``timeout``        flags its plan predicts
+``channel_length_x_``   early TLAST, late TLAST and group   a directed test has seen the
+``antennas``            mismatch crossed with 4 and 8       packet's CHANNEL_LENGTH, by the
+                        antennas (6)                        outcome that the sent beats and
+                                                            the descriptor give
 ======================  ==================================  ===================================
 
 Verilator returns nothing from ``get_coverage()``, so the bench also counts
@@ -286,7 +293,8 @@ Features against tests
    * - framing from TUSER, queue, skips, dropped channel, length and index
        errors
      - ``top_errors``, ``top_reset_mid_packet``, ``top_tuser_unchecked``,
-       ``top_random_s*``; ``unit_front`` (cover point ``event_code``)
+       ``top_random_s*``; ``unit_front`` (cover points ``event_code``,
+       ``channel_length_x_antennas``)
    * - deadlines and the time base, loads included
      - ``top_errors``, ``top_random_s*`` (cover point ``event_code``)
    * - output buffer, 64-beat stall tolerance, overrun markers
@@ -396,7 +404,13 @@ Features against tests
    * - antenna groups out of order: 4-antenna beats to an 8-antenna descriptor,
        a missing group-1 beat, a group-1 beat where group 0 is due, a TLAST
        beat in the wrong group, 8-antenna beats to a 4-antenna descriptor
-     - ``top_rx8_group_check``
+     - ``top_rx8_group_check`` (cover point ``channel_length_x_antennas``)
+   * - CHANNEL_LENGTH on 8-antenna packets: early TLAST after a column,
+       inside a column, after a whole subcarrier and on the first beat, late
+       TLAST by one and by three beats, either group in the wrong place, a
+       dropped beat shaped as the next packet's start, each followed by a
+       whole packet
+     - ``top_rx8_channel_length`` (cover point ``channel_length_x_antennas``)
    * - antenna count codes other than 4 and 8 refused at the push, DESC_NRX
        holding what was written
      - ``top_antenna_codes``, ``top_registers``
@@ -999,8 +1013,6 @@ These checks are missing or weaker than they look:
   sort and zero-diagonal checks of ``top_rx8_rank_deficient`` and
   ``top_rx8_saturation`` run on the model's QR, so the RTL is held to them
   only through bit-exact LLRs.
-* Early and late TLAST on eight-antenna packets are drawn only by the
-  random test, and no cover bin records them.
 * ``make test-verilator`` has not run the whole suite on this version,
   because ``make coverage`` runs every test in Verilator in each CI run.
   Its one whole run, of the 49 tests of the time, passed. It came before
