@@ -224,32 +224,32 @@ bins as well. ``top_errors`` hits the two 4-antenna TLAST bins of
 ``channel_length_x_antennas``, ``top_rx8_group_check`` both group bins and
 ``top_rx8_channel_length`` the three 8-antenna bins.
 
-======================  ==================================  ===================================
-Cover point             Bins                                Sampled when
-======================  ==================================  ===================================
-``shape_x_modulation``  4 and 8 antennas crossed with 1 to  the first ready beat of a packet
-                        4 streams and QPSK to 4096-QAM      leaves, once per present stream
-                        (48)
-``norm_x_llr_mode``     l2 and l-infinity crossed with      the first ready beat of a packet
-                        a-posteriori and extrinsic (4)      leaves
-``event_code``          the 11 event codes                  a counter read shows the event
-                                                            counted since the last check
-``overrun_position``    ``symbol_start``,                   a marker leaves, by the place of
-                        ``symbol_middle``, ``symbol_end``   the first dropped vector
-``reset_position``      ``idle``, ``channel``,              a reset is asserted
-                        ``data_first_third``,
-                        ``data_middle_third``,
-                        ``data_last_third``,
-                        ``output_drain``
-``stall_length``        ``below``, ``equal``, ``above``     the bench has checked a stall
-                        the tolerance of 64
-``apriori_outcome``     ``used``, ``older_dropped``,        a flagged vector leaves with the
-                        ``newer_alone``, ``timeout``        flags its plan predicts
-``channel_length_x_``   early TLAST, late TLAST and group   a directed test has seen the
-``antennas``            mismatch crossed with 4 and 8       packet's CHANNEL_LENGTH, by the
-                        antennas (6)                        outcome that the sent beats and
-                                                            the descriptor give
-======================  ==================================  ===================================
+=============================  ==================================  ===================================
+Cover point                    Bins                                Sampled when
+=============================  ==================================  ===================================
+``shape_x_modulation``         4 and 8 antennas crossed with 1 to  the first ready beat of a packet
+                               4 streams and QPSK to 4096-QAM      leaves, once per present stream
+                               (48)
+``norm_x_llr_mode``            l2 and l-infinity crossed with      the first ready beat of a packet
+                               a-posteriori and extrinsic (4)      leaves
+``event_code``                 the 11 event codes                  a counter read shows the event
+                                                                   counted since the last check
+``overrun_position``           ``symbol_start``,                   a marker leaves, by the place of
+                               ``symbol_middle``, ``symbol_end``   the first dropped vector
+``reset_position``             ``idle``, ``channel``,              a reset is asserted
+                               ``data_first_third``,
+                               ``data_middle_third``,
+                               ``data_last_third``,
+                               ``output_drain``
+``stall_length``               ``below``, ``equal``, ``above``     the bench has checked a stall
+                               the tolerance of 64
+``apriori_outcome``            ``used``, ``older_dropped``,        a flagged vector leaves with the
+                               ``newer_alone``, ``timeout``        flags its plan predicts
+``channel_length_x_antennas``  early TLAST, late TLAST and group   a directed test has seen the
+                               mismatch crossed with 4 and 8       packet's CHANNEL_LENGTH, by the
+                               antennas (6)                        outcome that the sent beats and
+                                                                   the descriptor give
+=============================  ==================================  ===================================
 
 Verilator returns nothing from ``get_coverage()``, so the bench also counts
 the hits itself and prints one line per cover point when the simulation
