@@ -583,9 +583,9 @@ Every flop of the netlist starts at X, with no random start state, and the
 cells have no timing. The testbench takes the netlist in place of the RTL
 when ``BB_NETLIST`` names its top module.
 
-The reduced netlist has 3,852,033 cells and 709,089 registers, most of them
+The reduced netlist has 3,855,068 cells and 710,811 registers, most of them
 in the QR of eight rows, which the reduced build keeps at full size. It
-meets 480 MHz with 23 ps to spare by the synthesis estimate of the layout.
+meets 480 MHz with 5 ps to spare by the synthesis estimate of the layout.
 All five tests pass, the three below on the netlist, and the qpsk and reset
 benches also on the RTL (``gls_rtl_qpsk_4x2``, ``gls_rtl_reset_x``) with the
 same results.
@@ -650,5 +650,5 @@ other jobs, and are meant for planning a run.
      - about 15 minutes on one core
    * - ``make gls``, netlist simulations
      - not recorded
-     - 95 s (``gls_qpsk_4x2``), 72 s (``gls_reduced``), 15 s
-       (``gls_reset_x``)
+     - 42 s (``gls_qpsk_4x2``), 44 s (``gls_reduced``), 12 s
+       (``gls_reset_x``), after the synthesis
