@@ -283,8 +283,9 @@ channel side has not yet reached, in queue order:
 * If the taken descriptor's data is already finished, the channel is dropped
   to TLAST without claiming a bank (CHANNEL_DROP).
 * Otherwise the packet claims a FREE bank, and the shadowed settings are copied
-  into the bank's packet context in that cycle. If no bank is FREE, the start
-  beat waits with TREADY low.
+  into the bank's packet context in that cycle. Bank 0 is claimed if it is
+  FREE, bank 1 otherwise. If no bank is FREE, the start beat waits with
+  TREADY low.
 * If no descriptor ahead of the channel side has that id, the beats are
   dropped up to TLAST (FRAMING_DROP for each beat). If the channel side has no
   descriptor ahead of it at all, the start beat waits with TREADY low.
