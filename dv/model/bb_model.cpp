@@ -889,6 +889,8 @@ Top::Top(const Config& config) : config_(config) { reset(); }
 void Top::configure(const Config& config) {
   config_ = config;
   reset();
+  rows_queued_ = 0;
+  rows_dropped_ = 0;
 }
 
 void Top::reset() {
@@ -904,6 +906,9 @@ void Top::reset() {
   data_tlasts_ = 0;
   outputs_.clear();
   pending_.clear();
+  claims_.clear();
+  rows_dropped_ += row_writes_.size();
+  row_writes_.clear();
   for (long long& value : counts_) value = 0;
   for (long long& value : effective_) value = 0;
   for (long long& value : edge_base_) value = 0;
@@ -1100,6 +1105,8 @@ void Top::chan_beat(const int re[kBeatEntries], const int im[kBeatEntries], unsi
   taken_packet->chan = ChanState::kOpen;
   taken_packet->settings = settings_;
   taken_packet->first_cycle = taken_cycle;
+  taken_packet->claim_cycle = taken_cycle;
+  claims_.push_back(taken_packet);
   taken_packet->rows.assign(taken_packet->desc.n_sc, ChanRow{});
   taken_packet->written.assign(taken_packet->desc.n_sc, false);
   chan_packet_ = taken_packet;
@@ -1151,6 +1158,15 @@ void Top::chan_place(const int re[kBeatEntries], const int im[kBeatEntries], uns
     req.addr = subcarrier;
     packet.rows[subcarrier] = qr(req);
     packet.written[subcarrier] = true;
+
+    PendingRow write;
+    write.packet = chan_packet_;
+    write.subcarrier = subcarrier;
+    write.row = packet.rows[subcarrier];
+    write.due = cycle + 2 * uint64_t{packet.desc.n_sc} + kQrSlack;
+    row_writes_.push_back(write);
+    ++rows_queued_;
+    ++packet.rows_pending;
   }
 
   if (last && chan_count_ < total) {
@@ -1173,6 +1189,13 @@ void Top::chan_complete(uint64_t cycle) {
   packet->chan = ChanState::kComplete;
   packet->last_cycle = cycle;
   chan_packet_.reset();
+  // the bound on the last row counts from the packet's last beat
+  for (PendingRow& pending : row_writes_)
+    if (pending.packet == packet) pending.due = cycle + 2 * uint64_t{packet->desc.n_sc} + kQrSlack;
+  if (packet->rows_pending == 0) {
+    packet->rows_cycle = cycle;
+    if (packet->bank < 0) settle_bank(*packet, cycle, -1);
+  }
   resolve_pending(packet);
   retire();
 }
@@ -1283,7 +1306,7 @@ void Top::rx_join(const int re[kAntennas], const int im[kAntennas], uint64_t use
     }
     for (const auto& packet : queue_) {
       if (packet->seq >= data_pos_ && packet->seq < taken->seq) {
-        packet->data_finished = true;
+        finish_data(*packet, cycle + 1);
         count(kEvPacketSkipped);
       }
     }
@@ -1345,7 +1368,7 @@ void Top::rx_join(const int re[kAntennas], const int im[kAntennas], uint64_t use
 
   // symbol and packet end
   if (last && ++data_tlasts_ >= packet.desc.n_sym) {
-    data_packet_->data_finished = true;
+    finish_data(*data_packet_, cycle + 1);
     data_packet_.reset();
     retire();
   }
@@ -1393,6 +1416,92 @@ bool Top::pop(OutBeat& beat) {
   LaneRsp rsp = lane(rotate(vec, packet.rows[output->meta.subcarrier]), nullptr, config_.tree);
   std::copy(rsp.llr, rsp.llr + kSlots, beat.llr);
   return true;
+}
+
+void Top::finish_data(Packet& packet, uint64_t edge) {
+  packet.data_finished = true;
+  packet.data_cycle = edge;
+}
+
+// A start beat claims bank 0 when bank 0 is FREE, else bank 1. The block can
+// take a start beat later than the model, which does not wait for the QR or
+// for rows still being written, so the rule settles the bank only where the
+// banks cannot have changed state between the model's claim and the first
+// row write at cycle. Elsewhere the packet keeps the bank of its first write,
+// provided no earlier packet with rows or data unfinished still held that
+// bank when the block claimed it. observed_bank is -1 for a packet that
+// writes no row, which the rule alone settles or no one does.
+void Top::settle_bank(Packet& packet, uint64_t cycle, int observed_bank) {
+  // Cycles from a release to a claim that sees it, and a time from a claim
+  // to the packet's first row write that the QR always exceeds (it writes a
+  // row 188 cycles after it takes the matrix).
+  constexpr uint64_t kReleaseSlack = 8;
+  constexpr uint64_t kClaimToRow = 100;
+  uint64_t latest_claim = cycle > kClaimToRow ? cycle - kClaimToRow : 0;
+
+  bool free_before[kBanks] = {true, true};
+  bool held_through[kBanks] = {false, false};
+  bool unknown = false;
+  for (const auto& other : claims_) {
+    if (other.get() == &packet) break;
+    uint64_t release = other->release_cycle();
+    bool recent = release == kNever || release + kReleaseSlack > packet.claim_cycle;
+    if (other->bank < 0) {
+      unknown = unknown || recent;
+      continue;
+    }
+    if (recent) free_before[other->bank] = false;
+    if (release == kNever || release > latest_claim) held_through[other->bank] = true;
+  }
+
+  int bank = -1;
+  bool exact = false;
+  if (!unknown) {
+    exact = true;
+    if (free_before[0])
+      bank = 0;
+    else if (observed_bank >= 0 && held_through[0])
+      bank = 1;
+    else if (observed_bank >= 0 && held_through[1])
+      bank = 0;
+    else
+      exact = false;
+  }
+
+  if (bank < 0) {
+    if (observed_bank < 0) return;
+    bank = observed_bank;
+    for (const auto& other : claims_) {
+      if (other.get() == &packet) break;
+      uint64_t release = other->release_cycle();
+      if (other->bank == bank && (release == kNever || release > latest_claim)) bank = 1 - observed_bank;
+    }
+  }
+  packet.bank = bank;
+  packet.bank_exact = exact;
+}
+
+bool Top::pop_row(uint64_t cycle, unsigned observed_bank, RowWrite& write) {
+  if (row_writes_.empty()) return false;
+  PendingRow pending = row_writes_.front();
+  row_writes_.pop_front();
+  Packet& packet = *pending.packet;
+  if (packet.bank < 0) settle_bank(packet, cycle, static_cast<int>(observed_bank & 1u));
+
+  write.bank = static_cast<unsigned>(packet.bank);
+  write.bank_exact = packet.bank_exact;
+  write.subcarrier = pending.subcarrier;
+  write.pkt_id = packet.desc.pkt_id;
+  write.row = pending.row;
+
+  if (--packet.rows_pending == 0 && packet.chan == ChanState::kComplete) packet.rows_cycle = cycle;
+  return true;
+}
+
+uint64_t Top::rows_deadline() const {
+  uint64_t due = 0;
+  for (const PendingRow& pending : row_writes_) due = std::max(due, pending.due);
+  return due;
 }
 
 // input slices and join

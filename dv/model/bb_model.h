@@ -2,6 +2,7 @@
 #ifndef BB_MODEL_H
 #define BB_MODEL_H
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <memory>
@@ -297,6 +298,15 @@ struct OutBeat {
   bool ready_known = true;
 };
 
+// one channel-memory row the QR must write, in write order
+struct RowWrite {
+  unsigned bank = 0;
+  unsigned subcarrier = 0;
+  unsigned pkt_id = 0;
+  bool bank_exact = true;  // false where only the same-bank rule holds
+  ChanRow row;
+};
+
 // how the data side takes the vector at the join
 enum class Admit { kTake, kDrop, kWait };
 
@@ -339,6 +349,16 @@ class Top {
   void mark_edge();
 
   bool pop(OutBeat& beat);
+
+  // Row writes in the order the QR accepted the subcarriers. observed_bank
+  // is the bank of the write seen at cycle, which settles a packet's bank
+  // where the claim rule alone cannot (see settle_bank). A reset drops them.
+  bool pop_row(uint64_t cycle, unsigned observed_bank, RowWrite& write);
+  int rows_left() const { return static_cast<int>(row_writes_.size()); }
+  uint64_t rows_deadline() const;
+  uint64_t rows_queued() const { return rows_queued_; }    // since configure
+  uint64_t rows_dropped() const { return rows_dropped_; }  // by a reset, since configure
+
   int events(int code) const;
   int effective_events(int code) const;
   int ready_unknown() const { return ready_unknown_; }
@@ -346,6 +366,8 @@ class Top {
   int queue_size() const { return static_cast<int>(queue_.size()); }
 
  private:
+  static constexpr uint64_t kNever = ~uint64_t{0};
+
   enum class ChanState { kWaiting, kSkipped, kDropped, kOpen, kComplete };
   enum class ChanMode { kIdle, kOpen, kDropFraming, kDropChannel, kDropLate };
   enum class Readiness { kReady, kNotReady, kPending, kUnknown };
@@ -360,6 +382,22 @@ class Top {
     std::vector<bool> written;
     uint64_t first_cycle = 0;
     uint64_t last_cycle = 0;
+
+    // channel-memory bank, -1 until settled
+    int bank = -1;
+    bool bank_exact = false;
+    uint64_t claim_cycle = 0;
+    unsigned rows_pending = 0;
+    uint64_t data_cycle = kNever;  // edge at which the data finished
+    uint64_t rows_cycle = kNever;  // the last row written, or the channel end without rows
+    uint64_t release_cycle() const { return std::max(data_cycle, rows_cycle); }
+  };
+
+  struct PendingRow {
+    std::shared_ptr<Packet> packet;
+    unsigned subcarrier = 0;
+    ChanRow row;
+    uint64_t due = 0;  // 2 N_sc + 200 after the beat that completed it, then after the last beat
   };
 
   struct Output {
@@ -386,6 +424,8 @@ class Top {
   void chan_complete(uint64_t cycle);
   bool desc_valid(const Desc& desc) const;
   int banks_held() const;
+  void finish_data(Packet& packet, uint64_t edge);
+  void settle_bank(Packet& packet, uint64_t cycle, int observed_bank);
 
   Config config_;
   Settings settings_;
@@ -406,6 +446,12 @@ class Top {
   std::deque<PriorBeat> priors_;
   std::deque<std::shared_ptr<Output>> outputs_;
   std::vector<std::shared_ptr<Output>> pending_;
+
+  // packets that claimed a bank since reset, and their rows still to be written
+  std::vector<std::shared_ptr<Packet>> claims_;
+  std::deque<PendingRow> row_writes_;
+  uint64_t rows_queued_ = 0;
+  uint64_t rows_dropped_ = 0;
 
   // Counts as raised, and as taken effect in the registers. PACKET_SKIPPED
   // takes effect one per edge from the edge after it is raised.

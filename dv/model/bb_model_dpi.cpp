@@ -168,6 +168,27 @@ int bb_model_pop(svBitVecVal* data, svBitVecVal* user, svBit* last, unsigned int
   return have ? 1 : 0;
 }
 
+int bb_model_row_pop(unsigned long long cycle, int observed_bank, int* bank, int* subcarrier, int* pkt_id,
+                     svBitVecVal* row) {
+  bb::RowWrite write;
+  bool have = g_top.pop_row(cycle, static_cast<unsigned>(observed_bank), write);
+  out_bits(bb::pack_row(write.row), row);
+  *bank = static_cast<int>(write.bank);
+  *subcarrier = static_cast<int>(write.subcarrier);
+  *pkt_id = static_cast<int>(write.pkt_id);
+  if (!have) return 0;
+  return write.bank_exact ? 1 : 2;
+}
+
+int bb_model_rows_left() { return g_top.rows_left(); }
+
+unsigned long long bb_model_rows_deadline() { return g_top.rows_deadline(); }
+
+void bb_model_row_counts(int* queued, int* dropped) {
+  *queued = static_cast<int>(g_top.rows_queued());
+  *dropped = static_cast<int>(g_top.rows_dropped());
+}
+
 int bb_model_events(int code) { return g_top.events(code); }
 
 int bb_model_effective_events(int code) { return g_top.effective_events(code); }

@@ -93,6 +93,26 @@ import "DPI-C" function int bb_model_pop(
   output int unsigned ready_known
 );
 
+// The next channel-memory row write the QR must make, for a write seen at
+// cycle in observed_bank. Returns 0 when none is expected, 1 when bank comes
+// from the claim rule, 2 when it comes from the packet's first write (the
+// same-bank rule). A reset drops the rows not yet written.
+import "DPI-C" function int bb_model_row_pop(
+  input longint unsigned cycle,
+  input int observed_bank,
+  output int bank,
+  output int subcarrier,
+  output int pkt_id,
+  output bit [$bits(bb_pkg::bb_chan_row_t)-1:0] row
+);
+
+// rows still to be written, and the cycle by which the last of them is due
+import "DPI-C" function int bb_model_rows_left();
+import "DPI-C" function longint unsigned bb_model_rows_deadline();
+
+// rows expected since bb_model_config, and those of them a reset dropped
+import "DPI-C" function void bb_model_row_counts(output int queued, output int dropped);
+
 // expected count of an event code, -1 where the model cannot predict it
 import "DPI-C" function int bb_model_events(input int code);
 

@@ -455,6 +455,89 @@ void top_level() {
 }
 
 
+// Row writes: bank 0 first, bank 1 while bank 0's data runs, bank 0 again
+// once it is free, no row for a partial subcarrier or a dropped channel, and
+// a reset drops the rows not yet written.
+void row_writes() {
+  bb::Top top;
+  bb::Desc desc;
+  desc.n_sc = 3;
+  desc.n_sym = 1;
+  desc.n_streams = 2;
+  desc.mods[0] = 1;
+  desc.mods[1] = 0;
+  desc.g = 3000;
+  for (unsigned id = 40; id < 43; ++id) {
+    desc.pkt_id = id;
+    check(top.push(desc), "rows push");
+  }
+
+  uint64_t cycle = 0;
+  bb::RowWrite write;
+  int re[bb::kAntennas], im[bb::kAntennas];
+  make_samples(7, re, im);
+  send_channel(top, desc, 40, 6, cycle);
+  check_eq(top.rows_left(), 3, "rows of packet 40 queued");
+  send_channel(top, desc, 41, 5, cycle);
+  check_eq(top.rows_left(), 5, "rows of packet 41 without its partial subcarrier");
+  check_eq(top.rows_deadline(), cycle - 2 + 2 * 3 + 200, "rows due after the last beat");
+
+  // packet 40 claimed bank 0, and its data runs past 41's first row
+  cycle += 188;
+  for (unsigned sc = 0; sc < 3; ++sc) {
+    check(top.pop_row(cycle++, 0, write), "rows pop 40");
+    check(write.bank == 0 && write.bank_exact && write.pkt_id == 40 && write.subcarrier == sc, "rows 40 in bank 0");
+  }
+  check(top.pop_row(cycle++, 1, write), "rows pop 41");
+  check(write.bank == 1 && write.bank_exact && write.pkt_id == 41 && write.subcarrier == 0, "rows 41 in bank 1");
+
+  // the row is the QR of the subcarrier's beats (beats 2 and 3 of packet 41)
+  bb::QrReq req;
+  req.n_streams = 2;
+  req.mods[0] = 1;
+  req.g = 3000;
+  for (unsigned column = 0; column < 2; ++column) {
+    make_samples(static_cast<int>(2 + column + 1), re, im);
+    for (int i = 0; i < 4; ++i) {
+      req.h_re[column][i] = re[i];
+      req.h_im[column][i] = im[i];
+    }
+  }
+  check(top.pop_row(cycle++, 1, write), "rows pop 41 sc 1");
+  bb::Bits seen = bb::pack_row(write.row), expected = bb::pack_row(bb::qr(req));
+  bool same = write.subcarrier == 1;
+  for (unsigned offset = 0; offset < bb::kRowBits; offset += 32)
+    same = same && seen.get(offset, std::min(32u, bb::kRowBits - offset)) ==
+                       expected.get(offset, std::min(32u, bb::kRowBits - offset));
+  check(same, "rows 41 sc 1 is the QR of its beats");
+  check(!top.pop_row(cycle, 0, write), "rows none left");
+
+  // data 40 and 41 finish, then 42 takes bank 0 again
+  make_samples(9, re, im);
+  for (unsigned id = 40; id < 42; ++id)
+    for (unsigned sc = 0; sc < 3; ++sc) top.rx_beat(re, im, rx_user(sc, 0, id, false), sc == 2, cycle++);
+  cycle += 20;
+  desc.pkt_id = 42;
+  send_channel(top, desc, 42, 6, cycle);
+  check_eq(top.rows_left(), 3, "rows of packet 42 queued");
+  cycle += 188;
+  check(top.pop_row(cycle++, 0, write), "rows pop 42");
+  check(write.bank == 0 && write.bank_exact && write.pkt_id == 42, "rows 42 back in bank 0");
+
+  // a dropped channel writes nothing, a reset drops what is left
+  top.rx_beat(re, im, rx_user(0, 0, 42, false), true, cycle++);
+  desc.pkt_id = 43;
+  check(top.push(desc), "rows push 43");
+  top.rx_beat(re, im, rx_user(0, 0, 43, false), true, cycle++);
+  send_channel(top, desc, 43, 6, cycle);
+  check_eq(top.events(bb::kEvChannelDrop), 1, "rows CHANNEL_DROP");
+  check_eq(top.rows_left(), 2, "rows: a dropped channel queues none");
+  top.reset();
+  check_eq(top.rows_left(), 0, "rows emptied by reset");
+  check_eq(static_cast<long long>(top.rows_queued()), 8, "rows queued in all");
+  check_eq(static_cast<long long>(top.rows_dropped()), 2, "rows dropped by the reset");
+}
+
 // The top level detects with its configured tree: with K = 1 no bit has a
 // counter-hypothesis, so every LLR of a present stream is the clip.
 void top_tree() {
@@ -945,6 +1028,7 @@ int main() {
   contrary_1024(true);
   rotation();
   top_level();
+  row_writes();
   event_timing();
   front_join();
   top_tree();
