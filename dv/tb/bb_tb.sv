@@ -761,6 +761,7 @@ module bb_tb
 
   task automatic finish_test();
     drain();
+    rows_finish();
     test_done = 1'b1;
     sb.final_check();
     if (bb_model_held(1) != 0)
@@ -784,6 +785,7 @@ module bb_tb
     end
   endtask
 
+  `include "bb_tb_rows.svh"
   `include "bb_tb_tests.svh"
   `include "bb_tb_cov.svh"
   `include "bb_tb_random.svh"

@@ -609,9 +609,9 @@ task automatic test_apriori_8x4();
 endtask
 
 // Multi-user 8x4 packets of QPSK and 4096-QAM users at 50 dB. R is not
-// visible at the ports, so the bench takes each row from the model's QR on
-// the same channel and requires every R part within the 21-bit range short
-// of its limits. The LLRs, compared bit-exactly, are computed from that row.
+// visible at the ports, so the bench reads each row as the QR wrote it into
+// the channel memory and requires every R part within the 21-bit range short
+// of its limits.
 task automatic test_mixed_8x4_50db();
   bb_packet packets[3];
   int unsigned mods[3][BB_STREAMS] = '{'{5, 0, 5, 0}, '{0, 5, 5, 0}, '{0, 0, 0, 5}};
@@ -621,10 +621,15 @@ task automatic test_mixed_8x4_50db();
   vectors = 0;
   layout_start();
   foreach (packets[n]) begin
-    int largest;
-    int saturated;
     packets[n] = new_packet(n_sc, 2, 4, mods[n], -1.0, 8);
     packets[n].set_noise(1.0 / (2.0 * 0.12 * $pow(10.0, -50.0 / 20.0)));
+    send_packet_4096(packets[n], settings_word(n % 2, 0, 2, 127, 2), 2);
+    vectors += packets[n].n_sc * packets[n].n_sym;
+  end
+  drain();
+  foreach (packets[n]) begin
+    int largest;
+    int saturated;
     saturated = r_headroom(packets[n], largest);
     $display("packet %0d: 8x4, modulations%s, g %0d x 2^%0d, largest R part %0d of %0d, %0d saturated",
              packets[n].id(), mods_text(packets[n]), packets[n].desc.g, packets[n].desc.g_exp,
@@ -632,10 +637,7 @@ task automatic test_mixed_8x4_50db();
     require(saturated == 0 && largest > 0, $sformatf(
             "mixed_8x4_50db: packet %0d has %0d saturated R parts, the largest %0d",
             packets[n].id(), saturated, largest));
-    send_packet_4096(packets[n], settings_word(n % 2, 0, 2, 127, 2), 2);
-    vectors += packets[n].n_sc * packets[n].n_sym;
   end
-  drain();
   foreach (packets[n])
     require(sb.ready_of(packets[n].id()) == packets[n].n_sc * packets[n].n_sym,
             $sformatf("mixed_8x4_50db: packet %0d not all ready", packets[n].id()));
@@ -663,7 +665,7 @@ function automatic int row_saturated(input bb_chan_row_t row, input int unsigned
   return saturated;
 endfunction
 
-// the model's rows of a case-file packet, from the channel the file gives
+// the rows the block wrote for a case-file packet
 function automatic int corner_r_headroom(input int index, output int largest);
   bb_desc_t desc;
   int saturated;
@@ -671,18 +673,8 @@ function automatic int corner_r_headroom(input int index, output int largest);
   saturated = 0;
   largest   = 0;
   for (int unsigned sc = 0; sc < desc.n_sc; sc++) begin
-    bb_qr_req_t request;
-    bit [$bits(bb_chan_row_t)-1:0] row_bits;
-    request           = '0;
-    request.h         = corner_h[corner_channel_key(desc.pkt_id, sc)];
-    request.n_streams = desc.n_streams;
-    request.n_rx      = desc.n_rx;
-    request.mods      = desc.mods;
-    request.g         = desc.g;
-    request.g_exp     = desc.g_exp;
-    request.addr      = sc[BB_SC_W-1:0];
-    bb_model_qr(request, row_bits);
-    saturated += row_saturated(bb_chan_row_t'(row_bits), desc.n_streams, largest);
+    bb_chan_row_t row;
+    if (written_row(desc.pkt_id, sc, row)) saturated += row_saturated(row, desc.n_streams, largest);
   end
   return saturated;
 endfunction
@@ -721,10 +713,11 @@ task automatic test_rx8_corner_saturation();
 endtask
 
 // QPSK beside 4096-QAM on 8x4 at 50 dB from dv/tests/cases, with every R
-// part of the model's rows short of the limits of its word
+// part of the written rows short of the limits of its word
 task automatic test_qam4096_rx8_mixed();
   corner_start("qam4096_rx8_mixed");
   void'(corner_all_8rx("qam4096_rx8_mixed"));
+  corner_run_all(chan_pace(), line_pace());
   foreach (corner_packets[n]) begin
     int largest;
     int saturated;
@@ -735,6 +728,5 @@ task automatic test_qam4096_rx8_mixed();
             "qam4096_rx8_mixed: packet %s has %0d saturated R parts", corner_packets[n].name,
             saturated));
   end
-  corner_run_all(chan_pace(), line_pace());
   corner_finish("qam4096_rx8_mixed");
 endtask

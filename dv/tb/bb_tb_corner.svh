@@ -340,13 +340,13 @@ task automatic corner_run_all(input bb_pace chan, input bb_pace rx);
   drain();
 endtask
 
-// Best-path check of one data beat. The model's QR, rotation and lane run on
-// the vector again, and its stage lists give every path of the final list.
+// Best-path check of one data beat. The model's rotation and lane run on
+// the vector again with the row the block wrote, and the model's stage lists
+// give every path of the final list.
 // Each LLR must carry the sign of entry 0's bit, and an exact key tie with
 // the counter-hypothesis must give magnitude 1. An extrinsic LLR has La taken
 // off, so with an a-priori beat it is left to the bit-exact comparison.
 task automatic corner_check_beat(input logic [BB_LLR_BITS-1:0] data, input bb_llr_user_t user);
-  bb_qr_req_t request;
   bb_chan_row_t row;
   bit [$bits(bb_chan_row_t)-1:0] row_bits;
   bb_vec_t vector;
@@ -378,16 +378,9 @@ task automatic corner_check_beat(input logic [BB_LLR_BITS-1:0] data, input bb_ll
   desc     = corner_desc[int'(user.pkt_id)];
   settings = corner_setting[int'(user.pkt_id)];
 
-  // model chain
-  request           = '0;
-  request.h         = corner_h[channel_key];
-  request.n_streams = desc.n_streams;
-  request.n_rx      = desc.n_rx;
-  request.mods      = desc.mods;
-  request.g         = desc.g;
-  request.g_exp     = desc.g_exp;
-  bb_model_qr(request, row_bits);
-  row                          = bb_chan_row_t'(row_bits);
+  // model chain on the written row
+  if (!written_row(user.pkt_id, user.subcarrier, row)) return;
+  row_bits                     = row;
   vector                       = '0;
   vector.y                     = corner_y[vector_key];
   for (int i = int'(desc.n_rx); i < BB_ANTENNAS; i++) vector.y[i] = '0;

@@ -108,25 +108,14 @@ task automatic test_qam4096_shapes();
   layout_finish("qam4096_shapes", vectors);
 endtask
 
-// the model's channel-memory row of one subcarrier of a packet
+// the row the block wrote for one subcarrier of a bench packet
 function automatic bb_chan_row_t packet_row(input bb_packet p, input int unsigned sc);
-  bb_qr_req_t request;
-  bit [$bits(bb_chan_row_t)-1:0] row_bits;
-  request           = '0;
-  request.n_streams = p.desc.n_streams;
-  request.n_rx      = p.desc.n_rx;
-  request.mods      = p.desc.mods;
-  request.g         = p.desc.g;
-  request.g_exp     = p.desc.g_exp;
-  request.addr      = sc[BB_SC_W-1:0];
-  for (int col = 0; col < int'(p.n_s); col++)
-    for (int ant = 0; ant < int'(p.n_rx); ant++)
-      request.h[col][ant] = {16'(p.h_im[p.hidx(sc, ant, col)]), 16'(p.h_re[p.hidx(sc, ant, col)])};
-  bb_model_qr(request, row_bits);
-  return bb_chan_row_t'(row_bits);
+  bb_chan_row_t row;
+  void'(written_row(p.id(), sc, row));
+  return row;
 endfunction
 
-// R of every subcarrier from the model's QR, against the range of its words
+// R of every subcarrier as the block wrote it, against the range of its words
 function automatic int r_headroom(input bb_packet p, output int largest);
   int saturated;
   saturated = 0;
@@ -166,8 +155,6 @@ task automatic test_qam4096_multiuser();
   scales[1] = 1.0 / (2.0 * 0.12 * $pow(10.0, -50.0 / 20.0));
   layout_start();
   foreach (packets[n]) begin
-    int largest;
-    int saturated;
     packets[n] = new_packet(n_sc, 2, 4, mods[n]);
     packets[n].set_noise(scales[n]);
     if (n == 0)
@@ -175,6 +162,15 @@ task automatic test_qam4096_multiuser();
               "qam4096_multiuser: 1/sigma = 1000 not coded as 64000 x 2^2");
     else
       require(packets[n].desc.g_exp == 3'd3, "qam4096_multiuser: the 50 dB point not at exponent 3");
+    send_packet_4096(packets[n], settings_word(n, 0, 2, 127, 2), 2);
+    vectors += packets[n].n_sc * packets[n].n_sym;
+  end
+  drain();
+
+  // R headroom on the rows as written
+  foreach (packets[n]) begin
+    int largest;
+    int saturated;
     saturated = r_headroom(packets[n], largest);
     $display("packet %0d: modulations%s, g %0d x 2^%0d (1/sigma %0.1f), largest R part %0d of %0d, %0d saturated",
              packets[n].id(), mods_text(packets[n]), packets[n].desc.g, packets[n].desc.g_exp,
@@ -182,10 +178,7 @@ task automatic test_qam4096_multiuser();
     require(saturated == 0 && largest > 0, $sformatf(
             "qam4096_multiuser: packet %0d has %0d saturated R entries, the largest part %0d",
             packets[n].id(), saturated, largest));
-    send_packet_4096(packets[n], settings_word(n, 0, 2, 127, 2), 2);
-    vectors += packets[n].n_sc * packets[n].n_sym;
   end
-  drain();
   foreach (packets[n])
     require(sb.ready_of(packets[n].id()) == packets[n].n_sc * packets[n].n_sym,
             $sformatf("qam4096_multiuser: packet %0d not all ready", packets[n].id()));
