@@ -13,10 +13,10 @@ import qr_ref  # noqa: E402
 PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
 
 
-def model_qr(lib, h, n_streams, mods, g, g_exp):
+def model_qr(lib, h, n_streams, mods, g, g_exp, n_rx):
     parts = np.array([[part for entry in column for part in entry] for column in h], dtype=np.int32).ravel()
-    out = np.zeros(60, dtype=np.int32)
-    lib.bb_c_qr_exp(parts, n_streams, np.array(mods, dtype=np.int32), g, g_exp, out)
+    out = np.zeros(92, dtype=np.int32)
+    lib.bb_c_qr_nrx(parts, n_streams, n_rx, np.array(mods, dtype=np.int32), g, g_exp, out)
     return out
 
 
@@ -37,35 +37,36 @@ def main():
         return 1
     lib = ctypes.CDLL(sys.argv[1])
     ints = np.ctypeslib.ndpointer(dtype=np.int32, flags="C_CONTIGUOUS")
-    lib.bb_c_qr_exp.argtypes = [ints, ctypes.c_int, ints, ctypes.c_int, ctypes.c_int, ints]
-    lib.bb_c_qr_exp.restype = None
+    lib.bb_c_qr_nrx.argtypes = [ints, ctypes.c_int, ctypes.c_int, ints, ctypes.c_int, ctypes.c_int, ints]
+    lib.bb_c_qr_nrx.restype = None
     lib.bb_c_cordic_overflows.restype = ctypes.c_uint64
 
     compared = differing = 0
-    modulations, exponents = set(), set()
+    modulations, exponents, antennas = set(), set(), set()
     for name, _, generate in qr_ref.CASES:
         cases = generate(name)
         bad = 0
-        for h, n_streams, mods, g, g_exp in cases:
-            want = reference_fields(qr_ref.qr_exact(h, n_streams, mods, g, g_exp))
-            got = list(model_qr(lib, h, n_streams, mods, g, g_exp))
+        for h, n_streams, mods, g, g_exp, n_rx in cases:
+            want = reference_fields(qr_ref.qr_exact(h, n_streams, mods, g, g_exp, n_rx))
+            got = list(model_qr(lib, h, n_streams, mods, g, g_exp, n_rx))
             compared += 1
             modulations.update(mods[:n_streams])
             exponents.add(g_exp)
+            antennas.add(n_rx)
             if got != want:
                 bad += 1
                 if bad <= 3:
                     first = next(n for n in range(len(want)) if got[n] != want[n])
-                    print(f"FAIL {name}: N_s {n_streams} mods {mods} g {g} e {g_exp}, field {first}: "
+                    print(f"FAIL {name}: N_rx {n_rx} N_s {n_streams} mods {mods} g {g} e {g_exp}, field {first}: "
                           f"model {got[first]}, reference {want[first]}")
         differing += bad
         print(f"{'PASS' if bad == 0 else 'FAIL'} {name}: {len(cases)} subcarriers, {bad} differ")
 
     overflows = int(lib.bb_c_cordic_overflows())
     print(f"{compared} subcarriers, {differing} differ, modulations {sorted(modulations)}, "
-          f"exponents {sorted(exponents)}, CORDIC words out of range {overflows}")
+          f"exponents {sorted(exponents)}, antennas {sorted(antennas)}, CORDIC words out of range {overflows}")
     ok = compared > 0 and differing == 0 and overflows == 0
-    ok = ok and modulations == set(range(6)) and exponents == set(range(8))
+    ok = ok and modulations == set(range(6)) and exponents == set(range(8)) and antennas == {4, 8}
     print("PASS" if ok else "FAIL", "model QR equals the reference")
     return 0 if ok else 1
 
