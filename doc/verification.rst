@@ -47,6 +47,42 @@ vector whose readiness the model left open counts towards NOT_READY when it
 came out in the not-ready form, so the bench adds those beats to the
 model's count.
 
+The bench also compares every row that the sorted QR writes into the
+channel memory with the model's row, bit for bit (``dv/tb/bb_tb_rows.svh``).
+It watches the QR's write port inside the top (``qr_out_valid`` with
+``qr_out_rsp``) and checks the bank, the subcarrier, R, Q^H, ``perm``,
+``mods`` and ``zero_diag``. The model queues the rows in the order the QR
+takes the subcarriers, so a partial subcarrier after an early TLAST or a
+group mismatch queues none, and neither does a dropped channel. A mismatch
+fails the test at the write and names the packet, bank, subcarrier and first
+differing field, and so does a write that no row was queued for.
+
+The model can take a start beat some cycles before the block does, so it
+holds the block to the claim rule (bank 0 if FREE, else bank 1) only where
+neither bank can have changed state in between: no release within 8 cycles
+before the claim, and the other bank still held 100 cycles before the
+packet's first row. Otherwise every row of the packet must land in the bank
+of its first row, and no earlier packet with data or rows unfinished may
+hold that bank then. Each test prints how many rows were checked under each
+rule. The second rule takes 4 to 16% of the rows of the random seeds and up
+to 43% in ``top_rank_deficient``, ``top_saturation`` and ``top_ties``.
+
+At the end of a test the bench waits for rows still in the QR, up to
+2 N_sc + 200 cycles after their packet's last channel beat, and fails on any
+row not written by then. A reset drops the rows in flight in the block and
+in the model alike, and the test prints how many. A test in which rows were
+due and none was seen fails. The R headroom checks of the mixed 50 dB
+packets and the sort and zero-diagonal checks of the corner, rank-deficient
+and saturation tests read the rows that the block wrote. The netlist bench
+has no QR write port and runs without the row check.
+
+The row check was tried on a copy of the repository with two planted
+faults, each run with ``make test ONLY='^top_'``. A zero R entry (2,3)
+failed 36 of the 71 top-level tests of the time, and a Q^H entry of 1 for
+absent antennas failed 57, each first at the row check. The second fault
+changes no LLR, because the rotation ignores absent antennas, so without the
+row check no test fails on it.
+
 The bench follows the meeting rules of the specification exactly. The
 STATUS bases of a W1C are taken before the events of the write's own edge,
 and a counter clear in the model keeps the increments of its own edge. The
@@ -365,7 +401,7 @@ Features against tests
      - ``top_qam4096_shapes``, ``top_all_modulations``, ``top_random_s*``;
        ``unit_kbest``, ``unit_lane`` (cover point ``shape_x_modulation``)
    * - a multi-user packet of QPSK and 4096-QAM users at 45 and 50 dB with no R
-       entry saturated (checked on the model's R)
+       entry saturated (checked on the rows the block wrote)
      - ``top_qam4096_multiuser``, ``top_shape_switch``
    * - 4,096 vectors of 4096-QAM at one vector per clock, every one at the L of
        QPSK
@@ -415,7 +451,7 @@ Features against tests
        holding what was written
      - ``top_antenna_codes``, ``top_registers``
    * - iterative passes at 8x4, and QPSK beside 4096-QAM at 8x4 and 50 dB with
-       no R entry saturated (checked on the model's R)
+       no R entry saturated (checked on the rows the block wrote)
      - ``top_apriori_8x4``, ``top_mixed_8x4_50db``, ``top_qam4096_rx8_mixed``
 
 Accuracy
@@ -1009,10 +1045,12 @@ after that change.
 
 These checks are missing or weaker than they look:
 
-* The R headroom checks of the mixed 50 dB eight-antenna packets and the
-  sort and zero-diagonal checks of ``top_rx8_rank_deficient`` and
-  ``top_rx8_saturation`` run on the model's QR, so the RTL is held to them
-  only through bit-exact LLRs.
+* The bank of a row write is held to the claim rule only where the model
+  can be sure of both banks' states (see Testbench), and otherwise to the
+  bank of the packet's first row. The limits of 8 and 100 cycles there are
+  the bench's choice, not the specification's, and the second relies on the
+  QR writing a row 188 cycles after it takes the matrix. A packet that
+  writes no row has its bank checked only when bank 0 was clearly free.
 * ``make test-verilator`` has not run the whole suite on this version,
   because ``make coverage`` runs every test in Verilator in each CI run.
   Its one whole run, of the 49 tests of the time, passed. It came before
