@@ -519,6 +519,8 @@ Runs that have not been made are said so in their row.
        black boxes, the simulator runs without its self-check, and lint
        skips the passes that only shape the C++, and the two-core run
        passed in 4,399 s with 8,711 s of CPU on an otherwise idle machine.
+       With the row check of every top-level test it passed in 5,354 s
+       with 10,604 s of CPU, 46 s inside the margin.
      - A clean-clone ``HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run``
        (figures in Continuous integration and the build options in
        Verilator builds, ``doc/verification.rst``).

@@ -992,9 +992,9 @@ sources are written to ``build/coverage/report/annotated``. On this version:
 =====================  ===========  =========================================
 Figure                 Target       Measured
 =====================  ===========  =========================================
-lines of ``rtl/``      90%          100.0% (1,229 of 1,229)
+lines of ``rtl/``      90%          100.0% (1,226 of 1,226)
 branches of ``rtl/``   90%          100.0% (534 of 534 arms)
-cover points           every bin    every bin of the 7 cover points hit
+cover points           every bin    every bin of the 8 cover points hit
 =====================  ===========  =========================================
 
 Continuous integration
@@ -1013,26 +1013,27 @@ the logs are printed whole at the end, and the run fails when any target
 fails. It must finish within 120 minutes on two cores, and we keep 90
 minutes as our margin. This version's two-core run (``HOME=$(mktemp -d)
 taskset -c 0,1 bash .ci/run`` in a clean clone, nothing else on the
-machine) passed. A target's wall time includes the time its jobs waited for
+machine) passed in 5,354 s, 46 s inside that margin, with coverage the
+last target to end. A target's wall time includes the time its jobs waited for
 a token, and its CPU is the user and system time of its own jobs.
 
 ======================  ========  ========
 Target                  Wall      CPU
 ======================  ========  ========
-``make coverage``       4,399 s   6,226 s
-``make test``           4,129 s   941 s
-``make formal``         2,935 s   566 s
-``make mutants``        936 s     412 s
-``make mutants-prove``  2,808 s   371 s
-``make lint``           1,967 s   191 s
-``make elab``           2,178 s   4 s
-whole run               4,399 s   8,711 s
+``make coverage``       5,354 s   7,778 s
+``make test``           4,981 s   1,058 s
+``make formal``         3,310 s   650 s
+``make mutants``        1,240 s   485 s
+``make mutants-prove``  3,189 s   404 s
+``make lint``           1,821 s   225 s
+``make elab``           1,998 s   4 s
+whole run               5,354 s   10,604 s
 ======================  ========  ========
 
 What is run and what is not
 ---------------------------
 
-On this version CI passed as above: all 88 tests in the simulator and again
+On this version CI passed as above: all 89 tests in the simulator and again
 under coverage in Verilator, lint and the whole-design read, all 17 proof
 tasks and the 36 planted faults. Outside CI, ``make formal-vector``,
 ``make formal-cordic`` and ``make accuracy`` passed. The random test also
