@@ -465,7 +465,7 @@ K-best reaches about 1e-2 and 1e-3, and 1e-4 as well for 4x4 16-QAM (the
 8x4 SNRs were found with ``make accuracy-sweep MOD=1 NRX=8``). An 8x4
 packet sends each column as two channel beats, antenna group 0 first, and
 vectors of eight entries. On this version all seven points passed with
-20,000 vectors each, in one run of 417 s with three simulators:
+20,000 vectors each, in one run of 217 s with three simulators:
 
 =============  =======  ===========  =======  ============================
 Shape          SNR, dB  Float BER    RTL BER  Difference (95% interval)
@@ -533,8 +533,8 @@ File              Task              Engine               Depth      Wall    CPU
 ``bb_output``     ``hold2``         abc pdr              unbounded  17 s    10 s
 ================  ================  ===================  =========  ======  =====
 
-``vector_apb`` of ``bb_mimo`` (abc bmc3 -g, depth 141) passed in 507 s of
-wall time and 510 s of CPU in ``make formal-vector`` on this version,
+``vector_apb`` of ``bb_mimo`` (abc bmc3 -g, depth 141) passed in 584 s of
+wall time and 584 s of CPU in ``make formal-vector`` on this version,
 beside other jobs. Its timeout is two hours, that of the queue tasks 15
 minutes and that of the others 30 minutes. The bounded tasks of
 ``bb_output`` run on CaDiCaL (``-c``), which was about five times faster
@@ -773,10 +773,10 @@ and one added to stage 1's u word) gave counterexamples in ``stage0`` and
 ``stage1``.
 
 All 36 tasks of ``make formal-cordic`` passed on this version in one run
-with ``CORES=3`` beside other jobs, in 269 s of wall time and 645 s of CPU.
-The rotation stages took 454 s of CPU (stage 2 the longest, 178 s), the
-vectoring stages 106 s and the word-range tasks 85 s, of which ``gain``
-took 59 s and every other task 1 to 2 s.
+on eight cores beside other jobs, in 141 s of wall time and 550 s of CPU.
+The rotation stages took 387 s of CPU (stage 2 the longest, 140 s), the
+vectoring stages 101 s and the word-range tasks 69 s, of which ``gain``
+took 47 s and every other task 1 to 2 s.
 
 CORDIC word ranges
 ~~~~~~~~~~~~~~~~~~
