@@ -5,7 +5,8 @@ Butterbur-MIMO detects the received vectors of Wi-Fi 7 uplink packets with up
 to four spatial streams and four or eight receive antennas. For each packet it takes
 the channel estimates, computes a sorted QR decomposition per subcarrier and
 stores it, then runs a K-best tree search (K = 16) on every received vector of
-the packet and emits 8-bit max-log LLRs. Everything runs on one clock. Every
+the packet and emits 8-bit max-log LLRs. The QR is zero-forcing or
+MMSE-regularized, chosen per packet. Everything runs on one clock. Every
 vector leaves exactly L = 136 cycles after it entered, whatever the channel,
 the noise, the modulation, the stream count, the antenna count or the norm.
 
@@ -237,6 +238,10 @@ staging registers and pushes into a four-entry queue.
    * - N_rx
      - 4
      - receive antennas, 4 or 8
+   * - QR mode
+     - 1
+     - 0 zero-forcing sorted QR, 1 MMSE-regularized sorted QR (see CORDIC
+       QR)
    * - modulation of stream j
      - 3 each
      - 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM, 4 1024-QAM, 5 4096-QAM
@@ -550,27 +555,76 @@ Column order
 
 For each present column j < N_s, ``norm_j`` is the exact sum of the squares of
 the 16 real parts of column j of a (the entries of absent antennas i >= N_rx
-are zero). The present columns are sorted by
-ascending norm, lower j first on a tie. ``perm[k]`` is the user column at
+are zero), an integer with 20 fraction bits. The sort key is
+``key_j = norm_j`` in zero-forcing mode and ``key_j = norm_j + D2[m_j]`` in
+MMSE mode, where D2 is the regularization d^2 of the stream's modulation at
+the norm's scale (see CORDIC QR). The present columns are sorted by
+ascending key, lower j first on a tie. ``perm[k]`` is the user column at
 sorted position k. For k >= N_s, ``perm[k] = k``. Sorted position N_s - 1
 (largest norm) is detected first, at the top of the tree.
 
 CORDIC QR
 ~~~~~~~~~
 
-The working matrix W has 8 rows, one per receive antenna of the product,
-and 12 complex columns of 28-bit signed integers. It carries four guard bits
-below the output words::
+The working matrix W has 12 rows, one per receive antenna of the product
+and one per stream, and 12 complex columns of 28-bit signed integers (four
+for R and eight for Q^H). It carries four guard bits below the output
+words::
 
-    W[i][k]   = a[i][perm[k]] * 2^4      k < N_s   (14 fraction bits)
-    W[i][k]   = 0                        N_s <= k < 4
-    W[i][4+l] = 2^20 if i = l, else 0    l = 0..7 (20 fraction bits)
+    W[i][k]       = a[i][perm[k]] * 2^4   i < N_rx, k < N_s      (14 fraction bits)
+    W[N_rx+k][k]  = D[m_perm[k]]          k < N_s, MMSE mode only
+    W[i][4+l]     = 2^20                  i = l < N_rx           (20 fraction bits)
+    every other entry 0
 
-Rows i >= N_rx are absent. Every phase step and every Givens pair below that
-involves an absent row leaves the rows it involves unchanged, because a
-CORDIC vectoring of (x, 0) is not an exact identity. The Q^H entries of
-absent antennas are therefore exactly zero, and the row of a packet with
-N_rx = 4 comes from its four present rows alone.
+In MMSE mode the rows N_rx to N_rx + N_s - 1 hold the regularization
+D = diag(d_0 .. d_{N_s-1}) beneath the channel, in sorted column order, and
+have no Q^H part. The array then decomposes [A; D] = [Q1; Q2] R, so
+R^H R = A^H A + D^2, and the Q^H rows of the output are Q1^H alone. With
+sigma the standard deviation of the complex noise, d is the square root of
+the noise variance over the constellation's mean energy in the scaled
+units, NORM[m] / 2^16, whatever g and the channel. Two integer tables fix
+it, D in the working word's format and D2 at the norm's scale for the sort:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - D, round(NORM / 2^2)
+     - D2, round(NORM^2 / 2^12)
+   * - QPSK
+     - 11585
+     - 524289
+   * - 16-QAM
+     - 5181
+     - 104855
+   * - 64-QAM
+     - 2528
+     - 24964
+   * - 256-QAM
+     - 1257
+     - 6167
+   * - 1024-QAM
+     - 628
+     - 1538
+   * - 4096-QAM
+     - 314
+     - 384
+
+D2 is not D squared at the norm's scale, and both models must use the table,
+because its rounding decides ties in the sort and so ``perm``, R and where
+the LLRs land. For example a QPSK column and a 16-QAM column of one packet
+tie in MMSE mode when the 16-QAM column's norm exceeds the QPSK column's by
+exactly 419,434, and then the lower user column sorts first.
+
+Rows i < P are present, with P = N_rx in zero-forcing mode and
+P = N_rx + N_s in MMSE mode. The present rows are always rows 0 to P - 1,
+and rows 0 to 3 are always present. Every phase vectoring of an absent row
+and every Givens pair whose second row is absent leaves the rows it
+involves unchanged, because a CORDIC vectoring of (x, 0) is not an exact
+identity. The first row of a pair is always the lower one, so a pair never
+has an absent first row and a present second row. The Q^H entries of absent
+antennas are therefore exactly zero, and the values held in absent rows are
+never seen.
 
 A CORDIC vectoring on (x, y) with 16 iterations, and the rotation of a pair
 (u, v) by the same steps, are::
@@ -598,48 +652,86 @@ A CORDIC vectoring on (x, y) with 16 iterations, and the rotation of a pair
 Both right-hand sides of an iteration use the values from before it. Shifts
 are arithmetic. No value leaves the 28-bit range for any 20-bit input.
 
-For each column k = 0, 1, 2, 3 in turn:
+There are two operations on W, both at some column k:
 
-1. Phase. For every present row i = k..7, ``vector(Re W[i][k], Im W[i][k])``
-   gives x and the steps. W[i][k] becomes (x, 0), and every W[i][j],
-   j = k+1..11, is rotated as the pair (Re, Im) with the row's steps.
-2. Givens rounds. The rows k..7 form a list in ascending order. While it
-   holds more than one row, a round pairs its first and second rows, its
-   third and fourth, and so on. The first row of each pair stays in the
-   list, the second leaves it, and an unpaired last row stays. The pairs of
-   one round run together, and the rounds follow each other:
+* Phase vectoring of row i. ``vector(Re W[i][k], Im W[i][k])`` gives x and
+  the steps. W[i][k] becomes (x, 0), and every W[i][j], j = k+1..11, is
+  rotated as the pair (Re, Im) with the row's steps.
+* Givens pair (p, q), p < q, of two rows whose entries at column k are
+  real. ``vector(Re W[p][k], Re W[q][k])`` gives x and the steps. W[p][k]
+  becomes (x, 0), W[q][k] becomes 0, and for every j = k+1..11 the pairs
+  (Re W[p][j], Re W[q][j]) and (Im W[p][j], Im W[q][j]) are rotated with
+  those steps.
 
-   .. list-table::
-      :header-rows: 1
+The entries of a row left of the column it works on are zero, and stay
+zero. Row i works on columns 0 to min(i, 3) in turn. At each column it
+first takes a phase vectoring. It then waits for pairs, and as the second
+row of a pair it is done with that column and moves to the next. Row k is
+never a second row at column k, so it stays there and becomes row k of R.
 
-      * - Column
-        - Round 1
-        - Round 2
-        - Round 3
-      * - 0
-        - (0, 1) (2, 3) (4, 5) (6, 7)
-        - (0, 2) (4, 6)
-        - (0, 4)
-      * - 1
-        - (1, 2) (3, 4) (5, 6)
-        - (1, 3) (5, 7)
-        - (1, 5)
-      * - 2
-        - (2, 3) (4, 5) (6, 7)
-        - (2, 4)
-        - (2, 6)
-      * - 3
-        - (3, 4) (5, 6)
-        - (3, 5)
-        - (3, 7)
+The operations form a static schedule of 14 steps, the same for every shape
+and both modes. A row takes part in at most one operation per step, so the
+operations of a step can run in any order. Each step is built from the
+state the previous steps left: first, for each column k, the rows at column
+k that took their phase vectoring there in an earlier step and have not
+been a second row there are paired in ascending row order, the first with
+the second, the third with the fourth and so on, an odd last row waiting.
+Then every other row that has not yet taken its phase vectoring at its
+current column takes it. The result for 12 rows is:
 
-   For a pair (p, q) of present rows, ``vector(Re W[p][k], Re W[q][k])``
-   gives x and the steps. W[p][k] becomes (x, 0), W[q][k] becomes 0, and for
-   every j = k+1..11 the pairs (Re W[p][j], Re W[q][j]) and
-   (Im W[p][j], Im W[q][j]) are rotated with those steps. A pair with an
-   absent row leaves both rows unchanged. With N_rx = 4 the pairs that
-   remain are (0, 1) (2, 3), then (0, 2) for column 0, (1, 2), then (1, 3)
-   for column 1, and (2, 3) for column 2.
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Step
+     - Phase vectorings, column: rows
+     - Givens pairs, column: (p, q)
+   * - 0
+     - 0: 0 1 2 3 4 5 6 7 8 9 10 11
+     - none
+   * - 1
+     - none
+     - 0: (0, 1) (2, 3) (4, 5) (6, 7) (8, 9) (10, 11)
+   * - 2
+     - 1: 1 3 5 7 9 11
+     - 0: (0, 2) (4, 6) (8, 10)
+   * - 3
+     - 1: 2 6 10
+     - 0: (0, 4); 1: (1, 3) (5, 7) (9, 11)
+   * - 4
+     - 1: 4; 2: 3 7 11
+     - 0: (0, 8); 1: (1, 2) (5, 6) (9, 10)
+   * - 5
+     - 1: 8; 2: 2 6 10
+     - 1: (1, 4) (5, 9); 2: (3, 7)
+   * - 6
+     - 2: 4 9; 3: 7
+     - 1: (1, 5); 2: (2, 3) (6, 10)
+   * - 7
+     - 2: 5; 3: 3 10
+     - 1: (1, 8); 2: (2, 4) (6, 9)
+   * - 8
+     - 2: 8; 3: 4 9
+     - 2: (2, 5) (6, 11); 3: (3, 7)
+   * - 9
+     - 3: 5 11
+     - 2: (2, 6); 3: (3, 4) (9, 10)
+   * - 10
+     - 3: 6
+     - 2: (2, 8); 3: (3, 5) (9, 11)
+   * - 11
+     - 3: 8
+     - 3: (3, 6)
+   * - 12
+     - none
+     - 3: (3, 8)
+   * - 13
+     - none
+     - 3: (3, 9)
+
+This is 42 phase vectorings and 38 pairs. Release 3.0 finished each column
+before the next and had no D rows, so a zero-forcing row of release 3.1
+differs from release 3.0's in its low bits.
 
 A zero column gives zero x for every vectoring and a fixed rotation, so Q^H
 stays unitary and no angle is undefined.
@@ -647,13 +739,19 @@ stays unitary and no angle is undefined.
 The row written for the subcarrier, for k, j < N_s (all other entries zero):
 
 * ``r_diag[k] = sat21(round(Re W[k][k], 4))``, never negative, 10 fraction
-  bits;
+  bits. In MMSE mode a stream whose ``norm`` is exactly zero gets
+  ``r_diag[k] = 0`` instead of the array's value (about d), so that
+  ``zero_diag`` is the one rule for a zero stream in both modes. No other
+  MMSE diagonal can be zero, because every d is at least 19 LSBs of R;
 * ``r_off`` for (j, k), j < k, in the order (0,1) (0,2) (0,3) (1,2) (1,3)
   (2,3): ``sat21(round(W[j][k], 4))`` per part;
 * ``qh[k][i] = sat16(round(W[k][4+i], 6))`` per part, 14 fraction bits,
   i = 0..7;
 * ``perm``, the sorted modulation ``mods[k] = m_perm[k]``, and
   ``zero_diag[k] = (r_diag[k] = 0)``.
+
+A rank-deficient channel has positive diagonals in MMSE mode, and its
+streams are detected normally.
 
 Rotation
 ~~~~~~~~
@@ -689,6 +787,14 @@ unchanged. A survivor holds a channel metric c, an a-priori metric a (both
 unsigned 20 bits, 4 fraction bits), a residual b[rho] for every row below
 (22 bits, 10 fraction bits) and its symbol choices. The root is one survivor
 with c = a = 0 and b = yt.
+
+The tree works on R and yt alone, in both QR modes. In MMSE mode
+``|yt - R s|^2`` equals ``|y' - A s|^2 + |D s|^2`` up to a constant, where
+y' is the scaled received vector, so the metric keeps the MMSE bias
+``|D s|^2`` and the LLRs are those of this biased metric. The bias is not
+removed, because subtracting its per-point terms would let partial
+distances decrease along a path, and the best path of the unbiased metric
+would need another search of the final list.
 
 At a stage for row rho of stream k with r = r_diag[k] and 2^m points per
 axis:
@@ -886,8 +992,8 @@ write takes effect at the end of the access cycle, as before.
      - ID
      - RO
      - [31:16] block code 0x424D. [15:8] major and [7:0] minor version of
-       the release, 3 and 0 for release 3.0, so the register reads
-       0x424D_0300
+       the release, 3 and 1 for release 3.1, so the register reads
+       0x424D_0301
    * - 0x004
      - CTRL
      - RW
@@ -960,7 +1066,8 @@ write takes effect at the end of the access cycle, as before.
      - DESC_NRX
      - RW
      - [3:0] N_rx, the receive antenna count, 4 or 8. It holds any value
-       written, and the push checks it. Reset 0x0000_0004
+       written, and the push checks it. [8] QR mode, 0 zero-forcing, 1 MMSE.
+       Reset 0x0000_0004
    * - 0x060
      - DESC_PUSH
      - WO

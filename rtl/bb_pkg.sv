@@ -178,6 +178,7 @@ package bb_pkg;
 
   // packet descriptor
   typedef struct packed {
+    logic                                qr_mmse;   // 1 MMSE-regularized QR
     logic [BB_TIME_W-1:0]                deadline;
     logic [BB_G_EXP_W-1:0]               g_exp;
     logic [BB_G_W-1:0]                   g;
@@ -248,6 +249,7 @@ package bb_pkg;
 
   // ingest to sorted QR, one subcarrier, h[column][antenna]
   typedef struct packed {
+    logic                                qr_mmse;  // 1 MMSE-regularized QR
     logic [BB_STREAMS-1:0][BB_ANTENNAS-1:0] [2*BB_SAMPLE_W-1:0] h;  // absent antennas zero
     logic [BB_NRX_W-1:0]                 n_rx;
     logic [2:0]                          n_streams;
