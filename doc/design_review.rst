@@ -6,7 +6,8 @@ it and keeping only the faults that could be shown. A second reading of the
 plan against the requirements added the cases S1 to S5. A review of the
 landed RTL and benches added the cases C1 to C20, and the code review of
 release 1.0 the cases C21 and C22. The review of the 4096-QAM change added
-R12, and the review of the eight-antenna change R13 to R16. The cases C3 to
+R12, the review of the eight-antenna change R13 to R16, and the review
+of the MMSE-regularized QR R17 to R19. The cases C3 to
 C5 were found by the tests written for C2 and the first-cycle accesses, C13
 by the constrained-random test, C14 by the gate-level reset check, C17 by a
 proof, C18 by the event timing test, C19 by the synthesis of one K-best
@@ -215,6 +216,46 @@ Runs that have not been made are said so in their row.
        vectors sent at 2N + 200 all ready); ``unit_qr`` (the latency
        assertion and one matrix every second cycle at every shape); the
        random test at seeds 114 and 125 (``+SEED``, outside the suite).
+   * - R17
+     - MMSE 4x2 with user 0 QPSK and an all-zero estimate and user 1
+       1024-QAM of norm 0.3: the augmented keys are 0.5 and 0.3015, so the
+       zero stream sorts on top with the array's diagonal d (724 LSBs), not
+       zero. A level that keys its single child and zero a-priori cost to
+       r = 0 expands four equal parents, and user 1's LLRs collapse to a few
+       hypotheses, mostly clipped. Two readings of the specification differ
+       bit for bit.
+     - high
+     - A stream whose unaugmented norm is zero gets r_diag = 0 written in
+       MMSE mode too, so zero_diag = (r_diag = 0) stays the one rule for the
+       tree and the LLR unit. The QR carries a zero-norm flag per sorted
+       stream from the scaling to the row.
+     - ``top_mmse_zero_column`` (a zero column at each sorted position, a
+       zero QPSK stream above a weak 1024-QAM stream, the written row
+       holding r_diag = 0 and zero_diag), ``unit_qr``.
+   * - R18
+     - The sort key norm + d^2 is not representable at the norm's 20
+       fraction bits (QPSK 524,289.13, 16-QAM 104,854.54, 256-QAM
+       6,167.16), so a QPSK and a 16-QAM column whose norms differ by
+       419,434 or 419,435 tie or not depending on the rounding, which
+       changes perm, R and where the LLRs land.
+     - medium
+     - The specification fixes an integer table D2 at the norm's scale for
+       the sort, beside the array's D in the working word's format, and the
+       model and the RTL use it.
+     - ``top_mmse_ties`` (norms 419,434 apart and one LSB either way, from
+       the integer scaling in ``dv/py/bb_corner_mmse.py``), ``unit_qr``.
+   * - R19
+     - One static schedule of 12 rows changes the order of rotations for
+       zero-forcing packets too, so a release 3.0 zero-forcing packet's R
+       and Q^H change bit by bit and the QR latency drops. The per-column
+       round table of the specification and its latency would be wrong.
+     - low
+     - Release 3.1 states that its zero-forcing rows are not bit-exact with
+       release 3.0. The CORDIC QR section of the specification was
+       rewritten as the 14-step table before the models, and the
+       zero-forcing accuracy points are run again.
+     - Every zero-forcing top-level test against the new model;
+       ``make accuracy`` at every earlier point.
    * - S1
      - After a mid-traffic reset, channel 7 is the next channel to start, so
        it takes descriptor 6, and data 6 is detected with channel 7 without
