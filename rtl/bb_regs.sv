@@ -47,7 +47,7 @@ module bb_regs
   localparam int unsigned COUNT_W = 32;
   localparam logic [15:0] ID_BLOCK_CODE = 16'h424D;
   localparam logic [7:0] ID_VERSION_MAJOR = 8'd3;
-  localparam logic [7:0] ID_VERSION_MINOR = 8'd0;
+  localparam logic [7:0] ID_VERSION_MINOR = 8'd1;
   localparam logic [31:0] ID_VALUE = {ID_BLOCK_CODE, ID_VERSION_MAJOR, ID_VERSION_MINOR};
 
   // word addresses (byte offset / 4)
@@ -87,6 +87,7 @@ module bb_regs
   localparam int unsigned STREAMS_MOD = 4;
   localparam int unsigned STREAMS_MOD_STEP = 4;
   localparam int unsigned G_EXP = 16;
+  localparam int unsigned NRX_QR_MODE = 8;
   localparam int unsigned LAST_PKT = 8;
 
   logic                                                 unused_byte;
@@ -116,6 +117,7 @@ module bb_regs
   logic           [                 31:0]               desc_deadline_lo_q;
   logic           [                 31:0]               desc_deadline_hi_q;
   logic           [         BB_NRX_W-1:0]               desc_nrx_q;
+  logic                                                 desc_mmse_q;
   logic           [        BB_EVENTS-1:0]               status_q;
   logic           [        BB_EVENTS-1:0]               irq_enable_q;
   bb_last_event_t                                       last_event_q;
@@ -233,7 +235,10 @@ module bb_regs
       end
       A_DESC_DEADLINE_LO: read_data = desc_deadline_lo_q;
       A_DESC_DEADLINE_HI: read_data = desc_deadline_hi_q;
-      A_DESC_NRX: read_data[BB_NRX_W-1:0] = desc_nrx_q;
+      A_DESC_NRX: begin
+        read_data[BB_NRX_W-1:0] = desc_nrx_q;
+        read_data[NRX_QR_MODE] = desc_mmse_q;
+      end
       A_QUEUE_STATUS: read_data[2:0] = queue_count;
       A_STATUS: read_data[BB_EVENTS-1:0] = status_q;
       A_IRQ_ENABLE: read_data[BB_EVENTS-1:0] = irq_enable_q;
@@ -270,6 +275,7 @@ module bb_regs
       desc_deadline_lo_q <= '0;
       desc_deadline_hi_q <= '0;
       desc_nrx_q <= BB_NRX_4;
+      desc_mmse_q <= 1'b0;
       irq_enable_q <= '0;
       time_load <= 1'b0;
     end else begin
@@ -307,7 +313,10 @@ module bb_regs
           end
           A_DESC_DEADLINE_LO: desc_deadline_lo_q <= pwdata;
           A_DESC_DEADLINE_HI: desc_deadline_hi_q <= pwdata;
-          A_DESC_NRX: desc_nrx_q <= pwdata[BB_NRX_W-1:0];
+          A_DESC_NRX: begin
+            desc_nrx_q <= pwdata[BB_NRX_W-1:0];
+            desc_mmse_q <= pwdata[NRX_QR_MODE];
+          end
           A_IRQ_ENABLE: irq_enable_q <= pwdata[BB_EVENTS-1:0];
           default: ;
         endcase
@@ -359,6 +368,7 @@ module bb_regs
   assign prior_wait = prior_wait_q;
   assign time_load_value = {load_hi_q, load_lo_q};
   assign desc = '{
+          qr_mmse: desc_mmse_q,
           deadline: {desc_deadline_hi_q, desc_deadline_lo_q},
           g_exp: desc_g_exp_q,
           g: desc_g_q,
