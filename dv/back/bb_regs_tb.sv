@@ -3,7 +3,7 @@ module bb_regs_tb;
   import bb_pkg::*;
 
   localparam int unsigned EVENTS = 11;
-  localparam bit [31:0] ID_VALUE = 32'h424D_0300;
+  localparam bit [31:0] ID_VALUE = 32'h424D_0301;
 
   typedef struct {
     bit [11:0] addr;
@@ -154,7 +154,7 @@ module bb_regs_tb;
       12'h048: return 32'h0000_FFFF;
       12'h04C: return 32'h0007_7777;
       12'h050: return 32'h0007_FFFF;
-      12'h05C: return 32'h0000_000F;
+      12'h05C: return 32'h0000_010F;
       default: return 32'hFFFF_FFFF;
     endcase
   endfunction
@@ -200,7 +200,7 @@ module bb_regs_tb;
           || d.mods[2] !== m_desc[12'h04C][14:12] || d.mods[3] !== m_desc[12'h04C][18:16]
           || d.g !== m_desc[12'h050][15:0] || d.g_exp !== m_desc[12'h050][18:16]
           || d.deadline !== {m_desc[12'h058], m_desc[12'h054]}
-          || d.n_rx !== m_desc[12'h05C][3:0])
+          || d.n_rx !== m_desc[12'h05C][3:0] || d.qr_mmse !== m_desc[12'h05C][8])
         fail($sformatf("cycle %0d: pushed descriptor %p", cycle, d));
     end
   endtask
@@ -538,6 +538,23 @@ module bb_regs_tb;
     read_reg(12'h05C);
     wait_idle();
 
+    // QR mode beside either antenna count, other bits dropped
+    write_reg(12'h05C, 32'h0000_0104);
+    read_reg(12'h05C);
+    write_reg(12'h060, 32'h1);
+    write_reg(12'h05C, 32'hFFFF_FEF8);
+    read_reg(12'h05C);
+    write_reg(12'h060, 32'h1);
+    write_reg(12'h05C, 32'h0000_0108);
+    write_reg(12'h060, 32'h1);
+    write_reg(12'h040, 32'hC3);
+    write_reg(12'h060, 32'h1);
+    read_reg(12'h05C);
+    write_reg(12'h05C, 32'h0000_00F4);
+    read_reg(12'h05C);
+    write_reg(12'h060, 32'h1);
+    wait_idle();
+
     // random traffic with an event storm
     event_rate = 30;
     for (int i = 0; i < 1500; i++) begin
@@ -554,7 +571,9 @@ module bb_regs_tb;
     end
     wait_idle();
 
-    // reset in the middle of traffic
+    // reset in the middle of traffic, with the QR mode set before it
+    write_reg(12'h05C, 32'h0000_0108);
+    wait_idle();
     write_reg(12'h018, $urandom);
     read_reg(12'h0BC);
     step();
