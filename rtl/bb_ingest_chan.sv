@@ -86,6 +86,7 @@ module bb_ingest_chan #(
   logic        [BB_STREAMS-1:0][BB_MOD_W-1:0] mods_q;
   logic        [    BB_G_W-1:0]               g_q;
   logic        [BB_G_EXP_W-1:0]               g_exp_q;
+  logic                                       mmse_q;
   logic                                       bank_q;
   logic        [     PKT_W-1:0]               pkt_q;
   logic        [           1:0]               column_q;
@@ -105,6 +106,7 @@ module bb_ingest_chan #(
   logic        [BB_STREAMS-1:0][BB_MOD_W-1:0] cur_mods;
   logic        [    BB_G_W-1:0]               cur_g;
   logic        [BB_G_EXP_W-1:0]               cur_g_exp;
+  logic                                       cur_mmse;
   logic                                       cur_bank;
   logic        [     PKT_W-1:0]               cur_pkt;
   logic        [           1:0]               cur_column;
@@ -136,6 +138,7 @@ module bb_ingest_chan #(
       cur_mods        = queue_hit_desc.mods;
       cur_g           = queue_hit_desc.g;
       cur_g_exp       = queue_hit_desc.g_exp;
+      cur_mmse        = queue_hit_desc.qr_mmse;
       cur_bank        = first_free;
       cur_pkt         = queue_hit_desc.pkt_id;
       cur_column      = '0;
@@ -148,6 +151,7 @@ module bb_ingest_chan #(
       cur_mods        = mods_q;
       cur_g           = g_q;
       cur_g_exp       = g_exp_q;
+      cur_mmse        = mmse_q;
       cur_bank        = bank_q;
       cur_pkt         = pkt_q;
       cur_column      = column_q;
@@ -260,6 +264,7 @@ module bb_ingest_chan #(
       mods_q        <= '0;
       g_q           <= '0;
       g_exp_q       <= '0;
+      mmse_q        <= 1'b0;
       bank_q        <= 1'b0;
       pkt_q         <= '0;
       column_q      <= '0;
@@ -274,6 +279,7 @@ module bb_ingest_chan #(
         mods_q        <= cur_mods;
         g_q           <= cur_g;
         g_exp_q       <= cur_g_exp;
+        mmse_q        <= cur_mmse;
         bank_q        <= cur_bank;
         pkt_q         <= cur_pkt;
         eight_q       <= cur_eight;
@@ -328,6 +334,7 @@ module bb_ingest_chan #(
     req_next.mods = cur_mods;
     req_next.g = cur_g;
     req_next.g_exp = cur_g_exp;
+    req_next.qr_mmse = cur_mmse;
     req_next.bank = cur_bank;
     req_next.addr = cur_index[BB_SC_W-1:0];
   end
