@@ -266,13 +266,15 @@ module bb_front_tb;
     logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods;
     logic [15:0] g;
     logic [BB_G_EXP_W-1:0] g_exp;
+    bit mmse;
     logic [Y_W-1:0] h[][];
     bb_settings_t settings;
 
     function new(int unsigned id, int unsigned n_s, int unsigned n_sc, int unsigned n_sym,
                  logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods, logic [15:0] g, int amp_bits,
-                 logic [BB_G_EXP_W-1:0] g_exp = '0, int unsigned n_rx = 4);
+                 logic [BB_G_EXP_W-1:0] g_exp = '0, int unsigned n_rx = 4, bit mmse = 0);
       this.id = id;
+      this.mmse = mmse;
       this.n_rx = n_rx;
       this.n_s = n_s;
       this.n_sc = n_sc;
@@ -296,6 +298,7 @@ module bb_front_tb;
       req.mods = mods;
       req.g = g;
       req.g_exp = g_exp;
+      req.qr_mmse = mmse;
       req.addr = BB_SC_W'(sc);
     endfunction
 
@@ -323,6 +326,8 @@ module bb_front_tb;
   longint                last_chan_edge = 0;
   longint                last_accept_edge = 0;
   int                    requests = 0;
+  int                    pkt_requests         [int];
+  int                    mmse_requests        [int];
 
   // drivers, on the falling edge
   always @(negedge clk) begin
@@ -430,6 +435,8 @@ module bb_front_tb;
       if (claim) begin
         bank_pkt[claim_bank] = claim_id;
         seen_row.delete(claim_id);
+        pkt_requests[claim_id]  = 0;
+        mmse_requests[claim_id] = 0;
       end
       if (qr_out_valid) seen_row[bank_pkt[qr_out_rsp.bank]][qr_out_rsp.addr] = qr_out_rsp.row;
       if (qr_in_valid && qr_in_ready) begin
@@ -509,6 +516,8 @@ module bb_front_tb;
       fail($sformatf("QR request for unknown packet %0d", id));
       return;
     end
+    pkt_requests[id]++;
+    if (qr_in_req.qr_mmse) mmse_requests[id]++;
     exp = packets[id].req(qr_in_req.addr);
     exp.bank = qr_in_req.bank;
     if (qr_in_req != exp)
@@ -610,6 +619,7 @@ module bb_front_tb;
     desc.g_exp <= p.g_exp;
     desc.deadline <= deadline;
     desc.n_rx <= BB_NRX_W'((n_rx_field >= 0) ? n_rx_field : p.n_rx);
+    desc.qr_mmse <= p.mmse;
     @(negedge clk);
     desc_push <= 1'b0;
   endtask
@@ -725,6 +735,19 @@ module bb_front_tb;
 
   task automatic expect_events(string name, int count);
     if (ev(name) != count) fail($sformatf("%s events %0d, expected %0d", name, ev(name), count));
+  endtask
+
+  // one request per subcarrier, each in the packet's QR mode
+  task automatic expect_requests(packet_c p);
+    int seen;
+    int mmse;
+    seen = pkt_requests.exists(p.id) ? pkt_requests[p.id] : 0;
+    mmse = mmse_requests.exists(p.id) ? mmse_requests[p.id] : 0;
+    if (seen != p.n_sc)
+      fail($sformatf("packet %0d: %0d QR requests, expected %0d", p.id, seen, p.n_sc));
+    if (mmse != (p.mmse ? p.n_sc : 0))
+      fail($sformatf("packet %0d: %0d requests in MMSE mode, expected %0d", p.id, mmse,
+                     p.mmse ? p.n_sc : 0));
   endtask
 
   task automatic expect_no_other(string names[$]);
@@ -1305,6 +1328,86 @@ module bb_front_tb;
     expect_no_other({"invalid"});
   endtask
 
+  task automatic test_qr_mode();
+    packet_c p;
+    packet_c q;
+    packet_c r;
+    packet_c s;
+    packet_c t;
+    packet_c u;
+    $display("QR mode: both banks in different modes, pushes while the other bank is in use");
+    clear_events();
+
+    // an MMSE and a zero-forcing packet held in the two banks at once
+    p = new(90, 2, 10, 1, {3'd0, 3'd0, 3'd5, 3'd1}, 16'h0180, 12, 3'd1, 4, 1);
+    q = new(91, 3, 8, 2, {3'd0, 3'd2, 3'd0, 3'd4}, 16'h0100, 12, 3'd0, 8, 0);
+    push(p);
+    push(q);
+    send_chan(p);
+    send_chan(q);
+    drain(2 * q.n_sc + 200);
+    if (bank_ready != 2'b11) fail($sformatf("banks ready %b, expected both", bank_ready));
+    send_data(p, p.n_sc);
+    send_data(q, q.n_sc);
+    drain();
+    wait_idle_queue();
+    expect_requests(p);
+    expect_requests(q);
+
+    // A 4x1 start beat completes its subcarrier, so its request takes the
+    // mode from the queue while the context still holds the one before.
+    r = new(92, 1, 6, 1, {3'd0, 3'd0, 3'd0, 3'd3}, 16'h0100, 12, 3'd0, 4, 0);
+    s = new(93, 1, 6, 1, {3'd0, 3'd0, 3'd0, 3'd2}, 16'h0100, 12, 3'd0, 4, 1);
+    push(r);
+    send_chan(r);
+    drain(2 * r.n_sc + 200);
+    push(s);
+    send_chan(s);
+    drain(2 * s.n_sc + 200);
+
+    // t waits for the bank of r, and u is pushed while t fills
+    t = new(94, 4, 5, 1, {3'd5, 3'd1, 3'd0, 3'd3}, 16'h0200, 10, 3'd2, 8, 0);
+    u = new(95, 2, 7, 1, {3'd0, 3'd0, 3'd1, 3'd1}, 16'h0100, 12, 3'd0, 4, 1);
+    push(t);
+    send_chan(t);
+    repeat (20) @(posedge clk);
+    if (bank_free != 2'b00 || chan_q.size() == 0) fail("channel of t did not wait for a bank");
+    send_data(r, r.n_sc);
+    while (!(claim && claim_id == BB_PKT_W'(t.id))) @(posedge clk);
+    @(negedge clk);
+    push(u);
+    send_chan(u);
+    repeat (20) @(posedge clk);
+    send_data(s, s.n_sc);
+    drain(2 * u.n_sc + 200);
+    send_data(t, t.n_sc);
+    send_data(u, u.n_sc);
+    drain();
+    wait_idle_queue();
+    expect_requests(r);
+    expect_requests(s);
+    expect_requests(t);
+    expect_requests(u);
+
+    // the push checks do not look at the mode
+    p = new(96, 2, 3, 1, '0, 16'h0100, 12, 3'd0, 4, 1);
+    push(p, '1, 3'd5);
+    push(p, '1, 3'd0, 6);
+    repeat (3) @(posedge clk);
+    if (queue_count != 0) fail($sformatf("queue count %0d, expected 0", queue_count));
+    push(p);
+    repeat (3) @(posedge clk);
+    if (queue_count != 1) fail($sformatf("queue count %0d, expected 1", queue_count));
+    send_chan(p);
+    drain(2 * p.n_sc + 200);
+    send_data(p, p.n_sc);
+    drain();
+    wait_idle_queue();
+    expect_requests(p);
+    expect_events("invalid", 2);
+    expect_no_other({"invalid"});
+  endtask
+
   task automatic test_reset();
     packet_c p;
     int remaining;
@@ -1369,6 +1472,7 @@ module bb_front_tb;
     test_group();
     test_reset_half_column();
     test_nrx_codes();
+    test_qr_mode();
     test_push_errors();
 
     if (checked < 100) fail($sformatf("only %0d vectors checked", checked));
