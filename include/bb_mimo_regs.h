@@ -28,14 +28,14 @@
 #define BB_REG_COUNT(n)           (0x0A0u + 4u * (unsigned)(n))
 
 /* ID: block code, then the release as major.minor */
-#define BB_ID_VALUE               0x424D0300u
+#define BB_ID_VALUE               0x424D0301u
 #define BB_ID_BLOCK_CODE_SHIFT    16
 #define BB_ID_BLOCK_CODE          0x424Du
 #define BB_ID_VERSION_MAJOR_SHIFT 8
 #define BB_ID_VERSION_MINOR_SHIFT 0
 #define BB_ID_VERSION_MASK        0xFFu
 #define BB_ID_VERSION_MAJOR       3u
-#define BB_ID_VERSION_MINOR       0u
+#define BB_ID_VERSION_MINOR       1u
 
 /* CTRL */
 #define BB_CTRL_ENABLE_SHIFT      0
@@ -85,9 +85,13 @@
 #define BB_DESC_G_EXP_MASK        0x00070000u
 #define BB_DESC_G_MASK            (BB_DESC_G_MANT_MASK | BB_DESC_G_EXP_MASK)
 #define BB_DESC_NRX_MASK          0x0000000Fu
+#define BB_DESC_NRX_QR_SHIFT      8
+#define BB_DESC_NRX_QR_MASK       0x00000100u
 #define BB_DESC_NRX_RESET         0x00000004u
 #define BB_NRX_4                  4u
 #define BB_NRX_8                  8u
+#define BB_QR_ZF                  0u
+#define BB_QR_MMSE                1u
 
 #define BB_MOD_QPSK               0u
 #define BB_MOD_QAM16              1u
