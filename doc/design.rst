@@ -157,7 +157,9 @@ Packets and banks
 -----------------
 
 The descriptor queue (``bb_desc_queue``) keeps up to four descriptors in push
-order together with the progress of each side. The channel side and the data
+order together with the progress of each side. An entry holds the whole
+descriptor as it was staged, the QR mode included. The mode has no invalid
+value, so the push checks leave it out. The channel side and the data
 side each look up the first descriptor ahead of them whose packet id matches a
 start beat. Entries ahead of the match are skipped, which is what lets the
 block recover when a source was not reset with it. An entry leaves when both
@@ -185,13 +187,24 @@ late release matches nothing.
 The channel side (``bb_ingest_chan``) claims a free bank at the start beat and
 copies the shadowed settings into the bank's context in that cycle. It gathers
 the beats of a subcarrier into one QR request, which also carries the
-packet's N_rx, g, its exponent and the modulations. With N_rx = 4 a column is
-one beat. With N_rx = 8 it is two, group 0 (antennas 0 to 3) and then group 1
-(antennas 4 to 7), so an 8x4 subcarrier takes eight beats. The side keeps the
-beats of the subcarrier so far in a buffer placed by column and group, and
-the beat that completes the subcarrier goes straight into the request.
-Column 3, group 1 is always the completing beat, so the buffer has seven
-places, not eight. Entries of absent antennas are zero in the request.
+packet's N_rx, QR mode, g, its exponent and the modulations. With N_rx = 4
+a column is one beat. With N_rx = 8 it is two, group 0 (antennas 0 to 3) and
+then group 1 (antennas 4 to 7), so an 8x4 subcarrier takes eight beats. The
+side keeps the beats of the subcarrier so far in a buffer placed by column
+and group, and the beat that completes the subcarrier goes straight into the
+request. Column 3, group 1 is always the completing beat, so the buffer has
+seven places, not eight. Entries of absent antennas are zero in the request.
+
+The fields of the request other than the matrix come from the side's own
+packet context, which is loaded from the descriptor at the claim and held
+until the next claim. A descriptor pushed while a packet fills, in either
+QR mode, therefore cannot change that packet's requests, and the packets in
+the two banks can have different modes. The start beat of a 4x1 packet
+completes subcarrier 0 on its own, so that one request takes the fields
+straight from the queue while the context still holds the previous packet.
+The bank's context in the channel memory keeps only the detection settings.
+The data side has no use for the QR mode, because the tree works on R and
+yt alone in both modes.
 
 The request is a single register, and the beat that completes a subcarrier
 waits until the register is empty. The QR takes a matrix the cycle after it
@@ -917,9 +930,11 @@ is joined at the next edge. DESC_NRX is the one staging register that does
 not reset to zero. It resets to 4, so a host written for release 2.0 still
 describes its 4-antenna packets. The register keeps any 4-bit value, and the
 queue refuses a push whose N_rx is neither 4 nor 8, like the other invalid
-fields. PRIOR_WAIT goes straight to the data side without a shadow copy, so
-a new value applies to the vector that is waiting from the edge after the
-write. ``bb_timebase``
+fields. Bit 8 of the same register is the QR mode (1 for MMSE). It resets
+to 0, so a host that never sets it keeps the zero-forcing QR, and it is
+staged and pushed like the other descriptor fields. PRIOR_WAIT goes
+straight to the data side without a shadow copy, so a new value applies to
+the vector that is waiting from the edge after the write. ``bb_timebase``
 passes a load straight through, so the loaded value is seen in the cycle after
 the APB write. ``include/bb_mimo_regs.h`` is the register map for software.
 
