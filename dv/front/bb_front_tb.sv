@@ -1338,24 +1338,24 @@ module bb_front_tb;
     $display("QR mode: both banks in different modes, pushes while the other bank is in use");
     clear_events();
 
-    // an MMSE and a zero-forcing packet held in the two banks at once
-    p = new(90, 2, 10, 1, {3'd0, 3'd0, 3'd5, 3'd1}, 16'h0180, 12, 3'd1, 4, 1);
+    // a zero-forcing and an MMSE packet held in the two banks at once
     q = new(91, 3, 8, 2, {3'd0, 3'd2, 3'd0, 3'd4}, 16'h0100, 12, 3'd0, 8, 0);
-    push(p);
+    p = new(90, 2, 10, 1, {3'd0, 3'd0, 3'd5, 3'd1}, 16'h0180, 12, 3'd1, 4, 1);
     push(q);
-    send_chan(p);
+    push(p);
     send_chan(q);
-    drain(2 * q.n_sc + 200);
+    send_chan(p);
+    drain(2 * p.n_sc + 200);
     if (bank_ready != 2'b11) fail($sformatf("banks ready %b, expected both", bank_ready));
-    send_data(p, p.n_sc);
     send_data(q, q.n_sc);
+    send_data(p, p.n_sc);
     drain();
     wait_idle_queue();
-    expect_requests(p);
     expect_requests(q);
+    expect_requests(p);
 
     // A 4x1 start beat completes its subcarrier, so its request takes the
-    // mode from the queue while the context still holds the one before.
+    // mode from the queue while the context still holds the other mode.
     r = new(92, 1, 6, 1, {3'd0, 3'd0, 3'd0, 3'd3}, 16'h0100, 12, 3'd0, 4, 0);
     s = new(93, 1, 6, 1, {3'd0, 3'd0, 3'd0, 3'd2}, 16'h0100, 12, 3'd0, 4, 1);
     push(r);
