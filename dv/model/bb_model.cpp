@@ -1433,10 +1433,11 @@ void Top::finish_data(Packet& packet, uint64_t edge) {
 // writes no row, which the rule alone settles or no one does.
 void Top::settle_bank(Packet& packet, uint64_t cycle, int observed_bank) {
   // Cycles from a release to a claim that sees it, and a time from a claim
-  // to the packet's first row write that the QR always exceeds (it writes a
-  // row 188 cycles after it takes the matrix).
+  // to the packet's first row write that the QR always exceeds (it takes
+  // the matrix at the claim or later and writes the row kQrLatency after).
   constexpr uint64_t kReleaseSlack = 8;
   constexpr uint64_t kClaimToRow = 100;
+  static_assert(kClaimToRow < kQrLatency, "claim to first row");
   uint64_t latest_claim = cycle > kClaimToRow ? cycle - kClaimToRow : 0;
 
   bool free_before[kBanks] = {true, true};

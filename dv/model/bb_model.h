@@ -23,8 +23,11 @@ constexpr unsigned kMaxSubcarriers = 4096;
 constexpr unsigned kQueueDepth = 4;
 constexpr int kBanks = 2;
 constexpr unsigned kPriorWaitReset = 256;
-constexpr uint32_t kIdValue = 0x424D0300;  // register ID, release 3.0
+constexpr uint32_t kIdValue = 0x424D0301;  // register ID, release 3.1
 constexpr unsigned kNrxReset = 4;          // DESC_NRX after reset
+
+// QR latency from acceptance to row write: 8 (scale) + 2 (sort) + 14 steps x 12 + 2 (row)
+constexpr unsigned kQrLatency = 180;
 
 // modulation codes, 0 QPSK to 5 4096-QAM
 constexpr unsigned kModMax = 5;

@@ -203,6 +203,8 @@ int bb_model_latency() { return bb::latency(g_top.config()); }
 
 int bb_model_timestamp_delay() { return bb::timestamp_delay(g_top.config()); }
 
+int bb_model_qr_latency() { return static_cast<int>(bb::kQrLatency); }
+
 unsigned int bb_model_nrx_reset() { return bb::kNrxReset; }
 
 }  // extern "C"

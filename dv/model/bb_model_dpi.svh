@@ -136,4 +136,7 @@ import "DPI-C" function int unsigned bb_model_nrx_reset();
 import "DPI-C" function int bb_model_latency();
 import "DPI-C" function int bb_model_timestamp_delay();
 
+// cycles from the QR's acceptance of a matrix to its row write
+import "DPI-C" function int bb_model_qr_latency();
+
 `endif

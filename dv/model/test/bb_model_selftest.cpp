@@ -483,7 +483,7 @@ void row_writes() {
   check_eq(top.rows_deadline(), cycle - 2 + 2 * 3 + 200, "rows due after the last beat");
 
   // packet 40 claimed bank 0, and its data runs past 41's first row
-  cycle += 188;
+  cycle += bb::kQrLatency;
   for (unsigned sc = 0; sc < 3; ++sc) {
     check(top.pop_row(cycle++, 0, write), "rows pop 40");
     check(write.bank == 0 && write.bank_exact && write.pkt_id == 40 && write.subcarrier == sc, "rows 40 in bank 0");
@@ -520,7 +520,7 @@ void row_writes() {
   desc.pkt_id = 42;
   send_channel(top, desc, 42, 6, cycle);
   check_eq(top.rows_left(), 3, "rows of packet 42 queued");
-  cycle += 188;
+  cycle += bb::kQrLatency;
   check(top.pop_row(cycle++, 0, write), "rows pop 42");
   check(write.bank == 0 && write.bank_exact && write.pkt_id == 42, "rows 42 back in bank 0");
 
@@ -1011,7 +1011,9 @@ void build_figures() {
   check_eq(bb::timestamp_delay(config), 102, "reduced timestamp delay");
   config.queue_depth = 4;
   check_eq(bb::latency(config), -1, "no L for another build");
-  check_eq(bb::kIdValue, 0x424D0300, "ID of release 3.0");
+  check_eq(bb::kIdValue, 0x424D0301, "ID of release 3.1");
+  check_eq(bb::kQrLatency, 8 + 2 + 14 * 12 + 2, "QR latency");
+  check(bb::kQrLatency <= 190, "QR latency within the limit");
   check_eq(bb::kNrxReset, 4, "DESC_NRX reset");
 }
 
