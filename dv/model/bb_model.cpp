@@ -581,7 +581,8 @@ constexpr unsigned kQrMods = kQrG + kGWidth;
 constexpr unsigned kQrStreams = kQrMods + kStreams * kModWidth;
 constexpr unsigned kQrNrx = kQrStreams + kStreamsWidth;
 constexpr unsigned kQrH = kQrNrx + kNrxWidth;
-static_assert(kQrH + kStreams * kAntennas * kCplxWidth == kQrReqBits, "bb_qr_req_t");
+constexpr unsigned kQrMmse = kQrH + kStreams * kAntennas * kCplxWidth;
+static_assert(kQrMmse + 1 == kQrReqBits, "bb_qr_req_t");
 
 // bb_chan_row_t
 constexpr unsigned kRowDiag = 0;
@@ -629,7 +630,8 @@ constexpr unsigned kDescMods = kDescNrx + kNrxWidth;
 constexpr unsigned kDescG = kDescMods + kStreams * kModWidth;
 constexpr unsigned kDescGExp = kDescG + kGWidth;
 constexpr unsigned kDescDeadline = kDescGExp + kGExpWidth;
-static_assert(kDescDeadline + kTimeWidth == kDescBits, "bb_desc_t");
+constexpr unsigned kDescMmse = kDescDeadline + kTimeWidth;
+static_assert(kDescMmse + 1 == kDescBits, "bb_desc_t");
 
 }  // namespace
 
@@ -664,6 +666,7 @@ QrReq unpack_qr_req(const Bits& bits) {
   for (int j = 0; j < kStreams; ++j)
     for (int i = 0; i < kAntennas; ++i)
       unpack_cplx(bits, kQrH + (kAntennas * j + i) * kCplxWidth, kSampleWidth, req.h_re[j][i], req.h_im[j][i]);
+  req.qr_mmse = bits.get(kQrMmse, 1);
   return req;
 }
 
@@ -679,6 +682,7 @@ Bits pack_qr_req(const QrReq& req) {
   for (int j = 0; j < kStreams; ++j)
     for (int i = 0; i < kAntennas; ++i)
       pack_cplx(bits, kQrH + (kAntennas * j + i) * kCplxWidth, kSampleWidth, req.h_re[j][i], req.h_im[j][i]);
+  bits.set(kQrMmse, 1, req.qr_mmse);
   return bits;
 }
 
@@ -813,6 +817,7 @@ Desc unpack_desc(const Bits& bits) {
   desc.g = static_cast<unsigned>(bits.get(kDescG, kGWidth));
   desc.g_exp = static_cast<unsigned>(bits.get(kDescGExp, kGExpWidth));
   desc.deadline = bits.get(kDescDeadline, kTimeWidth);
+  desc.qr_mmse = bits.get(kDescMmse, 1);
   return desc;
 }
 
@@ -827,6 +832,7 @@ Bits pack_desc(const Desc& desc) {
   bits.set(kDescG, kGWidth, desc.g);
   bits.set(kDescGExp, kGExpWidth, desc.g_exp);
   bits.set(kDescDeadline, kTimeWidth, desc.deadline);
+  bits.set(kDescMmse, 1, desc.qr_mmse);
   return bits;
 }
 
@@ -1155,6 +1161,7 @@ void Top::chan_place(const int re[kBeatEntries], const int im[kBeatEntries], uns
     for (int j = 0; j < kStreams; ++j) req.mods[j] = packet.desc.mods[j];
     req.g = packet.desc.g;
     req.g_exp = packet.desc.g_exp;
+    req.qr_mmse = packet.desc.qr_mmse;
     req.addr = subcarrier;
     packet.rows[subcarrier] = qr(req);
     packet.written[subcarrier] = true;

@@ -81,7 +81,7 @@ constexpr unsigned kRecBits = kPamIndexWidth + kParentWidth;
 constexpr unsigned kStageMetricBits = 2 * kMetricWidth + 1;
 
 constexpr unsigned kQrReqBits = kScWidth + 1 + kGExpWidth + kGWidth + kStreams * kModWidth +
-                                kStreamsWidth + kNrxWidth + kStreams * kAntennas * kCplxWidth;
+                                kStreamsWidth + kNrxWidth + kStreams * kAntennas * kCplxWidth + 1;
 constexpr unsigned kRowBits = kStreams * kRWidth + kOffDiag * 2 * kRWidth +
                               kStreams * kAntennas * 2 * kQhWidth + kStreams * kPermWidth +
                               kStreams * kModWidth + kStreams;
@@ -93,7 +93,7 @@ constexpr unsigned kLaneReqBits = kMetaBits + kSettingsBits + kLlrBits + kRows *
                                   kRows * kResWidth;
 constexpr unsigned kLaneRspBits = kMetaBits + kLlrBits;
 constexpr unsigned kDescBits = kPktWidth + kNscWidth + kNsymWidth + kStreamsWidth + kNrxWidth +
-                               kStreams * kModWidth + kGWidth + kGExpWidth + kTimeWidth;
+                               kStreams * kModWidth + kGWidth + kGExpWidth + kTimeWidth + 1;
 
 enum Flag : unsigned {
   kFlagMarker = 1u << 0,
@@ -163,6 +163,7 @@ struct QrReq {
   unsigned g_exp = 0;
   unsigned bank = 0;
   unsigned addr = 0;
+  bool qr_mmse = false;
 };
 
 struct ChanRow {
@@ -234,6 +235,7 @@ struct Desc {
   unsigned g = 0;
   unsigned g_exp = 0;
   uint64_t deadline = 0;
+  bool qr_mmse = false;
 };
 
 // survivors per level and Schnorr-Euchner children per parent

@@ -54,7 +54,7 @@ int bb_layout_row(const svBitVecVal* bits, int* values) {
   return n;
 }
 
-// addr, bank, g, g_exp, mods[4], n_streams, n_rx, h re/im [column][antenna]
+// addr, bank, g, g_exp, mods[4], n_streams, n_rx, h re/im [column][antenna], qr_mmse
 int bb_layout_qr_req(const svBitVecVal* bits, int* values) {
   bb::QrReq req = bb::unpack_qr_req(in_bits(bb::kQrReqBits, bits));
   int n = 0;
@@ -70,6 +70,7 @@ int bb_layout_qr_req(const svBitVecVal* bits, int* values) {
       values[n++] = req.h_re[j][i];
       values[n++] = req.h_im[j][i];
     }
+  values[n++] = req.qr_mmse;
   return n;
 }
 
@@ -120,7 +121,7 @@ int bb_layout_lane_req(const svBitVecVal* bits, int* values) {
   return n;
 }
 
-// pkt_id, n_sc, n_sym, n_streams, n_rx, mods[4], g, g_exp, deadline low and high words
+// pkt_id, n_sc, n_sym, n_streams, n_rx, mods[4], g, g_exp, deadline low and high words, qr_mmse
 int bb_layout_desc(const svBitVecVal* bits, int* values) {
   bb::Desc desc = bb::unpack_desc(in_bits(bb::kDescBits, bits));
   int n = 0;
@@ -134,6 +135,7 @@ int bb_layout_desc(const svBitVecVal* bits, int* values) {
   values[n++] = static_cast<int>(desc.g_exp);
   values[n++] = static_cast<int>(desc.deadline & 0xFFFFFFFFu);
   values[n++] = static_cast<int>(desc.deadline >> 32);
+  values[n++] = desc.qr_mmse;
   return n;
 }
 

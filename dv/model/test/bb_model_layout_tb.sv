@@ -120,6 +120,7 @@ module bb_model_layout_tb;
           expected.push_back(int'($signed(qr_req.h[j][i][SW-1:0])));
           expected.push_back(int'($signed(qr_req.h[j][i][2*SW-1:SW])));
         end
+      expected.push_back(int'(qr_req.qr_mmse));
       compare("qr_req", bb_layout_qr_req(qr_req, values));
 
       // vector
@@ -181,6 +182,7 @@ module bb_model_layout_tb;
       expected.push_back(int'(desc.g_exp));
       expected.push_back(int'(desc.deadline[31:0]));
       expected.push_back(int'(desc.deadline[63:32]));
+      expected.push_back(int'(desc.qr_mmse));
       compare("desc", bb_layout_desc(desc, values));
     end
 
