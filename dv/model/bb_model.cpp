@@ -204,31 +204,94 @@ uint32_t settings_to_register(const Settings& settings) {
          (settings.clip << 8) | (settings.apriori_scale << 16);
 }
 
+// MMSE regularization per modulation. D2 is its own rounding of NORM^2, not
+// D squared, and it decides ties in the sort.
+unsigned mmse_d(unsigned mod) {
+  static const unsigned d[kModMax + 1] = {11585, 5181, 2528, 1257, 628, 314};
+  return d[std::min(mod, kModMax)];
+}
+
+unsigned mmse_d2(unsigned mod) {
+  static const unsigned d2[kModMax + 1] = {524289, 104855, 24964, 6167, 1538, 384};
+  return d2[std::min(mod, kModMax)];
+}
+
 // sorted CORDIC QR
 
-// Column k's Givens rounds over rows k..rows-1. A round pairs the first and
-// second rows of the list, the third and fourth and so on; the first row of
-// a pair stays in the list and an unpaired last row stays.
-std::vector<std::vector<GivensPair>> givens_rounds(int column, int rows) {
-  std::vector<int> list;
-  for (int i = column; i < rows; ++i) list.push_back(i);
-  std::vector<std::vector<GivensPair>> rounds;
-  while (list.size() > 1) {
-    std::vector<GivensPair> round;
-    std::vector<int> stay;
-    for (size_t n = 0; n < list.size(); n += 2) {
-      stay.push_back(list[n]);
-      if (n + 1 < list.size()) round.push_back({list[n], list[n + 1]});
+// The static schedule, built step by step from the state the earlier steps
+// left. Row i works on columns 0 to min(i, 3): a phase vectoring first, then
+// it waits at the column until it is the second row of a pair.
+std::vector<QrStep> derive_qr_schedule(int rows) {
+  std::vector<int> column(rows, 0);
+  std::vector<bool> phased(rows, false);
+  std::vector<bool> done(rows, false);
+  std::vector<QrStep> steps;
+
+  for (;;) {
+    QrStep step;
+    std::vector<bool> busy(rows, false);
+
+    // pairs of the rows that took their phase vectoring at the column
+    for (int k = 0; k < kStreams; ++k) {
+      std::vector<int> waiting;
+      for (int i = 0; i < rows; ++i)
+        if (!done[i] && column[i] == k && phased[i]) waiting.push_back(i);
+      for (size_t n = 0; n + 1 < waiting.size(); n += 2) {
+        step.pairs.push_back({k, waiting[n], waiting[n + 1]});
+        busy[waiting[n]] = busy[waiting[n + 1]] = true;
+      }
     }
-    rounds.push_back(round);
-    list.swap(stay);
+
+    // phase vectorings of every other row new at its column
+    for (int k = 0; k < kStreams; ++k)
+      for (int i = 0; i < rows; ++i)
+        if (!busy[i] && !done[i] && !phased[i] && column[i] == k) step.phase.push_back({k, i, -1});
+
+    if (step.phase.empty() && step.pairs.empty()) break;
+
+    for (const QrOp& op : step.phase) phased[op.p] = true;
+    for (const QrOp& op : step.pairs) {
+      phased[op.q] = false;
+      if (++column[op.q] > std::min(op.q, kStreams - 1)) done[op.q] = true;
+    }
+    steps.push_back(step);
   }
-  return rounds;
+  return steps;
 }
+
+const std::vector<QrStep>& qr_schedule() {
+  static const std::vector<QrStep> schedule = derive_qr_schedule(kWorkRows);
+  return schedule;
+}
+
+namespace {
+
+using WorkMatrix = int64_t[kWorkRows][kWorkColumns];
+
+void phase_vectoring(WorkMatrix& w_re, WorkMatrix& w_im, int row, int k) {
+  Steps steps;
+  w_re[row][k] = cordic_vector(w_re[row][k], w_im[row][k], steps);
+  w_im[row][k] = 0;
+  for (int j = k + 1; j < kWorkColumns; ++j) cordic_rotate(w_re[row][j], w_im[row][j], steps);
+}
+
+void givens_pair(WorkMatrix& w_re, WorkMatrix& w_im, int p, int q, int k) {
+  Steps steps;
+  w_re[p][k] = cordic_vector(w_re[p][k], w_re[q][k], steps);
+  w_im[p][k] = 0;
+  w_re[q][k] = 0;
+  w_im[q][k] = 0;
+  for (int j = k + 1; j < kWorkColumns; ++j) {
+    cordic_rotate(w_re[p][j], w_re[q][j], steps);
+    cordic_rotate(w_im[p][j], w_im[q][j], steps);
+  }
+}
+
+}  // namespace
 
 ChanRow qr(const QrReq& req) {
   unsigned n = clamp_streams(req.n_streams);
-  int present = static_cast<int>(std::min<unsigned>(req.n_rx, kAntennas));
+  int antennas = static_cast<int>(std::min<unsigned>(req.n_rx, kAntennas));
 
   // scaling, absent antennas zero
   int64_t a_re[kStreams][kAntennas] = {};  // [column][antenna]
@@ -237,7 +300,7 @@ ChanRow qr(const QrReq& req) {
     unsigned extra = gc_extra(req.mods[j]);
     int64_t gc = (int64_t{req.g} * qam_norm(req.mods[j]) + (1 << (15 - extra))) >> (16 - extra);
     unsigned shift = kScaleShift + extra - req.g_exp;
-    for (int i = 0; i < present; ++i) {
+    for (int i = 0; i < antennas; ++i) {
       a_re[j][i] = sat(round_shift(req.h_re[j][i] * gc, shift), kAWidth);
       a_im[j][i] = sat(round_shift(req.h_im[j][i] * gc, shift), kAWidth);
     }
@@ -245,61 +308,46 @@ ChanRow qr(const QrReq& req) {
 
   // column order
   int64_t norm[kStreams] = {};
+  int64_t key[kStreams] = {};
   unsigned perm[kStreams] = {0, 1, 2, 3};
-  for (unsigned j = 0; j < n; ++j)
+  for (unsigned j = 0; j < n; ++j) {
     for (int i = 0; i < kAntennas; ++i) norm[j] += a_re[j][i] * a_re[j][i] + a_im[j][i] * a_im[j][i];
-  std::stable_sort(perm, perm + n, [&](unsigned x, unsigned y) { return norm[x] < norm[y]; });
+    key[j] = norm[j] + (req.qr_mmse ? mmse_d2(req.mods[j]) : 0);
+  }
+  std::stable_sort(perm, perm + n, [&](unsigned x, unsigned y) { return key[x] < key[y]; });
 
-  // working matrix, rows by antenna
-  int64_t w_re[kAntennas][kWorkColumns] = {};
-  int64_t w_im[kAntennas][kWorkColumns] = {};
-  for (int i = 0; i < kAntennas; ++i) {
+  // working matrix: antennas, then one D row per stream in MMSE mode
+  WorkMatrix w_re = {};
+  WorkMatrix w_im = {};
+  for (int i = 0; i < antennas; ++i) {
     for (unsigned k = 0; k < n; ++k) {
       w_re[i][k] = a_re[perm[k]][i] * (1 << kCordicGuard);
       w_im[i][k] = a_im[perm[k]][i] * (1 << kCordicGuard);
     }
     w_re[i][kStreams + i] = int64_t{1} << kIdentityFrac;
   }
+  int present = antennas;
+  if (req.qr_mmse) {
+    for (unsigned k = 0; k < n; ++k) w_re[antennas + k][k] = mmse_d(req.mods[perm[k]]);
+    present += static_cast<int>(n);
+  }
 
-  static const auto schedule = [] {
-    std::vector<std::vector<std::vector<GivensPair>>> columns;
-    for (int k = 0; k < kStreams; ++k) columns.push_back(givens_rounds(k, kAntennas));
-    return columns;
-  }();
-
-  // Absent rows are skipped, not vectored as (x, 0): the CORDIC gain
-  // correction would change them.
-  for (int k = 0; k < kStreams; ++k) {
-    // phase
-    for (int i = k; i < present; ++i) {
-      Steps steps;
-      int64_t x = cordic_vector(w_re[i][k], w_im[i][k], steps);
-      w_re[i][k] = x;
-      w_im[i][k] = 0;
-      for (int j = k + 1; j < kWorkColumns; ++j) cordic_rotate(w_re[i][j], w_im[i][j], steps);
-    }
-
-    // Givens rounds
-    for (const auto& round : schedule[k])
-      for (const GivensPair& pair : round) {
-        if (pair.p >= present || pair.q >= present) continue;
-        Steps steps;
-        int64_t x = cordic_vector(w_re[pair.p][k], w_re[pair.q][k], steps);
-        w_re[pair.p][k] = x;
-        w_im[pair.p][k] = 0;
-        w_re[pair.q][k] = 0;
-        w_im[pair.q][k] = 0;
-        for (int j = k + 1; j < kWorkColumns; ++j) {
-          cordic_rotate(w_re[pair.p][j], w_re[pair.q][j], steps);
-          cordic_rotate(w_im[pair.p][j], w_im[pair.q][j], steps);
-        }
-      }
+  // Operations on absent rows are skipped, not vectored as (x, 0): the CORDIC
+  // gain correction would change them. An absent first row never meets a
+  // present second row.
+  for (const QrStep& step : qr_schedule()) {
+    for (const QrOp& op : step.phase)
+      if (op.p < present) phase_vectoring(w_re, w_im, op.p, op.column);
+    for (const QrOp& op : step.pairs)
+      if (op.q < present) givens_pair(w_re, w_im, op.p, op.q, op.column);
   }
 
   ChanRow row;
   for (int k = 0; k < kStreams; ++k) row.perm[k] = perm[k];
   for (unsigned k = 0; k < n; ++k) {
     row.r_diag[k] = static_cast<int>(sat(round_shift(w_re[k][k], kCordicGuard), kRWidth));
+    // a zero stream keeps r_diag = 0 in MMSE mode too, not about d
+    if (req.qr_mmse && norm[perm[k]] == 0) row.r_diag[k] = 0;
     row.zero_diag[k] = row.r_diag[k] == 0;
     row.mods[k] = req.mods[perm[k]];
     for (int i = 0; i < kAntennas; ++i) {

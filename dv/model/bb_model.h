@@ -15,6 +15,8 @@ constexpr int kAntennas = 8;      // receive antennas of the array
 constexpr int kBeatEntries = 4;   // complex entries of a channel beat
 constexpr int kChanGroups = kAntennas / kBeatEntries;
 constexpr int kWorkColumns = kStreams + kAntennas;  // QR working matrix, R then Q^H
+constexpr int kWorkRows = kAntennas + kStreams;     // antennas, then the MMSE D rows
+constexpr int kQrSteps = 14;
 constexpr int kRows = 8;
 constexpr int kOffDiag = 6;
 constexpr int kK = 16;
@@ -256,17 +258,27 @@ struct Config {
 int latency(const Config& config);
 int timestamp_delay(const Config& config);
 
-// Givens pair of the QR, rows p and q; q leaves the list
-struct GivensPair {
+// One operation of the QR schedule at a column: a phase vectoring of row p
+// (q < 0) or a Givens pair (p, q)
+struct QrOp {
+  int column;
   int p;
   int q;
 };
 
+struct QrStep {
+  std::vector<QrOp> phase;
+  std::vector<QrOp> pairs;
+};
+
 // arithmetic units
-std::vector<std::vector<GivensPair>> givens_rounds(int column, int rows);
+std::vector<QrStep> derive_qr_schedule(int rows);
+const std::vector<QrStep>& qr_schedule();  // kWorkRows rows
 unsigned bits_per_axis(unsigned mod);
 unsigned qam_norm(unsigned mod);
 unsigned gc_extra(unsigned mod);  // fraction bits of gc beyond those of g
+unsigned mmse_d(unsigned mod);    // D, working format
+unsigned mmse_d2(unsigned mod);   // D2, norm scale
 ChanRow qr(const QrReq& req);
 LaneReq rotate(const Vec& vec, const ChanRow& row);
 LaneRsp lane(const LaneReq& req, LaneTrace* trace = nullptr, const Tree& tree = Tree{});

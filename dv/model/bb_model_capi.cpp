@@ -10,8 +10,9 @@ namespace {
 
 // h[column][antenna][re, im] with `antennas` entries a column
 bb::QrReq qr_request(const int32_t* h, int antennas, int n_streams, int n_rx, const int32_t* mods, int g,
-                     int g_exp) {
+                     int g_exp, bool mmse) {
   bb::QrReq req;
+  req.qr_mmse = mmse;
   req.n_streams = static_cast<unsigned>(n_streams);
   req.n_rx = static_cast<unsigned>(n_rx);
   req.g = static_cast<unsigned>(g);
@@ -46,11 +47,12 @@ void put_row(const bb::ChanRow& row, int antennas, int32_t* out) {
 }
 
 void detect(int count, const int32_t* h, const int32_t* y, int antennas, int n_streams, int n_rx,
-            const int32_t* mods, int g, int g_exp, uint32_t settings, const int8_t* prior, int8_t* llr) {
+            const int32_t* mods, int g, int g_exp, bool mmse, uint32_t settings, const int8_t* prior,
+            int8_t* llr) {
   const int h_words = bb::kStreams * antennas * 2;
   const int y_words = antennas * 2;
   for (int v = 0; v < count; ++v) {
-    bb::QrReq req = qr_request(h + h_words * v, antennas, n_streams, n_rx, mods, g, g_exp);
+    bb::QrReq req = qr_request(h + h_words * v, antennas, n_streams, n_rx, mods, g, g_exp, mmse);
     bb::Vec vec;
     for (int i = 0; i < std::min(antennas, n_rx); ++i) {
       vec.y_re[i] = y[y_words * v + 2 * i];
@@ -83,13 +85,19 @@ int bb_c_antennas() { return bb::kAntennas; }
 // zero_diag[4], 92 words
 void bb_c_qr_nrx(const int32_t* h, int n_streams, int n_rx, const int32_t* mods, int g, int g_exp,
                  int32_t* out) {
-  put_row(bb::qr(qr_request(h, bb::kAntennas, n_streams, n_rx, mods, g, g_exp)), bb::kAntennas, out);
+  put_row(bb::qr(qr_request(h, bb::kAntennas, n_streams, n_rx, mods, g, g_exp, false)), bb::kAntennas, out);
+}
+
+// the same in either QR mode, mmse 0 zero-forcing or 1 MMSE
+void bb_c_qr_mode(const int32_t* h, int n_streams, int n_rx, const int32_t* mods, int g, int g_exp, int mmse,
+                  int32_t* out) {
+  put_row(bb::qr(qr_request(h, bb::kAntennas, n_streams, n_rx, mods, g, g_exp, mmse != 0)), bb::kAntennas, out);
 }
 
 // four antennas: h[column][4][re, im]; out as above with qh[k][4][re, im],
 // 60 words
 void bb_c_qr_exp(const int32_t* h, int n_streams, const int32_t* mods, int g, int g_exp, int32_t* out) {
-  put_row(bb::qr(qr_request(h, bb::kBeatEntries, n_streams, 4, mods, g, g_exp)), bb::kBeatEntries, out);
+  put_row(bb::qr(qr_request(h, bb::kBeatEntries, n_streams, 4, mods, g, g_exp, false)), bb::kBeatEntries, out);
 }
 
 // the same with a g exponent of zero
@@ -104,13 +112,19 @@ void bb_c_qr(const int32_t* h, int n_streams, const int32_t* mods, int g, int32_
 void bb_c_detect_nrx(int count, const int32_t* h, const int32_t* y, int n_streams, int n_rx,
                      const int32_t* mods, int g, int g_exp, uint32_t settings, const int8_t* prior,
                      int8_t* llr) {
-  detect(count, h, y, bb::kAntennas, n_streams, n_rx, mods, g, g_exp, settings, prior, llr);
+  detect(count, h, y, bb::kAntennas, n_streams, n_rx, mods, g, g_exp, false, settings, prior, llr);
+}
+
+// the same in either QR mode
+void bb_c_detect_mode(int count, const int32_t* h, const int32_t* y, int n_streams, int n_rx, const int32_t* mods,
+                      int g, int g_exp, int mmse, uint32_t settings, const int8_t* prior, int8_t* llr) {
+  detect(count, h, y, bb::kAntennas, n_streams, n_rx, mods, g, g_exp, mmse != 0, settings, prior, llr);
 }
 
 // four antennas: h[count][column][4][re, im], y[count][4][re, im]
 void bb_c_detect_exp(int count, const int32_t* h, const int32_t* y, int n_streams, const int32_t* mods,
                      int g, int g_exp, uint32_t settings, const int8_t* prior, int8_t* llr) {
-  detect(count, h, y, bb::kBeatEntries, n_streams, 4, mods, g, g_exp, settings, prior, llr);
+  detect(count, h, y, bb::kBeatEntries, n_streams, 4, mods, g, g_exp, false, settings, prior, llr);
 }
 // The arrays of this older entry point are too short for a beat of
 // bb_c_slots() LLRs, so a caller that has not moved to bb_c_detect_exp

@@ -76,6 +76,215 @@ void qpsk_single_stream() {
   check_eq(lane_req.ytil[2], 0, "qpsk ytil of absent stream");
 }
 
+// The CORDIC vectoring of (x, y), x > 0, and the rotation of (u, v) by its
+// steps, written out from the algorithm
+int64_t vector_pair(int64_t x, int64_t y, bool d[16] = nullptr) {
+  for (int i = 0; i < 16; ++i) {
+    if (d) d[i] = y >= 0;
+    int64_t nx = y >= 0 ? x + (y >> i) : x - (y >> i);
+    int64_t ny = y >= 0 ? y - (x >> i) : y + (x >> i);
+    x = nx;
+    y = ny;
+  }
+  return (x * 39797) >> 16;
+}
+
+void rotate_pair(int64_t& u, int64_t& v, const bool d[16]) {
+  for (int i = 0; i < 16; ++i) {
+    int64_t nu = d[i] ? u + (v >> i) : u - (v >> i);
+    int64_t nv = d[i] ? v - (u >> i) : v + (u >> i);
+    u = nu;
+    v = nv;
+  }
+  u = (u * 39797) >> 16;
+  v = (v * 39797) >> 16;
+}
+
+// The 4x1 case in MMSE mode has P = 5, the D row d = 11585 at row 4. Row 0
+// meets its phase and the pairs (0,1) and (0,2) as above, row 4 its own
+// phase, and the pair (0,4) at step 3 vectors the two. The rows 5 to 11 are
+// absent, so (4,5), (4,6) and (0,8) leave them. R^H R = 362^2 + D2, and
+// sqrt(131044 + 524289) = 809.53 at 10 fraction bits.
+void mmse_single_stream() {
+  bb::QrReq req;
+  req.n_streams = 1;
+  req.g = 256;
+  req.h_re[0][0] = 16384;
+  req.qr_mmse = true;
+  bb::ChanRow row = bb::qr(req);
+  int64_t x0 = vector_real(vector_real(vector_real(362 * 16)));
+  int64_t x4 = vector_real(11585);
+  int64_t r = vector_pair(x0, x4);
+  check_eq(row.r_diag[0], (r + 8) >> 4, "mmse 4x1 r_diag[0]");
+  check(std::fabs(row.r_diag[0] - std::sqrt(362.0 * 362 + 524289)) <= 2.0, "mmse 4x1 r_diag^2 = |a|^2 + d^2");
+  check(!row.zero_diag[0], "mmse 4x1 zero_diag clear");
+
+  // Q1^H row 0 is a^H / r, so only antenna 0 carries it. Each vectoring of a
+  // real value adds a few LSB (5792 becomes 5801), so a and r are taken as
+  // the array holds them, not as 362 and 809.53.
+  check(std::fabs(row.qh_re[0][0] - 16384.0 * x0 / r) <= 2.0, "mmse 4x1 qh[0][0] = a / r");
+
+  // The same entry bit for bit: W[0][4] = 2^20 turns with the phase of row
+  // 0, then with the pairs (0,1), (0,2) and (0,4), whose second rows hold
+  // zero there.
+  int64_t u = int64_t{1} << 20, v = 0;
+  bool d[16];
+  int64_t x = vector_pair(362 * 16, 0, d);
+  rotate_pair(u, v, d);
+  for (int64_t second : {int64_t{0}, int64_t{0}, x4}) {
+    x = vector_pair(x, second, d);
+    int64_t below_re = 0, below_im = 0;
+    rotate_pair(u, below_re, d);
+    rotate_pair(v, below_im, d);
+  }
+  check_eq(row.qh_re[0][0], (u + 32) >> 6, "mmse 4x1 qh[0][0] exact");
+  check_eq(row.qh_im[0][0], (v + 32) >> 6, "mmse 4x1 qh[0][0] imaginary exact");
+  for (int i = 1; i < bb::kAntennas; ++i)
+    check(std::abs(row.qh_re[0][i]) <= 2 && std::abs(row.qh_im[0][i]) <= 2, "mmse 4x1 qh[0][i] near zero");
+  check(std::abs(row.qh_im[0][0]) <= 2, "mmse 4x1 qh[0][0] real");
+
+  req.qr_mmse = false;
+  check(std::abs(bb::qr(req).r_diag[0] - 362) <= 4, "zero-forcing 4x1 r_diag[0] near 362");
+}
+
+// A zero QPSK column has the key D2 = 524289 in MMSE mode and sorts above a
+// weak 1024-QAM column (a = 4, key 16 + 1538), where zero-forcing sorts it
+// first. Its r_diag is 0 by the zero-norm rule, and its LLRs are zero.
+void mmse_zero_column() {
+  bb::QrReq req;
+  req.n_streams = 2;
+  req.g = 256;
+  req.mods[0] = 0;
+  req.mods[1] = 4;
+  // gc = (256 * 2510 + 2^15) >> 16 = 10, a = round(3000 * 10, 13) = 4
+  req.h_re[1][0] = 3000;
+  req.qr_mmse = true;
+  bb::ChanRow row = bb::qr(req);
+  check_eq(row.perm[0], 1, "mmse zero column perm[0]");
+  check_eq(row.perm[1], 0, "mmse zero column perm[1]");
+  check_eq(row.mods[1], 0, "mmse zero column sorted mods[1]");
+  check_eq(row.r_diag[1], 0, "mmse zero column r_diag[1]");
+  check(row.zero_diag[1], "mmse zero column zero_diag[1]");
+  check(!row.zero_diag[0] && std::abs(row.r_diag[0] - std::sqrt(16.0 + 1538)) <= 2, "mmse weak column r_diag");
+
+  bb::Vec vec;
+  vec.read_en = true;
+  vec.n_streams = 2;
+  vec.g = 256;
+  vec.y_re[0] = 9000;
+  vec.y_im[0] = -5000;
+  bb::LaneRsp rsp = bb::lane(bb::rotate(vec, row));
+  bool any = false;
+  for (int b = 0; b < bb::kSlotsPerStream; ++b) {
+    check_eq(rsp.llr[b], 0, "mmse zero column user 0 LLR");
+    any |= rsp.llr[bb::kSlotsPerStream + b] != 0;
+  }
+  check(any, "mmse weak column detected");
+
+  req.qr_mmse = false;
+  row = bb::qr(req);
+  check(row.perm[0] == 0 && row.r_diag[0] == 0 && row.zero_diag[0], "zero-forcing zero column first");
+}
+
+// A part of a scaled column, as Scaling gives it
+int64_t scaled_part(int h, unsigned g, unsigned e, unsigned mod) {
+  unsigned extra = bb::gc_extra(mod);
+  int64_t gc = (int64_t{g} * bb::qam_norm(mod) + (1 << (15 - extra))) >> (16 - extra);
+  unsigned shift = 13 + extra - e;
+  return (h * gc + (int64_t{1} << (shift - 1))) >> shift;
+}
+
+// the channel part that scales to a
+int part_for(int64_t a, unsigned g, unsigned e, unsigned mod) {
+  for (int h = -32768; h < 32768; ++h)
+    if (scaled_part(h, g, e, mod) == a) return h;
+  check(false, "no channel part scales to the wanted value");
+  return 0;
+}
+
+// QPSK and 16-QAM tie in MMSE mode when the 16-QAM norm is 524289 - 104855
+// = 419434 above the QPSK norm. With g = 91 and e = 7, a QPSK part is h
+// itself. The QPSK column is 1000 (norm 10^6), the 16-QAM column holds parts
+// of 1191^2 + 30^2 + 7^2 + 2^2 = 1419434, one more with a part of 1, one
+// less as 1191, 30, 6, 4. Swapping the user columns shows the tie rule.
+void mmse_d2_tie() {
+  const std::vector<int64_t> parts[3] = {{1191, 30, 7, 2}, {1191, 30, 7, 2, 1}, {1191, 30, 6, 4}};
+  const int offset[3] = {0, 1, -1};
+  for (int qpsk = 0; qpsk < 2; ++qpsk)
+    for (int n = 0; n < 3; ++n) {
+      int qam = 1 - qpsk;
+      bb::QrReq req;
+      req.n_streams = 2;
+      req.g = 91;
+      req.g_exp = 7;
+      req.mods[qpsk] = 0;
+      req.mods[qam] = 1;
+      req.h_re[qpsk][0] = part_for(1000, 91, 7, 0);
+      int64_t norm = 0;
+      for (size_t p = 0; p < parts[n].size(); ++p) {
+        int h = part_for(parts[n][p], 91, 7, 1);
+        (p % 2 ? req.h_im : req.h_re)[qam][p / 2] = h;
+        norm += scaled_part(h, 91, 7, 1) * scaled_part(h, 91, 7, 1);
+      }
+      check_eq(norm - 1000000, 419434 + offset[n], "tie norms as planned");
+
+      // tie: lower user column first; otherwise the smaller key
+      req.qr_mmse = true;
+      unsigned want = offset[n] == 0 ? 0u : (offset[n] > 0 ? static_cast<unsigned>(qpsk) : static_cast<unsigned>(qam));
+      bb::ChanRow row = bb::qr(req);
+      check_eq(row.perm[0], want, "mmse D2 tie order");
+      check_eq(row.mods[0], req.mods[want], "mmse D2 tie sorted mods");
+      req.qr_mmse = false;
+      check_eq(bb::qr(req).perm[0], qpsk, "zero-forcing order by norm alone");
+    }
+}
+
+// Absent antennas: exactly zero Q^H and no effect of their channel entries,
+// in both modes, at N_rx = 4 and 8 and every N_s.
+void presence() {
+  unsigned seed = 11;
+  auto next = [&seed]() {
+    seed = seed * 1103515245u + 12345u;
+    return static_cast<int>((seed >> 8) % 40001) - 20000;
+  };
+  for (unsigned n_rx : {4u, 8u})
+    for (bool mmse : {false, true})
+      for (unsigned n = 1; n <= 4; ++n)
+        for (int trial = 0; trial < 8; ++trial) {
+          bb::QrReq req;
+          req.n_streams = n;
+          req.n_rx = n_rx;
+          req.qr_mmse = mmse;
+          req.g = 1200 + 300 * trial;
+          for (unsigned j = 0; j < 4; ++j) {
+            req.mods[j] = (j + trial) % 6;
+            for (int i = 0; i < bb::kAntennas; ++i) {
+              req.h_re[j][i] = next();
+              req.h_im[j][i] = next();
+            }
+          }
+          bb::QrReq quiet = req;
+          for (unsigned j = 0; j < 4; ++j)
+            for (int i = 0; i < bb::kAntennas; ++i)
+              if (j >= n || i >= static_cast<int>(n_rx)) quiet.h_re[j][i] = quiet.h_im[j][i] = 0;
+          bb::ChanRow row = bb::qr(req);
+          bb::Bits got = bb::pack_row(row), want = bb::pack_row(bb::qr(quiet));
+          bool same = true;
+          for (unsigned b = 0; b < bb::kRowBits; b += 32)
+            same = same && got.get(b, 32) == want.get(b, 32);
+          check(same, "presence: entries of absent antennas and columns change nothing");
+          bool antenna_used[bb::kAntennas] = {};
+          for (unsigned k = 0; k < n; ++k)
+            for (int i = 0; i < bb::kAntennas; ++i) {
+              bool zero = row.qh_re[k][i] == 0 && row.qh_im[k][i] == 0;
+              if (i >= static_cast<int>(n_rx)) check(zero, "presence: Q^H of an absent antenna is zero");
+              antenna_used[i] = antenna_used[i] || !zero;
+            }
+          if (n == 4)
+            for (unsigned i = 0; i < n_rx; ++i) check(antenna_used[i], "presence: every antenna reaches Q^H");
+        }
+}
+
 // Scaling with saturation, and the column order with a norm tie.
 void scaling_and_order() {
   bb::QrReq req;
@@ -772,25 +981,79 @@ void queue_leave_push() {
 
 // The Givens rounds follow from the row count, and give the table of the
 // specification for eight rows and release 2.0's pairs for four.
-void givens_schedule() {
-  using Rounds = std::vector<std::vector<std::pair<int, int>>>;
-  const Rounds eight[4] = {
-      {{{0, 1}, {2, 3}, {4, 5}, {6, 7}}, {{0, 2}, {4, 6}}, {{0, 4}}},
-      {{{1, 2}, {3, 4}, {5, 6}}, {{1, 3}, {5, 7}}, {{1, 5}}},
-      {{{2, 3}, {4, 5}, {6, 7}}, {{2, 4}}, {{2, 6}}},
-      {{{3, 4}, {5, 6}}, {{3, 5}}, {{3, 7}}},
+// The schedule the rule builds for 12 rows against the table of the
+// specification, written as "column: rows" and "column: (p, q)" per step.
+void qr_schedule_table() {
+  struct Step {
+    const char* phase;
+    const char* pairs;
   };
-  const Rounds four[4] = {{{{0, 1}, {2, 3}}, {{0, 2}}}, {{{1, 2}}, {{1, 3}}}, {{{2, 3}}}, {}};
-  for (int rows : {8, 4}) {
-    for (int k = 0; k < 4; ++k) {
-      Rounds got;
-      for (const auto& round : bb::givens_rounds(k, rows)) {
-        got.emplace_back();
-        for (const bb::GivensPair& pair : round) got.back().push_back({pair.p, pair.q});
+  const Step table[bb::kQrSteps] = {
+      {"0: 0 1 2 3 4 5 6 7 8 9 10 11", ""},
+      {"", "0: (0, 1) (2, 3) (4, 5) (6, 7) (8, 9) (10, 11)"},
+      {"1: 1 3 5 7 9 11", "0: (0, 2) (4, 6) (8, 10)"},
+      {"1: 2 6 10", "0: (0, 4); 1: (1, 3) (5, 7) (9, 11)"},
+      {"1: 4; 2: 3 7 11", "0: (0, 8); 1: (1, 2) (5, 6) (9, 10)"},
+      {"1: 8; 2: 2 6 10", "1: (1, 4) (5, 9); 2: (3, 7)"},
+      {"2: 4 9; 3: 7", "1: (1, 5); 2: (2, 3) (6, 10)"},
+      {"2: 5; 3: 3 10", "1: (1, 8); 2: (2, 4) (6, 9)"},
+      {"2: 8; 3: 4 9", "2: (2, 5) (6, 11); 3: (3, 7)"},
+      {"3: 5 11", "2: (2, 6); 3: (3, 4) (9, 10)"},
+      {"3: 6", "2: (2, 8); 3: (3, 5) (9, 11)"},
+      {"3: 8", "3: (3, 6)"},
+      {"", "3: (3, 8)"},
+      {"", "3: (3, 9)"},
+  };
+
+  // the numbers of a table cell in order; a column number ends with ':'
+  auto numbers = [](const char* text) {
+    std::vector<std::vector<int>> groups;
+    int column = -1;
+    for (const char* c = text; *c;) {
+      if (*c < '0' || *c > '9') {
+        ++c;
+        continue;
       }
-      check(got == (rows == 8 ? eight[k] : four[k]), rows == 8 ? "givens table, eight rows" : "givens, four rows");
+      char* end;
+      int value = static_cast<int>(std::strtol(c, &end, 10));
+      if (*end == ':') {
+        column = value;
+      } else {
+        groups.push_back({column, value});
+      }
+      c = end;
     }
+    return groups;
+  };
+
+  const std::vector<bb::QrStep>& schedule = bb::qr_schedule();
+  check_eq(static_cast<long long>(schedule.size()), bb::kQrSteps, "schedule steps");
+  int phases = 0, pairs = 0;
+  for (size_t n = 0; n < schedule.size() && n < static_cast<size_t>(bb::kQrSteps); ++n) {
+    std::vector<std::vector<int>> want_phase = numbers(table[n].phase);
+    std::vector<std::vector<int>> got_phase;
+    for (const bb::QrOp& op : schedule[n].phase) got_phase.push_back({op.column, op.p});
+    check(got_phase == want_phase, "schedule phase vectorings equal the table");
+
+    std::vector<std::vector<int>> cells = numbers(table[n].pairs), want_pairs, got_pairs;
+    for (size_t c = 0; c + 1 < cells.size(); c += 2) want_pairs.push_back({cells[c][0], cells[c][1], cells[c + 1][1]});
+    for (const bb::QrOp& op : schedule[n].pairs) got_pairs.push_back({op.column, op.p, op.q});
+    check(got_pairs == want_pairs, "schedule pairs equal the table");
+
+    // a row takes part in one operation a step, and a pair's first row is the lower
+    std::vector<int> uses(bb::kWorkRows, 0);
+    for (const bb::QrOp& op : schedule[n].phase) ++uses[op.p];
+    for (const bb::QrOp& op : schedule[n].pairs) {
+      ++uses[op.p];
+      ++uses[op.q];
+      check(op.p < op.q, "schedule pair rows ascending");
+    }
+    check(*std::max_element(uses.begin(), uses.end()) <= 1, "schedule one operation per row and step");
+    phases += static_cast<int>(schedule[n].phase.size());
+    pairs += static_cast<int>(schedule[n].pairs.size());
   }
+  check_eq(phases, 42, "schedule phase vectorings");
+  check_eq(pairs, 38, "schedule pairs");
 }
 
 void make_beat(int seed, int re[bb::kBeatEntries], int im[bb::kBeatEntries]) {
@@ -1021,6 +1284,10 @@ void build_figures() {
 
 int main() {
   qpsk_single_stream();
+  mmse_single_stream();
+  mmse_zero_column();
+  mmse_d2_tie();
+  presence();
   scaling_and_order();
   zero_column();
   tie_16qam(false);
@@ -1035,7 +1302,7 @@ int main() {
   front_join();
   top_tree();
   queue_leave_push();
-  givens_schedule();
+  qr_schedule_table();
   build_figures();
   eight_antenna_framing();
   eight_antenna_detection();
