@@ -947,8 +947,23 @@ void Top::configure(const Config& config) {
   rows_dropped_ = 0;
 }
 
+namespace {
+
+// staging registers after reset: zero, but DESC_NRX 4
+Desc staging_reset() {
+  Desc desc;
+  desc.n_sc = 0;
+  desc.n_sym = 0;
+  desc.n_streams = 0;
+  desc.n_rx = kNrxReset;
+  return desc;
+}
+
+}  // namespace
+
 void Top::reset() {
   settings_ = Settings{};
+  staged_ = staging_reset();
   queue_.clear();
   next_seq_ = 0;
   chan_pos_ = 0;
@@ -1054,6 +1069,52 @@ bool Top::push(const Desc& desc) {
   packet->desc = desc;
   queue_.push_back(packet);
   return true;
+}
+
+int Top::desc_write(unsigned addr, uint32_t value) {
+  switch (addr & ~3u) {
+    case kRegDescId: staged_.pkt_id = value & 0xFFu; break;
+    case kRegDescNsc: staged_.n_sc = value & 0x1FFFu; break;
+    case kRegDescNsym: staged_.n_sym = value & 0xFFFFu; break;
+    case kRegDescStreams:
+      staged_.n_streams = value & 7u;
+      for (int j = 0; j < kStreams; ++j) staged_.mods[j] = (value >> (4 * j + 4)) & 7u;
+      break;
+    case kRegDescG:
+      staged_.g = value & 0xFFFFu;
+      staged_.g_exp = (value >> 16) & 7u;
+      break;
+    case kRegDescDeadlineLo: staged_.deadline = (staged_.deadline & ~uint64_t{0xFFFFFFFFu}) | value; break;
+    case kRegDescDeadlineHi: staged_.deadline = (staged_.deadline & 0xFFFFFFFFu) | (uint64_t{value} << 32); break;
+    case kRegDescNrx:
+      staged_.n_rx = value & 0xFu;
+      staged_.qr_mmse = (value >> 8) & 1u;
+      break;
+    case kRegDescPush:
+      if (value & 1u) return push(staged_) ? 1 : 0;
+      break;
+    default: break;
+  }
+  return -1;
+}
+
+bool Top::desc_read(unsigned addr, uint32_t& value) const {
+  switch (addr & ~3u) {
+    case kRegId: value = kIdValue; return true;
+    case kRegDescId: value = staged_.pkt_id; return true;
+    case kRegDescNsc: value = staged_.n_sc; return true;
+    case kRegDescNsym: value = staged_.n_sym; return true;
+    case kRegDescStreams:
+      value = staged_.n_streams;
+      for (int j = 0; j < kStreams; ++j) value |= staged_.mods[j] << (4 * j + 4);
+      return true;
+    case kRegDescG: value = staged_.g | (staged_.g_exp << 16); return true;
+    case kRegDescDeadlineLo: value = static_cast<uint32_t>(staged_.deadline); return true;
+    case kRegDescDeadlineHi: value = static_cast<uint32_t>(staged_.deadline >> 32); return true;
+    case kRegDescNrx: value = staged_.n_rx | (staged_.qr_mmse ? 1u << 8 : 0u); return true;
+    case kRegDescPush: value = 0; return true;
+    default: return false;
+  }
 }
 
 // Banks claimed by packets whose data is not finished. The block keeps a

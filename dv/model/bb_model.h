@@ -97,6 +97,20 @@ constexpr unsigned kLaneRspBits = kMetaBits + kLlrBits;
 constexpr unsigned kDescBits = kPktWidth + kNscWidth + kNsymWidth + kStreamsWidth + kNrxWidth +
                                kStreams * kModWidth + kGWidth + kGExpWidth + kTimeWidth + 1;
 
+// register offsets
+enum Reg : unsigned {
+  kRegId = 0x000,
+  kRegDescId = 0x040,
+  kRegDescNsc = 0x044,
+  kRegDescNsym = 0x048,
+  kRegDescStreams = 0x04C,
+  kRegDescG = 0x050,
+  kRegDescDeadlineLo = 0x054,
+  kRegDescDeadlineHi = 0x058,
+  kRegDescNrx = 0x05C,
+  kRegDescPush = 0x060,
+};
+
 enum Flag : unsigned {
   kFlagMarker = 1u << 0,
   kFlagNotReady = 1u << 1,
@@ -341,6 +355,13 @@ class Top {
   void write_ctrl(uint32_t value);
   bool push(const Desc& desc);
 
+  // Descriptor staging registers and DESC_PUSH. A write returns 1 or 0 for
+  // a push the queue took or refused, else -1. A read covers ID, the staging
+  // registers and DESC_PUSH and returns false for any other address.
+  int desc_write(unsigned addr, uint32_t value);
+  bool desc_read(unsigned addr, uint32_t& value) const;
+  const Desc& staged() const { return staged_; }
+
   // A channel beat accepted at edge cycle and taken by the ingest at edge
   // taken, by default the next one.
   void chan_beat(const int re[kBeatEntries], const int im[kBeatEntries], unsigned user, bool last,
@@ -446,6 +467,7 @@ class Top {
 
   Config config_;
   Settings settings_;
+  Desc staged_;
   std::deque<std::shared_ptr<Packet>> queue_;
   uint64_t next_seq_ = 0;
 

@@ -104,6 +104,17 @@ int bb_model_push(const svBitVecVal* desc) {
   return g_top.push(bb::unpack_desc(in_bits(bb::kDescBits, desc))) ? 1 : 0;
 }
 
+int bb_model_desc_write(unsigned int addr, unsigned int data) { return g_top.desc_write(addr, data); }
+
+int bb_model_desc_read(unsigned int addr, unsigned int* data) {
+  uint32_t value = 0;
+  bool known = g_top.desc_read(addr, value);
+  *data = value;
+  return known ? 1 : 0;
+}
+
+void bb_model_desc_staged(svBitVecVal* desc) { out_bits(bb::pack_desc(g_top.staged()), desc); }
+
 int bb_model_edge(unsigned long long cycle, svBitVecVal* user, svBit* last,
                   unsigned long long* input_cycle, unsigned long long* accepted) {
   bb::Joined joined = g_front.edge(cycle);

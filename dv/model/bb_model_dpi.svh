@@ -53,6 +53,27 @@ import "DPI-C" function int bb_model_push(
   input bit [$bits(bb_pkg::bb_desc_t)-1:0] desc
 );
 
+// A host write to a descriptor staging register (DESC_ID to DESC_NRX) or
+// DESC_PUSH, which pushes the staged descriptor, QR mode from DESC_NRX bit 8
+// included. Returns 1 or 0 for a push the queue took or refused, -1 for any
+// other write. A push made here must not be made again with bb_model_push.
+import "DPI-C" function int bb_model_desc_write(
+  input int unsigned addr,
+  input int unsigned data
+);
+
+// Expected read value of ID, a staging register or DESC_PUSH. Returns 0 for
+// any other address, whose value the model does not keep.
+import "DPI-C" function int bb_model_desc_read(
+  input int unsigned addr,
+  output int unsigned data
+);
+
+// the staging registers as one descriptor
+import "DPI-C" function void bb_model_desc_staged(
+  output bit [$bits(bb_pkg::bb_desc_t)-1:0] desc
+);
+
 // The join at an edge: 0 nothing, 1 a vector joined, 2 a vector dropped for
 // framing. input_cycle is the edge before, accepted the port transfer.
 import "DPI-C" function int bb_model_edge(

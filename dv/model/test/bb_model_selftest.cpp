@@ -1262,6 +1262,71 @@ void eight_antenna_detection() {
   }
 }
 
+// Staging registers: reset values, read-back with reserved bits written, and
+// a push of the staged descriptor whose QR mode reaches the packet's rows.
+void staging_and_mode() {
+  bb::Top top;
+  uint32_t value = 0;
+  const unsigned staging[] = {bb::kRegDescId, bb::kRegDescNsc, bb::kRegDescNsym, bb::kRegDescStreams,
+                              bb::kRegDescG, bb::kRegDescDeadlineLo, bb::kRegDescDeadlineHi, bb::kRegDescPush};
+  for (unsigned addr : staging) check(top.desc_read(addr, value) && value == 0, "staging reads zero after reset");
+  check(top.desc_read(bb::kRegDescNrx, value) && value == bb::kNrxReset, "DESC_NRX reads 4 after reset");
+  check(top.desc_read(bb::kRegId, value) && value == 0x424D0301, "ID reads 0x424D_0301");
+  check(!top.desc_read(0x004, value), "CTRL is not a staging register");
+
+  check_eq(top.desc_write(bb::kRegDescId + 3, 0xFFFFFF21u), -1, "DESC_ID write");
+  check_eq(top.desc_write(bb::kRegDescNsc, 0xFFFFE002u), -1, "DESC_NSC write");
+  check_eq(top.desc_write(bb::kRegDescNsym, 0xFFFF0001u), -1, "DESC_NSYM write");
+  check_eq(top.desc_write(bb::kRegDescStreams, 0xFFF88888u | 0x0002u | 0x10u), -1, "DESC_STREAMS write");
+  check_eq(top.desc_write(bb::kRegDescG, 0xFFF80000u | 2800u), -1, "DESC_G write");
+  check_eq(top.desc_write(bb::kRegDescNrx, 0xFFFFFFF4u), -1, "DESC_NRX write");
+  check(top.desc_read(bb::kRegDescNrx, value) && value == 0x104, "DESC_NRX reads N_rx and the QR mode");
+  check(top.desc_read(bb::kRegDescId, value) && value == 0x21, "DESC_ID read");
+  check(top.desc_read(bb::kRegDescStreams, value) && value == 0x12, "DESC_STREAMS read");
+  check(top.desc_read(bb::kRegDescG, value) && value == 2800, "DESC_G read");
+  check(top.staged().qr_mmse && top.staged().n_rx == 4, "staged descriptor in MMSE mode");
+  bb::Bits packed = bb::pack_desc(top.staged());
+  check(bb::unpack_desc(packed).qr_mmse && packed.get(bb::kDescBits - 1, 1) == 1, "qr_mmse is the descriptor's MSB");
+
+  check_eq(top.desc_write(bb::kRegDescPush, 0xFFFFFFFEu), -1, "DESC_PUSH without bit 0");
+  check_eq(top.queue_size(), 0, "no push without bit 0");
+  check_eq(top.desc_write(bb::kRegDescPush, 1), 1, "staged push taken");
+  check(top.desc_read(bb::kRegDescNrx, value) && value == 0x104, "DESC_NRX holds across a push");
+
+  // one subcarrier of two columns; its row is the MMSE QR
+  uint64_t cycle = 10;
+  bb::QrReq req;
+  req.n_streams = 2;
+  req.mods[0] = 1;
+  req.g = 2800;
+  req.qr_mmse = true;
+  for (unsigned column = 0; column < 2; ++column) {
+    int re[bb::kAntennas], im[bb::kAntennas];
+    make_samples(static_cast<int>(60 + column), re, im);
+    for (int i = 0; i < 4; ++i) {
+      req.h_re[column][i] = re[i];
+      req.h_im[column][i] = im[i];
+    }
+    top.chan_beat(re, im, chan_user(0, column, 0x21), column == 1, cycle);
+    cycle += 2;
+  }
+  bb::RowWrite write;
+  check(top.pop_row(cycle + bb::kQrLatency, 0, write), "mmse packet row");
+  bb::Bits seen = bb::pack_row(write.row), mmse = bb::pack_row(bb::qr(req));
+  req.qr_mmse = false;
+  bb::Bits zf = bb::pack_row(bb::qr(req));
+  bool same = true, differs = false;
+  for (unsigned b = 0; b < bb::kRowBits; b += 32) {
+    same = same && seen.get(b, 32) == mmse.get(b, 32);
+    differs = differs || seen.get(b, 32) != zf.get(b, 32);
+  }
+  check(same && differs, "the packet's row is its MMSE QR");
+
+  top.reset();
+  check(top.desc_read(bb::kRegDescNrx, value) && value == bb::kNrxReset, "DESC_NRX back to 4 after reset");
+  check(!top.staged().qr_mmse, "QR mode zero after reset");
+}
+
 void build_figures() {
   bb::Config config;
   check_eq(bb::latency(config), 136, "product L");
@@ -1303,6 +1368,7 @@ int main() {
   top_tree();
   queue_leave_push();
   qr_schedule_table();
+  staging_and_mode();
   build_figures();
   eight_antenna_framing();
   eight_antenna_detection();
