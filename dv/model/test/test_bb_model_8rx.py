@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""The model's eight-antenna QR against release 2.0 and a floating-point QR."""
+"""The model's zero-forcing QR against release 3.0, and its eight-antenna QR against a floating-point QR."""
 import ctypes
 import os
 import sys
@@ -9,7 +9,6 @@ import numpy as np
 ANTENNAS = 8
 STREAMS = 4
 ROW_WORDS = 4 + 12 + STREAMS * ANTENNAS * 2 + 12
-OLD_ROW_WORDS = 4 + 12 + STREAMS * 4 * 2 + 12
 NORM = [46341, 20724, 10112, 5026, 2510, 1254]
 OFF_INDEX = {(0, 1): 0, (0, 2): 1, (0, 3): 2, (1, 2): 3, (1, 3): 4, (2, 3): 5}
 R_FRACTION = 10
@@ -56,13 +55,6 @@ def new_qr(lib, h, n_streams, n_rx, mods, g, g_exp):
     return out
 
 
-def old_qr(lib, h4, n_streams, mods, g, g_exp):
-    out = np.zeros(OLD_ROW_WORDS, dtype=np.int32)
-    lib.bb_c_qr_exp(np.ascontiguousarray(h4, dtype=np.int32).ravel(), n_streams,
-                    np.array(mods, dtype=np.int32), g, g_exp, out)
-    return out
-
-
 def random_case(rng, n_streams, amplitude):
     mods = [int(m) for m in rng.integers(0, 6, STREAMS)]
     g = int(rng.integers(1, 1 << 16))
@@ -71,39 +63,46 @@ def random_case(rng, n_streams, amplitude):
     return h.astype(np.int32), mods, g, g_exp
 
 
-def release2(new, old, rng, count):
-    """N_rx = 4 rows against release 2.0, with noise on the absent antennas."""
-    exact = clipped = differ = 0
+def release30(new, old, rng, count, r_tolerance, qh_tolerance):
+    """Zero-forcing rows against release 3.0, which finished each column before the next.
+
+    Column 0 is worked by the same pairs in both schedules, so rows of one
+    stream are equal bit for bit. Elsewhere the order is that of release 3.0,
+    and where every r_diag is at least 1.0 R and Q^H differ only in their low
+    bits, each release being within the float bounds of float_agreement.
+    """
+    one_stream = one_stream_equal = order_differs = conditioned = 0
+    worst_r = worst_qh = 0
     for trial in range(count):
         n_streams = 1 + trial % 4
         amplitude = [300, 3000, 12000, 30000][(trial // 4) % 4]
+        n_rx = 4 if (trial // 16) % 2 == 0 else 8
         h, mods, g, g_exp = random_case(rng, n_streams, amplitude)
-        got = new_qr(new, h, n_streams, 4, mods, g, g_exp)
-        want = old_qr(old, h[:, :4], n_streams, mods, g, g_exp)
-        r_diag, r_off, qh, perm, sorted_mods, zero = split(got, ANTENNAS)
-        r_parts = np.concatenate([r_diag, r_off.ravel()])
-        if np.any(qh[:, 4:] != 0):
-            differ += 1
-            if differ <= 3:
-                print(f"  trial {trial}: Q^H of an absent antenna is not zero")
+        got = new_qr(new, h, n_streams, n_rx, mods, g, g_exp)
+        want = new_qr(old, h, n_streams, n_rx, mods, g, g_exp)
+        r_diag, r_off, qh, perm, sorted_mods, _ = split(got, ANTENNAS)
+        old_diag, old_off, old_qh, old_perm, old_mods, _ = split(want, ANTENNAS)
+        if n_streams == 1:
+            one_stream += 1
+            one_stream_equal += np.array_equal(got, want)
+        if not (np.array_equal(perm, old_perm) and np.array_equal(sorted_mods, old_mods)):
+            order_differs += 1
             continue
-        same_rest = (np.array_equal(qh[:, :4].ravel(), want[16:48]) and np.array_equal(perm, want[48:52])
-                     and np.array_equal(sorted_mods, want[52:56]))
-        if np.all(np.abs(r_parts) < R20) and np.all(r_parts >= -R20):
-            ok = same_rest and np.array_equal(got[0:16], want[0:16]) and np.array_equal(zero, want[56:60])
-            exact += ok
-        else:
-            # release 2.0 held R in 20 bits, the rest of the row is unchanged
-            ok = same_rest and np.array_equal(np.clip(got[0:16], -R20, R20 - 1), want[0:16])
-            clipped += ok
-        if not ok:
-            differ += 1
-            if differ <= 3:
-                print(f"  trial {trial}: N_s {n_streams} mods {mods} g {g} e {g_exp} differs from release 2.0")
-    print(f"release 2.0: {count} matrices 4x1 to 4x4, {exact} equal bit for bit, {clipped} with R beyond "
-          f"2^19 equal after the 20-bit clamp, {differ} differ")
-    check(differ == 0 and exact > count // 2, "N_rx = 4 rows equal release 2.0 wherever R stays below 2^19")
-    check(clipped > 0, "the comparison reaches R beyond 2^19")
+        if np.min(old_diag[:n_streams]) < 1 << R_FRACTION:
+            continue
+        conditioned += 1
+        r_new = np.concatenate([r_diag, r_off.ravel()]).astype(float)
+        r_old = np.concatenate([old_diag, old_off.ravel()]).astype(float)
+        worst_r = max(worst_r, (np.max(np.abs(r_new - r_old)) - 2) / np.max(np.abs(r_old)))
+        worst_qh = max(worst_qh, np.max(np.abs(qh - old_qh)) / (1 << QH_FRACTION))
+    print(f"release 3.0: {count} matrices 4x1 to 8x4, {one_stream_equal} of {one_stream} of one stream equal bit "
+          f"for bit, {order_differs} in another order; {conditioned} with every r_diag >= 1.0, where R differs by "
+          f"{worst_r:.2e} of the largest entry beyond 2 LSB and Q^H entries by {worst_qh:.2e}")
+    check(one_stream > 0 and one_stream_equal == one_stream, "rows of one stream equal release 3.0")
+    check(order_differs == 0, "column order and sorted modulations equal release 3.0")
+    check(conditioned > count // 2 and worst_r <= r_tolerance,
+          f"R within {r_tolerance:.1e} of the largest entry plus 2 LSB of release 3.0")
+    check(conditioned > count // 2 and worst_qh <= qh_tolerance, f"Q^H entries within {qh_tolerance:.1e} of release 3.0")
 
 
 def scaled(h, n_streams, n_rx, mods, g, g_exp):
@@ -267,18 +266,21 @@ def ml_decisions(new, rng, name, mods, n_rx, snr_db, count):
 
 def main():
     if len(sys.argv) != 3 or not all(os.path.exists(path) for path in sys.argv[1:]):
-        print("FAIL usage: test_bb_model_8rx.py <model library> <release 2.0 model library>, both must exist")
+        print("FAIL usage: test_bb_model_8rx.py <model library> <release 3.0 model library>, both must exist")
         return 1
     new = load(sys.argv[1], ["qr_nrx"])
-    old = load(sys.argv[2], [])
+    old = load(sys.argv[2], ["qr_nrx"])
     check(new.bb_c_antennas() == ANTENNAS, "the model has eight antennas")
     rng = np.random.default_rng(3008)
-    release2(new, old, rng, 4000)
+    # 16 CORDIC iterations leave an angle of up to atan(2^-15) per operation,
+    # and an entry passes at most 14 steps of the schedule (release 3.0: four
+    # phase steps and twelve Givens pairs), so a relative error of 16 * 2^-15
+    # plus the output LSB (2^-14 for Q^H) bounds both against the float QR,
+    # and twice that bounds the two releases against each other.
+    r_tolerance, qh_tolerance = 16 * 2.0 ** -15, 16 * 2.0 ** -15 + 2.0 ** -14
+    release30(new, old, rng, 4000, 2 * r_tolerance, 2 * qh_tolerance)
     absent_antennas(new, rng, 400)
-    # 16 CORDIC iterations leave an angle of up to atan(2^-15) per step, and
-    # an entry passes up to four phase steps and twelve Givens pairs, so a
-    # relative error of 16 * 2^-15 plus the output LSB (2^-14 for Q^H) bounds both
-    float_agreement(new, rng, 600, 16 * 2.0 ** -15, 16 * 2.0 ** -15 + 2.0 ** -14)
+    float_agreement(new, rng, 600, r_tolerance, qh_tolerance)
     full_scale(new, rng, 300)
     ml_decisions(new, rng, "QPSK 8x4", [0, 0, 0, 0], 8, 20.0, 200)
     ml_decisions(new, rng, "16-QAM 8x2", [1, 1], 8, 22.0, 200)
