@@ -68,13 +68,21 @@ def float_qr(h, n_streams, mods, g, g_exp, n_rx, mmse):
         return perm, r, qh, float(np.max(np.linalg.norm(a, axis=1)))
     d = np.array([NORM[mods[j]] / 65536.0 for j in perm])
     stacked = np.vstack([a[perm].T, np.diag(d)])
+    r, qh = getattr(bb_qr_float, "mmse_qr_in_order", mmse_qr_in_order)(a, perm, d)
+    return perm, r, qh, float(np.max(np.linalg.norm(stacked, axis=0)))
+
+
+def mmse_qr_in_order(a, perm, d):
+    """R and Q1^H of [A; D], for a float model that has no MMSE QR of its own."""
+    n_streams, n_rx = a.shape
+    stacked = np.vstack([a[perm].T, np.diag(np.asarray(d, dtype=complex))])
     q, r = np.linalg.qr(stacked, mode="complete")
     phase = np.ones(stacked.shape[0], dtype=complex)
     for k in range(n_streams):
         phase[k] = r[k, k] / abs(r[k, k])
     q = q * phase[None, :]
     r = np.conj(phase)[:, None] * r
-    return perm, r[:n_streams, :n_streams], np.conj(q.T)[:n_streams, :n_rx], float(np.max(np.linalg.norm(stacked, axis=0)))
+    return r[:n_streams, :n_streams], np.conj(q.T)[:n_streams, :n_rx]
 
 
 def random_channel(rng, n_streams, n_rx, entry_units):
