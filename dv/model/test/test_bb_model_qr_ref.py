@@ -183,43 +183,43 @@ def reference_fields(ref):
 
 
 def bench_reference(lib):
-    """Every case of the QR bench, field by field; in both modes where the reference takes one."""
+    """Every case of the QR bench, field by field, in the QR mode the bench gives it."""
     takes_mode = "mmse" in inspect.signature(qr_ref.qr_exact).parameters
-    modes = [False, True] if takes_mode else [False]
-    if not takes_mode:
-        print("note: the QR bench's reference takes no QR mode, so only zero-forcing is compared")
     compared = differing = 0
-    modulations, exponents, antennas = set(), set(), set()
-    for mmse in modes:
-        for name, _, generate in qr_ref.CASES:
-            cases = generate(name)
-            bad = 0
-            for case in cases:
-                h, n_streams, mods, g, g_exp, n_rx = case[:6]
-                if takes_mode:
-                    want = reference_fields(qr_ref.qr_exact(h, n_streams, mods, g, g_exp, n_rx, mmse=mmse))
-                else:
-                    want = reference_fields(qr_ref.qr_exact(h, n_streams, mods, g, g_exp, n_rx))
-                got = list(model_qr(lib, h, n_streams, mods, g, g_exp, n_rx, mmse))
-                compared += 1
-                modulations.update(mods[:n_streams])
-                exponents.add(g_exp)
-                antennas.add(n_rx)
-                if got != want:
-                    bad += 1
-                    if bad <= 3:
-                        first = next(n for n in range(len(want)) if got[n] != want[n])
-                        print(f"FAIL {name}: mode {int(mmse)} N_rx {n_rx} N_s {n_streams} mods {mods} g {g} "
-                              f"e {g_exp}, field {first}: model {got[first]}, reference {want[first]}")
-            differing += bad
-            print(f"{'PASS' if bad == 0 else 'FAIL'} {name}, mode {int(mmse)}: {len(cases)} subcarriers, {bad} differ")
+    modulations, exponents, antennas, modes = set(), set(), set(), set()
+    for entry in qr_ref.CASES:
+        name, generate = entry[0], entry[-1]
+        mode = entry[2] if len(entry) > 3 else 0
+        cases = generate(name)
+        bad = 0
+        for case in cases:
+            h, n_streams, mods, g, g_exp, n_rx = case[:6]
+            mmse = int(case[6] if len(case) > 6 else mode)
+            if takes_mode:
+                want = reference_fields(qr_ref.qr_exact(h, n_streams, mods, g, g_exp, n_rx, mmse=mmse))
+            else:
+                want = reference_fields(qr_ref.qr_exact(h, n_streams, mods, g, g_exp, n_rx))
+            got = list(model_qr(lib, h, n_streams, mods, g, g_exp, n_rx, mmse))
+            compared += 1
+            modulations.update(mods[:n_streams])
+            exponents.add(g_exp)
+            antennas.add(n_rx)
+            modes.add(mmse)
+            if got != want:
+                bad += 1
+                if bad <= 3:
+                    first = next(n for n in range(len(want)) if got[n] != want[n])
+                    print(f"FAIL {name}: mode {mmse} N_rx {n_rx} N_s {n_streams} mods {mods} g {g} e {g_exp}, "
+                          f"field {first}: model {got[first]}, reference {want[first]}")
+        differing += bad
+        print(f"{'PASS' if bad == 0 else 'FAIL'} {name}: {len(cases)} subcarriers, {bad} differ")
 
     print(f"{compared} subcarriers, {differing} differ, modulations {sorted(modulations)}, "
-          f"exponents {sorted(exponents)}, antennas {sorted(antennas)}")
+          f"exponents {sorted(exponents)}, antennas {sorted(antennas)}, QR modes {sorted(modes)}")
     ok = compared > 0 and differing == 0
     ok = ok and modulations == set(range(6)) and exponents == set(range(8)) and antennas == {4, 8}
     check(ok, "model QR equals the QR bench's reference")
-    check(takes_mode, "the QR bench's reference covers the MMSE mode")
+    check(takes_mode and modes == {0, 1}, "the QR bench's reference covers both QR modes")
 
 
 def main():
