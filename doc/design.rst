@@ -404,15 +404,58 @@ and the sort compares the two fields in parallel. Stage 7 sums the four
 squares of each antenna pair, and stage 8 the four pair sums with the carry
 of the low field.
 
-We run two CORDIC iterations per pipeline stage. One iteration per stage would
-make each of the 16 steps 18 stages long and the QR latency 300 cycles,
-over the 190-cycle limit. With two, a step is 11 stages.
+We run up to two CORDIC iterations per pipeline stage. One iteration per
+stage would make each of the 14 steps 18 stages long and the QR latency 264
+cycles, over the 190-cycle limit. A step has ten CORDIC stages and two of
+gain correction, 12 cycles (``QR_OP_LAT``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Rotation cell
+     - Vectoring unit
+   * - 0
+     - pre-rotation and iteration 0
+     - pre-rotation and iteration 0
+   * - 1
+     - iteration 1
+     - iteration 1
+   * - 2
+     - iteration 2
+     - iteration 2
+   * - 3
+     - iteration 3
+     - iterations 3 and 4
+   * - 4 to 7
+     - iterations 2s - 4 and 2s - 3
+     - iterations 2s - 3 and 2s - 2
+   * - 8
+     - iterations 12 and 13
+     - iterations 13 and 14, signs only
+   * - 9
+     - iterations 14 and 15
+     - none
+   * - 10, 11
+     - gain correction
+     - none
+
+``qr_rot_count`` and ``qr_rot_first`` in ``bb_qr_pkg`` give this split from
+``QR_STAGES``, and both cells follow them. Release 3.0 had nine CORDIC
+stages, of which only stages 0 and 1 ran a single iteration, so a step took
+11 cycles. The overlapped schedule has two steps fewer, and we spent the
+cycle this frees in each step on the vectoring, which missed 480 MHz by
+about 100 ps in the top's synthesis. Its early two-iteration stages were
+the hardest to time when the unit was synthesized alone at a tighter clock,
+so stages 2 and 3 now run one iteration each. A single-iteration stage is a
+plain 28-bit add.
+
 The vectoring cell runs one iteration ahead of the rotation cells, so each
-rotation stage takes its two direction bits from its own registers. Two
+rotation stage takes its direction bits from its own registers. Two
 iterations in a row would chain two 28-bit carry-propagate adds in one cycle,
-so each stage forms its result in one sum instead. The first iteration gives
-v1 = v + a + c, where a is u >>> s or its complement and c its carry-in. As
-long as that sum does not wrap, v1 >>> (s+1) equals (v >>> (s+1)) +
+so each two-iteration stage forms its result in one sum instead. The first
+iteration gives v1 = v + a + c, where a is u >>> s or its complement and c
+its carry-in. As long as that sum does not wrap, v1 >>> (s+1) equals (v >>> (s+1)) +
 (a >>> (s+1)) plus the carry out of the low s+1 bits of v + a + c. The
 second iteration's u2 is therefore u plus four shifted words, each
 complemented or not by the direction registers, plus a few single bits. Only
@@ -420,19 +463,20 @@ that carry comes late, from an add of at most 16 bits, and it joins the sum
 as one bit (v2 likewise). Stage 0 folds the pre-rotation into iteration 0 in
 the same way, as plus or minus u plus or minus v. The range assertion of
 each stage guards the no-wrap condition, and a second assertion compares
-every stage with two calls of ``qr_iter``.
+every stage with one or two calls of ``qr_iter``.
 
 The direction registers of each rotation cell carry a ``keep`` attribute.
 Synthesis would otherwise join the equal copies of all cells of a step into
 one register, whose fan-out set the stage's path.
 
 The vectoring cell cannot do the same, because its second direction is the
-sign of its first iteration. Each of its stages forms the second iteration
-for both possible directions at once, each as one sum of the stage inputs,
-and the sign of the first iteration, one add, only picks one of the two. The
-two candidates are kept apart by a ``keep`` attribute, because synthesis
-would otherwise share one adder between them and put the late choice in
-front of it.
+sign of its first iteration. Each of its two-iteration stages forms the
+second iteration for both possible directions at once, each as one sum of
+the stage inputs, and the sign of the first iteration, one add, only picks
+one of the two. The two candidates are kept apart by a ``keep`` attribute,
+because synthesis would otherwise share one adder between them and put the
+late choice in front of it. The last stage hands on signs alone, so it keeps
+only the two candidate signs and no words.
 
 The gain correction multiplies by 39797 / 2^16 with shifts and adds in two
 stages. Its low sum is 36 bits wide with 28-bit words, wider than the 32-bit
