@@ -744,39 +744,40 @@ equality on every valid cycle.
 ``dv/formal/bb_cordic_vec.sby`` proves the vectoring unit
 (``bb_cordic_vec``) in the same way, with a checker bound by
 ``bb_cordic_vec_bind.sv``, which ``unit_qr`` also reads. For a stage s from
-1 to 7 the checker applies ``qr_iter`` twice to the stage's registers, with
-shifts 2s-1 and 2s, each time in the direction given by the sign of v
-(d = 1 while v >= 0), and compares both bits of ``dir_next[s+1]`` and the
-word handed on (``second``, stages 1 to 6). Stage 0 is checked from the
-unit's inputs. The reference picks the pre-rotation as ``dv/qr/qr_ref.py``
-does (``pos`` for x < 0 and y >= 0, ``neg`` when both are negative) and
-applies ``qr_pre`` and iteration 0. For example, x = -3 and y = 5 give
-``pos``, the pair (5, 3), d = 1 for iteration 0 and the pair (8, -2) for
-stage 1. The checker compares ``dir0``, the word loaded into stage 1 and the
-first bit of ``dir_next[1]`` on the lead cycle, and ``dir0`` against the
-held reference on the trail cycle.
+1 to 8 the checker applies ``qr_iter`` to the stage's registers once or
+twice, for the iterations that the stage table in Sorted QR in
+``doc/design.rst`` gives, each time in the direction given by the sign of v
+(d = 1 while v >= 0). It compares the bits of ``dir_next[s+1]`` that
+rotation stage s + 1 reads and the word handed on (``result``, stages 1 to
+7). Stage 0 is checked from the unit's inputs. The reference picks the
+pre-rotation as ``dv/qr/qr_ref.py`` does (``pos`` for x < 0 and y >= 0,
+``neg`` when both are negative) and applies ``qr_pre`` and iteration 0. For
+example, x = -3 and y = 5 give ``pos``, the pair (5, 3), d = 1 for iteration
+0 and the pair (8, -2) for stage 1. The checker compares ``dir0``, the word
+loaded into stage 1 and the first bit of ``dir_next[1]`` on the lead cycle,
+and ``dir0`` against the held reference on the trail cycle.
 
 Every assertion assumes only that the reference is defined, that is, that
 none of its steps wraps, as the unit's own range assertions check in every
 simulation. On the lead cycle of stage 0 that is ``qr_pre_fits`` of (x, y)
 and ``qr_iter_fits`` of iteration 0, and the trail cycle assumes them of the
-cycle before. Stage s assumes ``qr_iter_fits`` of iteration 2s-1 on its
-registers and of iteration 2s on the result. The trail check leaves out a
-lead cycle right after another, which ``a_lead_spacing`` rules out. The
-stage inputs and registers start free, so k-induction at depth 2, the least
-at which a sampled assertion can fail, proves every stage unbounded. Stage 0
-of the vectoring unit runs to depth 4, because its trail check needs the
-reset, a lead cycle and its trail first. The rotation tasks run on Bitwuzla
-and the vectoring tasks on Yices, the faster solver for each. On an earlier
-version, faults planted in a copy of the checker (the held d[0] inverted,
-and one added to stage 1's u word) gave counterexamples in ``stage0`` and
-``stage1``.
+cycle before. Stage s assumes ``qr_iter_fits`` of each of its iterations.
+The trail check leaves out a lead cycle right after another, which
+``a_lead_spacing`` rules out. The stage inputs and registers start free, so
+k-induction at depth 2, the least at which a sampled assertion can fail,
+proves every stage unbounded. Stage 0 of the vectoring unit runs to depth 4,
+because its trail check needs the reset, a lead cycle and its trail first.
+The rotation tasks run on Bitwuzla and the vectoring tasks on Yices, the
+faster solver for each. On an earlier version, faults planted in a copy of
+the checker (the held d[0] inverted, and one added to stage 1's u word) gave
+counterexamples in ``stage0`` and ``stage1``.
 
-All 36 tasks of ``make formal-cordic`` passed on this version in one run
-on eight cores beside other jobs, in 141 s of wall time and 550 s of CPU.
-The rotation stages took 387 s of CPU (stage 2 the longest, 140 s), the
-vectoring stages 101 s and the word-range tasks 69 s, of which ``gain``
-took 47 s and every other task 1 to 2 s.
+All 40 tasks of ``make formal-cordic`` passed on this version in one run
+on two cores beside other jobs, in 187 s of wall time and 347 s of CPU.
+The rotation stages took 205 s of CPU (stage 4 the longest, 41 s), the
+vectoring stages 69 s and the word-range tasks 74 s, of which ``gain`` took
+47 s and every other task 1 to 3 s. A one-iteration stage proves in under a
+second, because its RTL is a call of ``qr_iter``.
 
 CORDIC word ranges
 ~~~~~~~~~~~~~~~~~~
@@ -795,21 +796,26 @@ Constant             Value             Derivation
                                        gain and its exponent.
 ``RANGE_SORTED``     2^23              The sort shifts a scaled word up by the four
                                        guard bits.
-``RANGE_NORM``       35,790,848        Euclidean norm of a column of the working matrix
-                                       at the input of every step: sqrt(2 x 8) x 2^23 =
-                                       33,554,432 from the sort with eight rows, and a
-                                       sixteenth more for the drift of the steps.
-``RANGE_SUM``        50,615,903        Bound of \|u\| + \|v\| of a pair at a cell's
+``RANGE_D``          11,585            The largest regularization entry D, that of QPSK
+                                       (d^2 of about 0.5 in the norm's units).
+``RANGE_NORM``       35,651,586        Euclidean norm of a column of the working matrix
+                                       at the input of every step. Eight antennas give
+                                       16 parts of at most 2^23, and an MMSE column adds
+                                       one D entry, so the column starts within
+                                       sqrt(16 x 2^46 + 11,585^2) = 33,554,434 (rounded
+                                       up). We add a sixteenth for the drift of the
+                                       steps.
+``RANGE_SUM``        50,418,957        Bound of \|u\| + \|v\| of a pair at a cell's
                                        input, sqrt(2) x ``RANGE_NORM`` rounded up,
                                        because both words belong to one column.
-``range_after(n)``   35,790,848 (n =   Bound of either word of a pair after the
+``range_after(n)``   35,651,586 (n =   Bound of either word of a pair after the
                      0) to             pre-rotation and n iterations. Iteration 0 adds or
-                     120,676,331       subtracts the two words, so ``range_after(1)`` is
+                     120,206,782       subtracts the two words, so ``range_after(1)`` is
                                        ``RANGE_SUM``. Every later iteration of shift s
                                        adds at most ceil(bound / 2^s).
-``RANGE_ROTATED``    120,676,331       ``range_after(16)``, the gain correction's input,
-                                       90% of the largest working word.
-``RANGE_GAIN``       73,281,189        ``RANGE_ROTATED`` x 39797 / 2^16, rounded up.
+``RANGE_ROTATED``    120,206,782       ``range_after(16)``, the gain correction's input,
+                                       89.6% of the largest working word.
+``RANGE_GAIN``       72,996,053        ``RANGE_ROTATED`` x 39797 / 2^16, rounded up.
 ===================  ================  ==================================================
 
 Note that a bound of twice ``RANGE_NORM`` after iteration 0 would pass the
@@ -825,8 +831,8 @@ the identity. A word is never larger than its column's norm, so
 ``RANGE_NORM`` bounds both inputs of every cell and ``RANGE_SUM`` their sum,
 from task ``sort`` for the first step and from the column norm (below) for
 the later ones. Each further task covers one stage: it assumes the bound
-that the stage before proves, and proves that the pre-rotation and both
-reference iterations fit and that the result is within the next bound. The
+that the stage before proves, and proves that the pre-rotation and each
+reference iteration fit and that the result is within the next bound. The
 directions and the pre-rotation are free inputs, so every choice of the
 vectoring unit is covered. Task ``gain`` proves each corrected word exactly
 floor(39797 z / 2^16), or zero where it is cleared, and within
@@ -839,12 +845,11 @@ The tasks, with s the stage of the cell:
 Task                    Assumes                     Proves
 ======================  ==========================  ==============================
 ``sort``                none (scaled words free)    ``RANGE_SORTED``
-``rot0``                ``range_after(0)``          ``range_after(1)``
-``rot1``                ``range_after(1)``          ``range_after(2)``
-``rot2`` to ``rot8``    ``range_after(2s - 2)``     ``range_after(2s)``
-``vec0``                ``range_after(0)``          ``range_after(1)``
-``vec1`` to ``vec6``    ``range_after(2s - 1)``     ``range_after(2s + 1)``
-``vec7``                ``range_after(13)``         iterations fit (sign only)
+``rot0`` to ``rot3``    ``range_after(s)``          ``range_after(s + 1)``
+``rot4`` to ``rot9``    ``range_after(2s - 4)``     ``range_after(2s - 2)``
+``vec0`` to ``vec2``    ``range_after(s)``          ``range_after(s + 1)``
+``vec3`` to ``vec7``    ``range_after(2s - 3)``     ``range_after(2s - 1)``
+``vec8``                ``range_after(13)``         iterations fit (sign only)
 ``gain``                ``RANGE_ROTATED``           exact, ``RANGE_GAIN``
 ======================  ==========================  ==============================
 
@@ -873,11 +878,13 @@ shorten the column. On the reference arithmetic a pair leaves a cell at
 most 1.0000018 times as long as it came in, plus 14.4 LSB. The 16 iterations
 multiply its length by K = 1.64676, the floors of iterations 1 to 15 add
 less than 21.3 LSB, and the gain correction multiplies by 39797 / 2^16 and
-floors each word once. A column has at most eight pairs in a step (the
-phase step of column 0), so its norm grows at most by the same factor plus
-40.7 per step, to about 33,556,000 at the input of the last of the 16
-steps, 6% below ``RANGE_NORM``. The rotation stages equal the reference
-iterations, so this holds for the RTL.
+floors each word once. A column has at most twelve pairs in a step (the
+phase vectorings of step 0 and the six pairs of step 1 on twelve rows), so
+its norm grows at most by the same factor plus 14.4 x sqrt(12) = 49.9 per
+step. From 33,554,434 it reaches about 33,555,900 at the input of the last
+of the 14 steps and 33,556,000 at its output, 5.9% below ``RANGE_NORM``.
+The rotation stages equal the reference iterations, so this holds for the
+RTL.
 
 This link is checked in simulation only, by ``a_norm_in`` and
 ``a_norm_out`` at the input and output of every step, on both halves. Two
