@@ -1,10 +1,12 @@
-// Sorted CORDIC Givens QR, one matrix every second cycle.
+// Sorted CORDIC Givens QR, zero-forcing or MMSE-regularized, one matrix every
+// second cycle.
 //
-// The front end scales the columns, computes exact norms and sorts the
-// present columns. The working matrix then passes the QR_OPS steps of the
+// The front end scales the columns, computes exact keys and sorts the present
+// columns. The working matrix has a row per antenna and, in MMSE mode, a D
+// row per stream below them. It passes the QR_STEPS steps of the overlapped
 // Givens schedule as two half-matrices on consecutive cycles, so every
-// rotation cell serves both halves. Each step is a fixed number of stages,
-// so a matrix always takes QR_LATENCY cycles.
+// rotation cell serves both halves. Each step is a fixed number of stages
+// in both modes, so a matrix always takes QR_LATENCY cycles.
 module bb_qr
   import bb_pkg::*;
   import bb_qr_pkg::*;
@@ -30,8 +32,8 @@ module bb_qr
     $error("bb_qr latency %0d exceeds %0d", QR_LATENCY, BB_QR_MAX_LAT);
   end
 
-  if (!qr_four_row_schedule_ok()) begin : g_schedule_check
-    $error("bb_qr schedule rule does not give the four-row schedule");
+  if (!qr_schedule_ok()) begin : g_schedule_check
+    $error("bb_qr Givens schedule has the wrong shape (%0d steps)", QR_STEPS);
   end
 
   // the vectored column must travel on the lead cycle
@@ -59,8 +61,10 @@ module bb_qr
   logic                    scale_valid;
   qr_a_mat_t               scale_a;
   qr_norm_t  [QR_COLS-1:0] scale_norm;
+  logic      [QR_COLS-1:0] scale_zero;
   qr_meta_t                scale_meta;
 
+  assign in_meta.mmse      = in_req.qr_mmse;
   assign in_meta.mods      = in_req.mods;
   assign in_meta.n_rx      = in_req.n_rx;
   assign in_meta.n_streams = in_req.n_streams;
@@ -78,13 +82,14 @@ module bb_qr
       .out_valid(scale_valid),
       .out_a    (scale_a),
       .out_norm (scale_norm),
+      .out_zero (scale_zero),
       .out_meta (scale_meta)
   );
 
-  logic     [QR_OPS:0] step_lead;
-  logic     [QR_OPS:0] step_trail;
-  qr_half_t            step_data  [QR_OPS+1];
-  qr_side_t            step_side  [QR_OPS+1];
+  logic     [QR_STEPS:0] step_lead;
+  logic     [QR_STEPS:0] step_trail;
+  qr_half_t              step_data  [QR_STEPS+1];
+  qr_side_t              step_side  [QR_STEPS+1];
 
   bb_qr_sort u_sort (
       .clk      (clk),
@@ -92,6 +97,7 @@ module bb_qr
       .in_valid (scale_valid),
       .in_a     (scale_a),
       .in_norm  (scale_norm),
+      .in_zero  (scale_zero),
       .in_meta  (scale_meta),
       .out_lead (step_lead[0]),
       .out_trail(step_trail[0]),
@@ -100,11 +106,11 @@ module bb_qr
   );
 
   // Givens schedule
-  for (genvar n = 0; n < QR_OPS; n++) begin : g_step
+  for (genvar n = 0; n < QR_STEPS; n++) begin : g_step
     bb_qr_op #(
         .PHASE  (OP_PHASE[n]),
-        .COL    (int'(OP_COL[n])),
         .LEAD   (OP_LEAD[n]),
+        .COL    (OP_COL[n]),
         .PARTNER(OP_PARTNER[n])
     ) u_op (
         .clk      (clk),
@@ -128,10 +134,10 @@ module bb_qr
   bb_qr_row u_row (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_lead  (step_lead[QR_OPS]),
-      .in_trail (step_trail[QR_OPS]),
-      .in_data  (step_data[QR_OPS]),
-      .in_side  (step_side[QR_OPS]),
+      .in_lead  (step_lead[QR_STEPS]),
+      .in_trail (step_trail[QR_STEPS]),
+      .in_data  (step_data[QR_STEPS]),
+      .in_side  (step_side[QR_STEPS]),
       .out_valid(out_valid),
       .out_row  (row),
       .out_bank (row_bank),

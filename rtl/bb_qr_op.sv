@@ -1,21 +1,18 @@
-// One step of the Givens schedule: a phase step or a set of Givens pairs.
+// One step of the Givens schedule: phase vectorings and Givens pairs.
 //
-// A matrix arrives as two half-matrices on consecutive cycles, the H columns
-// (lead) and then the Q^H columns (trail). Each vectoring unit works on the
-// lead cycle only, and its rotation cells rotate both halves with the held
-// directions. The cell at the vectored column computes the vectoring result
-// itself, so on the lead cycle we only clear the entries the step zeroes.
-// Rows outside the step pass through a delay line of the same length.
-// Absent rows (at or above n_rx) must leave every cell unchanged. They
-// always hold their initial values, so their outputs are replaced by those,
-// and a present row paired with an absent one takes its input delayed.
+// Each operation of the step has its own vectoring unit at its own column,
+// and its rotation cells rotate both half-matrices (lead, then trail) with the
+// directions of the lead cycle. Rows outside the step pass through a delay
+// line of the same length. Absent rows hold zeros, so a row that can be absent
+// comes out as zero, and a first row whose second row is absent takes its
+// input delayed.
 module bb_qr_op
   import bb_qr_pkg::*;
 #(
-    parameter bit                                    PHASE   = 1'b1,
-    parameter int unsigned                           COL     = 0,
-    parameter logic        [QR_ROWS-1:0]             LEAD    = '1,
-    parameter logic        [QR_ROWS-1:0][QR_IDX_W-1:0] PARTNER = '0
+    parameter logic [QR_ROWS-1:0]               PHASE   = '1,
+    parameter logic [QR_ROWS-1:0]               LEAD    = '0,
+    parameter logic [QR_ROWS-1:0][QR_COL_W-1:0] COL     = '0,
+    parameter logic [QR_ROWS-1:0][QR_IDX_W-1:0] PARTNER = '0
 ) (
     input  logic     clk,
     input  logic     rst_n,
@@ -29,32 +26,34 @@ module bb_qr_op
     output qr_side_t out_side
 );
 
-  function automatic logic [QR_ROWS-1:0] active_rows();
+  function automatic logic [QR_ROWS-1:0] second_rows();
     logic [QR_ROWS-1:0] rows;
-    rows = LEAD;
-    if (!PHASE) begin
-      for (int row = 0; row < QR_ROWS; row++) begin
-        if (LEAD[row]) rows[PARTNER[row]] = 1'b1;
-      end
+    rows = '0;
+    for (int row = 0; row < QR_ROWS; row++) begin
+      if (LEAD[row]) rows[PARTNER[row]] = 1'b1;
     end
     return rows;
   endfunction
 
-  function automatic int unsigned lead_of(input logic [QR_IDX_W-1:0] partner);
+  function automatic int unsigned lead_of(input int unsigned partner);
     for (int row = 0; row < QR_ROWS; row++) begin
-      if (LEAD[row] && PARTNER[row] == partner) return row;
+      if (LEAD[row] && int'(PARTNER[row]) == partner) return row;
     end
     return 0;
   endfunction
 
-  localparam logic [QR_ROWS-1:0] ACTIVE = active_rows();
+  localparam logic [QR_ROWS-1:0] SECOND = second_rows();
+
+  if ((PHASE & LEAD) != '0 || ((PHASE | LEAD) & SECOND) != '0) begin : g_shape_check
+    $error("bb_qr_op: a row takes part in two operations");
+  end
 
   logic    [  QR_OP_LAT:1] lead_q;
   logic    [  QR_OP_LAT:1] trail_q;
   logic    [QR_STAGES-1:0] stage_lead;
   logic    [QR_STAGES-1:0] stage_valid;
   logic                    clear;
-  // Phase steps drive this with zeros and never read it.
+  // Only the first rows of pairs drive this.
   /* verilator lint_off UNUSEDSIGNAL */
   qr_row_t                 partner_row [QR_ROWS];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -76,19 +75,19 @@ module bb_qr_op
   assign out_lead    = lead_q[QR_OP_LAT];
   assign out_trail   = trail_q[QR_OP_LAT];
 
-  // rows present and the initial rows, at the output
-  // Only rows that can be absent read these.
+  // rows present, at the output
+  // Rows 0 to QR_MIN_RX - 1 are always present and never read this.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [QR_ROWS-1:0] out_present;
-  qr_half_t               initial_rows;
+  logic [QR_ROWS-1:0] out_present;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign out_present  = qr_present_rows(out_side.n_rx);
-  assign initial_rows = out_trail ? qr_identity(1'b1) : qr_identity(1'b0);
+  assign out_present = out_side.rows;
 
   for (genvar r = 0; r < QR_ROWS; r++) begin : g_row
-    if (PHASE && LEAD[r]) begin : g_phase
+    if (PHASE[r]) begin : g_phase
       // rotate (Re, Im) of every entry of the row
+      localparam int unsigned K = int'(COL[r]);
+
       qr_dir_t                       dir0;
       logic     [QR_STAGES-1:1][1:0] dir_next;
       qr_pair_t                      result   [QR_HALF];
@@ -98,8 +97,8 @@ module bb_qr_op
           .clk     (clk),
           .rst_n   (rst_n),
           .lead    (stage_lead),
-          .x       (in_data[r][COL].re),
-          .y       (in_data[r][COL].im),
+          .x       (in_data[r][K].re),
+          .y       (in_data[r][K].im),
           .dir0    (dir0),
           .dir_next(dir_next)
       );
@@ -119,7 +118,7 @@ module bb_qr_op
             .dir0    (dir0),
             .dir_next(dir_next),
             .clear_u (1'b0),
-            .clear_v ((c == COL) ? clear : 1'b0),
+            .clear_v ((c == K) ? clear : 1'b0),
             .out_pair(result[c])
         );
       end
@@ -132,15 +131,16 @@ module bb_qr_op
       end
 
       if (r >= QR_MIN_RX) begin : g_absent
-        assign out_data[r] = out_present[r] ? row_out : initial_rows[r];
+        assign out_data[r] = out_present[r] ? row_out : '0;
       end else begin : g_present
         assign out_data[r] = row_out;
       end
 
       assign partner_row[r] = '0;
 
-    end else if (!PHASE && LEAD[r]) begin : g_givens
+    end else if (LEAD[r]) begin : g_givens
       // rotate (row r, partner row) for the real and the imaginary parts
+      localparam int unsigned K = int'(COL[r]);
       localparam int unsigned Q = int'(PARTNER[r]);
 
       qr_dir_t                       dir0;
@@ -154,14 +154,14 @@ module bb_qr_op
           .clk     (clk),
           .rst_n   (rst_n),
           .lead    (stage_lead),
-          .x       (in_data[r][COL].re),
-          .y       (in_data[Q][COL].re),
+          .x       (in_data[r][K].re),
+          .y       (in_data[Q][K].re),
           .dir0    (dir0),
           .dir_next(dir_next)
       );
 
       for (genvar c = 0; c < QR_HALF; c++) begin : g_col
-        localparam bit VECTORED = (c == COL);
+        localparam bit VECTORED = (c == K);
 
         qr_pair_t re_pair;
         qr_pair_t im_pair;
@@ -207,9 +207,9 @@ module bb_qr_op
         end
       end
 
-      // n_rx is QR_MIN_RX or QR_ROWS, so a lead row at or above QR_MIN_RX is
-      // absent exactly when its partner is
-      if (Q >= QR_MIN_RX && r < QR_MIN_RX) begin : g_half_present
+      // The first row is the lower one, so it is absent only with its
+      // second row, and then the delay line holds its zeros.
+      if (Q >= QR_MIN_RX) begin : g_absent
         qr_row_t held;
 
         bb_qr_delay #(
@@ -222,17 +222,14 @@ module bb_qr_op
         );
 
         assign out_data[r]    = out_present[Q] ? lead_out : held;
-        assign partner_row[r] = out_present[Q] ? partner_out : initial_rows[Q];
-      end else if (Q >= QR_MIN_RX) begin : g_absent
-        assign out_data[r]    = out_present[Q] ? lead_out : initial_rows[r];
-        assign partner_row[r] = out_present[Q] ? partner_out : initial_rows[Q];
+        assign partner_row[r] = out_present[Q] ? partner_out : '0;
       end else begin : g_present
         assign out_data[r]    = lead_out;
         assign partner_row[r] = partner_out;
       end
 
-    end else if (!PHASE && ACTIVE[r]) begin : g_partner
-      assign out_data[r]    = partner_row[lead_of(QR_IDX_W'(r))];
+    end else if (SECOND[r]) begin : g_partner
+      assign out_data[r]    = partner_row[lead_of(r)];
       assign partner_row[r] = '0;
 
     end else begin : g_idle
@@ -269,10 +266,51 @@ module bb_qr_op
   a_out_pairing :
   assert property (@(posedge clk) disable iff (!rst_n) out_lead |=> out_trail);
 
-  // n_rx is one of the two antenna counts
-  a_rx_count :
+  // the present rows are rows 0 to P - 1, with P at least QR_MIN_RX
+  logic [QR_ROWS-1:0] in_rows;
+
+  assign in_rows = in_side.rows;
+
+  a_rows_prefix :
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_lead || in_trail |-> int'(in_side.n_rx) == QR_MIN_RX || int'(in_side.n_rx) == QR_ROWS);
+    in_lead || in_trail |-> ((in_rows + 1'b1) & in_rows) == '0 && &in_rows[QR_MIN_RX-1:0]);
+
+  for (genvar r = 0; r < QR_ROWS; r++) begin : g_assert
+    // absent rows hold zeros
+    a_absent_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (in_lead || in_trail) && !in_rows[r] |-> in_data[r] == '0);
+
+    a_absent_out_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (out_lead || out_trail) && !out_present[r] |-> out_data[r] == '0);
+
+    // a row's entries left of its column are zero, and a pair's are real at it
+    if (PHASE[r] || LEAD[r]) begin : g_left
+      localparam int unsigned K = int'(COL[r]);
+
+      logic left_zero;
+
+      always_comb begin
+        left_zero = 1'b1;
+        for (int c = 0; c < QR_COLS; c++) begin
+          if (c < int'(K)) left_zero &= in_data[r][c] == '0;
+        end
+      end
+
+      a_left_zero :
+      assert property (@(posedge clk) disable iff (!rst_n) in_lead |-> left_zero);
+    end
+
+    if (LEAD[r]) begin : g_real
+      localparam int unsigned K = int'(COL[r]);
+      localparam int unsigned Q = int'(PARTNER[r]);
+
+      a_pair_real :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        in_lead |-> in_data[r][K].im == '0 && in_data[Q][K].im == '0);
+    end
+  end
 `endif
 
 endmodule

@@ -4,16 +4,18 @@ package bb_qr_pkg;
   import bb_pkg::*;
 
   localparam int unsigned QR_W = BB_CORDIC_W;
-  localparam int unsigned QR_ROWS = BB_ANTENNAS;
+  localparam int unsigned QR_ANTENNAS = BB_ANTENNAS;
   localparam int unsigned QR_COLS = BB_STREAMS;
+  // one row per antenna, then one per stream for the regularization
+  localparam int unsigned QR_ROWS = QR_ANTENNAS + QR_COLS;
   localparam int unsigned QR_IDX_W = $clog2(QR_ROWS);
   localparam int unsigned QR_COL_W = $clog2(QR_COLS);
-  // rows at or above QR_MIN_RX are absent when n_rx is QR_MIN_RX
+  // rows below QR_MIN_RX are present in every matrix
   localparam int unsigned QR_MIN_RX = int'(BB_NRX_4);
 
-  // The working matrix has the H columns and then one Q^H column per row.
+  // The working matrix has the H columns and then one Q^H column per antenna.
   // It travels as two halves of QR_HALF columns on consecutive cycles.
-  localparam int unsigned QR_WIDE = QR_COLS + QR_ROWS;
+  localparam int unsigned QR_WIDE = QR_COLS + QR_ANTENNAS;
   localparam int unsigned QR_HALF = (QR_WIDE + 1) / 2;
 
   localparam int unsigned QR_A_W = BB_A_W;  // scaled channel, BB_R_FRAC fraction bits
@@ -27,14 +29,20 @@ package bb_qr_pkg;
   localparam int unsigned QR_SQ_LO_W = QR_A_W;
   localparam int unsigned QR_SQ_HI_W = QR_SQ_W - QR_SQ_LO_W;
 
+  // regularization d of the working matrix and d^2 at the norm's scale
+  localparam int unsigned QR_D_W = 14;
+  localparam int unsigned QR_D2_W = QR_SQ_LO_W;
+
   // norms: squares of two antennas form a quad, the quads form the norm
-  localparam int unsigned QR_QUADS = (QR_ROWS + 1) / 2;
-  localparam int unsigned QR_QUAD_LO_W = QR_SQ_LO_W + 2;
+  // Quad 0 also takes d^2, which needs the third carry bit.
+  localparam int unsigned QR_QUADS = (QR_ANTENNAS + 1) / 2;
+  localparam int unsigned QR_QUAD_LO_W = QR_SQ_LO_W + 3;
   localparam int unsigned QR_QUAD_HI_W = QR_SQ_HI_W + 2;
-  localparam int unsigned QR_SQUARES_LOG = $clog2(2 * QR_ROWS);
+  localparam int unsigned QR_SQUARES_LOG = $clog2(2 * QR_ANTENNAS);
   localparam int unsigned QR_NORM_LO_W = QR_SQ_LO_W;
   localparam int unsigned QR_NORM_HI_W = QR_SQ_HI_W + QR_SQUARES_LOG;
-  // 2 QR_ROWS squares of 2^(2 QR_A_W - 2) at most
+  // 2 QR_ANTENNAS squares of 2^(2 QR_A_W - 2) at most, and d^2 below one unit
+  // of the high field
   localparam longint unsigned QR_NORM_HI_MAX = 64'(1) << (2 * QR_A_W - 2 + QR_SQUARES_LOG
                                                         - QR_SQ_LO_W);
   localparam int unsigned QR_RANK_W = QR_COL_W;
@@ -47,70 +55,160 @@ package bb_qr_pkg;
   localparam int unsigned QR_GAIN_HI_W = QR_W + 6;
   localparam int unsigned QR_GAIN_SUM_W = QR_W + 7;
 
-  // Givens rounds that reduce a list of rows to one
-  function automatic int unsigned qr_rounds(input int unsigned rows);
-    int unsigned count;
-    int unsigned left;
-    count = 0;
-    left  = rows;
-    while (left > 1) begin
-      left  = (left + 1) / 2;
-      count = count + 1;
+  // Givens schedule
+  // Row i works on columns 0 to min(i, QR_COLS - 1). At each column it takes
+  // a phase vectoring, then waits in its column's list until it is the second
+  // row of a pair. Every step first pairs, per column, the listed rows that
+  // took their phase in an earlier step in ascending order, and then gives
+  // every other row that still needs it its phase vectoring.
+  localparam int unsigned QR_MAX_STEPS = 4 * QR_ROWS;
+  localparam int unsigned QR_STEP_W = $clog2(QR_MAX_STEPS + 1);
+
+  typedef logic [QR_MAX_STEPS-1:0][QR_ROWS-1:0] qr_plan_rows_t;
+  typedef logic [QR_MAX_STEPS-1:0][QR_ROWS-1:0][QR_COL_W-1:0] qr_plan_col_t;
+  typedef logic [QR_MAX_STEPS-1:0][QR_ROWS-1:0][QR_IDX_W-1:0] qr_plan_partner_t;
+
+  typedef struct packed {
+    logic [QR_STEP_W-1:0] steps;
+    qr_plan_rows_t        phase;    // row takes a phase vectoring
+    qr_plan_rows_t        lead;     // row is the first of a pair
+    qr_plan_col_t         col;      // column of the row's operation
+    qr_plan_partner_t     partner;  // second row of the pair a row leads
+  } qr_plan_t;
+
+  function automatic qr_plan_t qr_plan();
+    qr_plan_t                              plan;
+    logic        [QR_ROWS-1:0][QR_COL_W:0] at;
+    logic        [QR_ROWS-1:0]             phased;
+    logic        [QR_ROWS-1:0]             done;
+    logic        [QR_ROWS-1:0]             busy;
+    logic        [QR_ROWS-1:0]             second;
+    int                                    first;
+    int unsigned                           last_col;
+    plan   = '0;
+    at     = '0;
+    phased = '0;
+    done   = '0;
+    for (int unsigned step = 0; step < QR_MAX_STEPS; step++) begin
+      busy   = '0;
+      second = '0;
+
+      // pairs of each column
+      for (int unsigned k = 0; k < QR_COLS; k++) begin
+        first = -1;
+        for (int unsigned row = 0; row < QR_ROWS; row++) begin
+          if (!done[row] && int'(at[row]) == k && phased[row]) begin
+            if (first < 0) begin
+              first = row;
+            end else begin
+              plan.lead[step][first]    = 1'b1;
+              plan.col[step][first]     = QR_COL_W'(k);
+              plan.partner[step][first] = QR_IDX_W'(row);
+              busy[first]               = 1'b1;
+              busy[row]                 = 1'b1;
+              second[row]               = 1'b1;
+              first                     = -1;
+            end
+          end
+        end
+      end
+
+      // phase vectorings
+      for (int unsigned row = 0; row < QR_ROWS; row++) begin
+        if (!done[row] && !phased[row] && !busy[row]) begin
+          plan.phase[step][row] = 1'b1;
+          plan.col[step][row]   = QR_COL_W'(at[row]);
+          busy[row]             = 1'b1;
+        end
+      end
+
+      // a second row moves to its next column or is done
+      for (int unsigned row = 0; row < QR_ROWS; row++) begin
+        last_col = (row < QR_COLS) ? row : QR_COLS - 1;
+        if (plan.phase[step][row]) phased[row] = 1'b1;
+        if (second[row]) begin
+          if (int'(at[row]) < last_col) begin
+            at[row]     = at[row] + 1'b1;
+            phased[row] = 1'b0;
+          end else begin
+            done[row] = 1'b1;
+          end
+        end
+      end
+
+      if (busy != '0) plan.steps = QR_STEP_W'(step + 1);
     end
-    return count;
+    return plan;
   endfunction
 
-  // operations of the schedule: per column a phase step and its rounds
-  function automatic int unsigned qr_op_count(input int unsigned rows);
-    int unsigned count;
-    count = 0;
-    for (int unsigned k = 0; k < QR_COLS && k < rows; k++) begin
-      count = count + 1 + qr_rounds(rows - k);
+  localparam qr_plan_t QR_PLAN = qr_plan();
+  localparam int unsigned QR_STEPS = int'(QR_PLAN.steps);
+
+  typedef logic [QR_STEPS-1:0][QR_ROWS-1:0] qr_op_rows_t;
+  typedef logic [QR_STEPS-1:0][QR_ROWS-1:0][QR_COL_W-1:0] qr_op_col_t;
+  typedef logic [QR_STEPS-1:0][QR_ROWS-1:0][QR_IDX_W-1:0] qr_op_partner_t;
+
+  localparam qr_op_rows_t OP_PHASE = QR_PLAN.phase[QR_STEPS-1:0];
+  localparam qr_op_rows_t OP_LEAD = QR_PLAN.lead[QR_STEPS-1:0];
+  localparam qr_op_col_t OP_COL = QR_PLAN.col[QR_STEPS-1:0];
+  localparam qr_op_partner_t OP_PARTNER = QR_PLAN.partner[QR_STEPS-1:0];
+
+  // rows that are the second row of a pair in step n
+  function automatic logic [QR_ROWS-1:0] qr_partners(input int unsigned n);
+    logic [QR_ROWS-1:0] rows;
+    rows = '0;
+    for (int unsigned row = 0; row < QR_ROWS; row++) begin
+      if (OP_LEAD[n][row]) rows[OP_PARTNER[n][row]] = 1'b1;
     end
-    return count;
+    return rows;
   endfunction
 
-  // column and round of operation n, round 0 being the phase step
-  function automatic int unsigned qr_op_col(input int unsigned rows, input int unsigned n);
-    int unsigned first;
-    first = 0;
-    for (int unsigned k = 0; k < QR_COLS && k < rows; k++) begin
-      if (n < first + 1 + qr_rounds(rows - k)) return k;
-      first = first + 1 + qr_rounds(rows - k);
+  // Shape of the schedule: every row in at most one operation per step,
+  // each pair's first row above its second and both at one column, and for
+  // 12 rows and 4 columns the figures and first steps of the specification.
+  function automatic logic qr_schedule_ok();
+    logic                      ok;
+    logic        [QR_ROWS-1:0] partners;
+    int unsigned               phases;
+    int unsigned               pairs;
+    ok     = QR_STEPS > 0 && QR_STEPS <= QR_MAX_STEPS - 1;
+    phases = 0;
+    pairs  = 0;
+    for (int unsigned n = 0; n < QR_STEPS; n++) begin
+      partners = qr_partners(n);
+      ok &= (OP_PHASE[n] & OP_LEAD[n]) == '0;
+      ok &= ((OP_PHASE[n] | OP_LEAD[n]) & partners) == '0;
+      for (int unsigned row = 0; row < QR_ROWS; row++) begin
+        phases += int'(OP_PHASE[n][row]);
+        pairs += int'(OP_LEAD[n][row]);
+        if (OP_LEAD[n][row]) begin
+          ok &= int'(OP_PARTNER[n][row]) > row;
+          ok &= int'(OP_COL[n][row]) <= row;
+        end
+        if (OP_PHASE[n][row]) ok &= int'(OP_COL[n][row]) <= row;
+      end
+      // one pair per second row
+      for (int unsigned row = 0; row < QR_ROWS; row++) begin
+        for (int unsigned other = row + 1; other < QR_ROWS; other++) begin
+          ok &= !(OP_LEAD[n][row] && OP_LEAD[n][other] && OP_PARTNER[n][row] == OP_PARTNER[n][other]);
+        end
+      end
     end
-    return 0;
-  endfunction
-
-  function automatic int unsigned qr_op_round(input int unsigned rows, input int unsigned n);
-    int unsigned first;
-    first = 0;
-    for (int unsigned k = 0; k < QR_COLS && k < rows; k++) begin
-      if (n < first + 1 + qr_rounds(rows - k)) return n - first;
-      first = first + 1 + qr_rounds(rows - k);
+    if (QR_ROWS == 12 && QR_COLS == 4) begin
+      ok &= QR_STEPS == 14 && phases == 42 && pairs == 38;
+      ok &= OP_PHASE[0] == 12'hfff && OP_LEAD[0] == '0 && OP_COL[0] == '0;
+      ok &= OP_PHASE[1] == '0 && OP_LEAD[1] == 12'b0101_0101_0101;
+      ok &= OP_PHASE[2] == 12'b1010_1010_1010 && OP_LEAD[2] == 12'b0001_0001_0001;
+      for (int unsigned row = 0; row < QR_ROWS; row += 2) begin
+        ok &= int'(OP_PARTNER[1][row]) == row + 1 && OP_COL[1][row] == '0;
+        ok &= int'(OP_COL[2][row+1]) == 1;
+      end
+      for (int unsigned row = 0; row < QR_ROWS; row += 4) begin
+        ok &= int'(OP_PARTNER[2][row]) == row + 2 && OP_COL[2][row] == '0;
+      end
     end
-    return 0;
+    return ok;
   endfunction
-
-  // After round r - 1 the list holds rows k, k + 2^(r-1), k + 2 * 2^(r-1) and
-  // so on, so round r pairs row k + m 2^r with the row 2^(r-1) below it.
-  function automatic logic qr_op_leads(input int unsigned rows, input int unsigned n,
-                                       input int unsigned row);
-    int unsigned col;
-    int unsigned round;
-    col   = qr_op_col(rows, n);
-    round = qr_op_round(rows, n);
-    if (row < col || row >= rows) return 1'b0;
-    if (round == 0) return 1'b1;
-    return (row - col) % (1 << round) == 0 && row + (1 << (round - 1)) < rows;
-  endfunction
-
-  function automatic int unsigned qr_op_partner(input int unsigned rows, input int unsigned n,
-                                                input int unsigned row);
-    if (qr_op_round(rows, n) == 0 || !qr_op_leads(rows, n, row)) return 0;
-    return row + (1 << (qr_op_round(rows, n) - 1));
-  endfunction
-
-  localparam int unsigned QR_OPS = qr_op_count(QR_ROWS);
 
   // pipeline depths
   localparam int unsigned QR_SCALE_LAT = 8;
@@ -119,7 +217,7 @@ package bb_qr_pkg;
   localparam int unsigned QR_GAIN_LAT = 2;
   localparam int unsigned QR_OP_LAT = QR_STAGES + QR_GAIN_LAT;
   localparam int unsigned QR_ROW_LAT = 2;
-  localparam int unsigned QR_LATENCY = QR_SCALE_LAT + QR_SORT_LAT + QR_OPS * QR_OP_LAT + QR_ROW_LAT;
+  localparam int unsigned QR_LATENCY = QR_SCALE_LAT + QR_SORT_LAT + QR_STEPS * QR_OP_LAT + QR_ROW_LAT;
 
   typedef logic signed [QR_W-1:0] qr_word_t;
 
@@ -154,7 +252,7 @@ package bb_qr_pkg;
   } qr_a_cplx_t;
 
   typedef qr_a_cplx_t [QR_COLS-1:0] qr_a_row_t;
-  typedef qr_a_row_t [QR_ROWS-1:0] qr_a_mat_t;
+  typedef qr_a_row_t [QR_ANTENNAS-1:0] qr_a_mat_t;
 
   // column norm, kept as two fields so no compare spans the whole norm
   typedef struct packed {
@@ -164,6 +262,7 @@ package bb_qr_pkg;
 
   // request fields that travel with the matrix, user order
   typedef struct packed {
+    logic                                mmse;
     logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods;
     logic [BB_NRX_W-1:0]                 n_rx;
     logic [2:0]                          n_streams;
@@ -172,87 +271,15 @@ package bb_qr_pkg;
   } qr_meta_t;
 
   typedef struct packed {
+    logic                                mmse;
+    logic [QR_ROWS-1:0]                  rows;       // present rows
+    logic [BB_STREAMS-1:0]               zero_norm;  // sorted order
     logic [BB_STREAMS-1:0][BB_MOD_W-1:0] mods;       // sorted order
     logic [BB_STREAMS-1:0][1:0]          perm;
-    logic [BB_NRX_W-1:0]                 n_rx;
     logic [2:0]                          n_streams;
     logic                                bank;
     logic [BB_SC_W-1:0]                  addr;
   } qr_side_t;
-
-  // Givens schedule, one entry per CORDIC operation. A phase step works on
-  // every LEAD row. A Givens step pairs each LEAD row p with PARTNER[p].
-  typedef logic [QR_OPS-1:0] qr_op_phase_t;
-  typedef logic [QR_OPS-1:0][QR_COL_W-1:0] qr_op_col_t;
-  typedef logic [QR_OPS-1:0][QR_ROWS-1:0] qr_op_lead_t;
-  typedef logic [QR_OPS-1:0][QR_ROWS-1:0][QR_IDX_W-1:0] qr_op_partner_t;
-
-  function automatic qr_op_phase_t qr_phase_table();
-    qr_op_phase_t table_out;
-    for (int unsigned n = 0; n < QR_OPS; n++) begin
-      table_out[n] = qr_op_round(QR_ROWS, n) == 0;
-    end
-    return table_out;
-  endfunction
-
-  function automatic qr_op_col_t qr_col_table();
-    qr_op_col_t table_out;
-    for (int unsigned n = 0; n < QR_OPS; n++) begin
-      table_out[n] = QR_COL_W'(qr_op_col(QR_ROWS, n));
-    end
-    return table_out;
-  endfunction
-
-  function automatic qr_op_lead_t qr_lead_table();
-    qr_op_lead_t table_out;
-    for (int unsigned n = 0; n < QR_OPS; n++) begin
-      for (int unsigned row = 0; row < QR_ROWS; row++) begin
-        table_out[n][row] = qr_op_leads(QR_ROWS, n, row);
-      end
-    end
-    return table_out;
-  endfunction
-
-  function automatic qr_op_partner_t qr_partner_table();
-    qr_op_partner_t table_out;
-    for (int unsigned n = 0; n < QR_OPS; n++) begin
-      for (int unsigned row = 0; row < QR_ROWS; row++) begin
-        table_out[n][row] = QR_IDX_W'(qr_op_partner(QR_ROWS, n, row));
-      end
-    end
-    return table_out;
-  endfunction
-
-  localparam qr_op_phase_t OP_PHASE = qr_phase_table();
-  localparam qr_op_col_t OP_COL = qr_col_table();
-  localparam qr_op_lead_t OP_LEAD = qr_lead_table();
-  localparam qr_op_partner_t OP_PARTNER = qr_partner_table();
-
-  // schedule of the four-antenna array, which the rule must give for four rows
-  localparam logic [8:0] FOUR_ROW_PHASE = 9'b101_001_001;
-  localparam logic [8:0][1:0] FOUR_ROW_COL = {
-    2'd3, 2'd2, 2'd2, 2'd1, 2'd1, 2'd1, 2'd0, 2'd0, 2'd0
-  };
-  localparam logic [8:0][3:0] FOUR_ROW_LEAD = {
-    4'b1000, 4'b0100, 4'b1100, 4'b0010, 4'b0010, 4'b1110, 4'b0001, 4'b0101, 4'b1111
-  };
-  localparam logic [8:0][3:0][1:0] FOUR_ROW_PARTNER = {
-    8'h00, 8'h30, 8'h00, 8'h0C, 8'h08, 8'h00, 8'h02, 8'h31, 8'h00
-  };
-
-  function automatic logic qr_four_row_schedule_ok();
-    logic ok;
-    ok = qr_op_count(4) == 9;
-    for (int unsigned n = 0; n < 9; n++) begin
-      ok &= (qr_op_round(4, n) == 0) == FOUR_ROW_PHASE[n];
-      ok &= qr_op_col(4, n) == int'(FOUR_ROW_COL[n]);
-      for (int unsigned row = 0; row < 4; row++) begin
-        ok &= qr_op_leads(4, n, row) == FOUR_ROW_LEAD[n][row];
-        ok &= qr_op_partner(4, n, row) == int'(FOUR_ROW_PARTNER[n][row]);
-      end
-    end
-    return ok;
-  endfunction
 
   // half and position of column c of the working matrix
   function automatic logic qr_in_trail(input int unsigned col);
@@ -263,25 +290,61 @@ package bb_qr_pkg;
     return (col >= QR_HALF) ? col - QR_HALF : col;
   endfunction
 
-  // Q^H side of the working matrix before the first rotation
-  function automatic qr_half_t qr_identity(input logic trail);
+  // Q^H side of the working matrix before the first rotation, on the
+  // antenna rows below n_rx
+  function automatic qr_half_t qr_identity(input logic trail, input logic [BB_NRX_W-1:0] n_rx);
     qr_half_t result;
     result = '0;
-    for (int unsigned row = 0; row < QR_ROWS; row++) begin
-      if (qr_in_trail(QR_COLS + row) == trail) begin
+    for (int unsigned row = 0; row < QR_ANTENNAS; row++) begin
+      if (qr_in_trail(QR_COLS + row) == trail && row < int'(n_rx)) begin
         result[row][qr_half_pos(QR_COLS + row)].re = qr_word_t'(QR_ONE);
       end
     end
     return result;
   endfunction
 
-  // rows below n_rx are present
-  function automatic logic [QR_ROWS-1:0] qr_present_rows(input logic [BB_NRX_W-1:0] n_rx);
-    logic [QR_ROWS-1:0] rows;
+  // antennas below n_rx are present
+  function automatic logic [QR_ANTENNAS-1:0] qr_present_antennas(input logic [BB_NRX_W-1:0] n_rx);
+    logic [QR_ANTENNAS-1:0] antennas;
+    for (int unsigned antenna = 0; antenna < QR_ANTENNAS; antenna++) begin
+      antennas[antenna] = antenna < int'(n_rx);
+    end
+    return antennas;
+  endfunction
+
+  // rows below n_rx are present, and in MMSE mode the n_streams D rows after them
+  function automatic logic [QR_ROWS-1:0] qr_present_rows(
+      input logic [BB_NRX_W-1:0] n_rx, input logic [2:0] n_streams, input logic mmse);
+    logic        [QR_ROWS-1:0] rows;
+    int unsigned               count;
+    count = int'(n_rx) + (mmse ? int'(n_streams) : 0);
     for (int unsigned row = 0; row < QR_ROWS; row++) begin
-      rows[row] = row < int'(n_rx);
+      rows[row] = row < count;
     end
     return rows;
+  endfunction
+
+  // regularization of a stream: D in the working format, D2 at the norm's scale
+  function automatic logic [QR_D_W-1:0] qr_mmse_d(input logic [BB_MOD_W-1:0] mod);
+    case (mod)
+      BB_QPSK:    return 14'd11585;
+      BB_QAM16:   return 14'd5181;
+      BB_QAM64:   return 14'd2528;
+      BB_QAM256:  return 14'd1257;
+      BB_QAM1024: return 14'd628;
+      default:    return 14'd314;
+    endcase
+  endfunction
+
+  function automatic logic [QR_D2_W-1:0] qr_mmse_d2(input logic [BB_MOD_W-1:0] mod);
+    case (mod)
+      BB_QPSK:    return 20'd524289;
+      BB_QAM16:   return 20'd104855;
+      BB_QAM64:   return 20'd24964;
+      BB_QAM256:  return 20'd6167;
+      BB_QAM1024: return 20'd1538;
+      default:    return 20'd384;
+    endcase
   endfunction
 
   // extra fraction bits of the gain of a column

@@ -3,7 +3,9 @@
 // R and the first Q^H columns leave the last step on the lead cycle and the
 // other Q^H columns on the trail cycle. We load each field of the output
 // register from the half that holds it, and raise the valid with the second
-// load. Entries of sorted positions at or above n_streams are zero.
+// load. Entries of sorted positions at or above n_streams are zero. In MMSE
+// mode a stream whose norm is zero gets a zero diagonal instead of the
+// array's d, so that zero_diag marks it as in zero-forcing mode.
 module bb_qr_row
   import bb_pkg::*;
   import bb_qr_pkg::*;
@@ -12,8 +14,8 @@ module bb_qr_row
     input  logic                       rst_n,
     input  logic                       in_lead,
     input  logic                       in_trail,
+    /* verilator lint_off UNUSEDSIGNAL */  // rows below the streams and the present rows
     input  qr_half_t                   in_data,
-    /* verilator lint_off UNUSEDSIGNAL */  // n_rx has no use here
     input  qr_side_t                   in_side,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                       out_valid,
@@ -52,9 +54,12 @@ module bb_qr_row
   logic [BB_OFFDIAG-1:0][2*BB_R_W-1:0] r_off;
   logic [BB_STREAMS-1:0]               zero_diag;
 
+  logic [BB_STREAMS-1:0]               diag_kept;
+
   always_comb begin
     for (int k = 0; k < BB_STREAMS; k++) begin
-      r_diag[k]    = present[k] ? qr_round_sat_r(in_data[k][k].re, QR_GUARD) : '0;
+      diag_kept[k] = present[k] && !(in_side.mmse && in_side.zero_norm[k]);
+      r_diag[k]    = diag_kept[k] ? qr_round_sat_r(in_data[k][k].re, QR_GUARD) : '0;
       zero_diag[k] = present[k] && r_diag[k] == '0;
     end
     for (int idx = 0; idx < BB_OFFDIAG; idx++) begin
@@ -123,6 +128,11 @@ module bb_qr_row
   for (genvar k = 0; k < BB_STREAMS; k++) begin : g_diag
     a_diag_nonnegative :
     assert property (@(posedge clk) disable iff (!rst_n) in_lead |-> !in_data[k][k].re[QR_W-1]);
+
+    // in MMSE mode only a zero column can have a zero diagonal
+    a_mmse_diag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      in_lead && in_side.mmse && present[k] |-> zero_diag[k] == in_side.zero_norm[k]);
   end
 `endif
 

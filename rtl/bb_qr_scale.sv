@@ -1,14 +1,11 @@
-// Column scaling and exact column norms.
+// Column scaling and sort keys.
 //
 // Each column is multiplied by its gain gc_j = g * NORM[m_j] as two half
-// products on the low and high bytes of the gain. The next stage adds them with
-// the rounding constant of a point that the exponent of g and the gain's own
-// extra fraction bits move, then shifts and saturates to QR_A_W bits. The norm
-// is the exact sum of the squares of all real parts of the column, whose
-// absent antennas are cleared on input. Each square is built from the three
-// products of the halves of its word, one stage before they are added, and
-// kept as a low and a high field that are summed separately, so no adder spans
-// the norm.
+// products, which the next stage rounds at the point that e and the gain's
+// extra bits select. The key is the exact sum of the squares of the column's
+// real parts, plus D2 of its modulation in MMSE mode, kept as a low and a high
+// field so that no adder spans it. D2 enters the low field of the first
+// antenna pair, and its carry reaches the high field in the last stage.
 module bb_qr_scale
   import bb_pkg::*;
   import bb_qr_pkg::*;
@@ -23,6 +20,7 @@ module bb_qr_scale
     output logic                                                           out_valid,
     output qr_a_mat_t                                                      out_a,
     output qr_norm_t  [   QR_COLS-1:0]                                     out_norm,
+    output logic      [   QR_COLS-1:0]                                     out_zero,
     output qr_meta_t                                                       out_meta
 );
 
@@ -55,18 +53,20 @@ module bb_qr_scale
   logic      [BB_G_EXP_W-1:0]                                     g_exp2_q;
   logic      [BB_G_EXP_W-1:0]                                     g_exp3_q;
   logic      [   QR_COLS-1:0][     BB_G_W-1:0]                    gc2_q;
-  half_prod_t                                                     prod_lo3_q[QR_ROWS][QR_COLS] [2];
-  half_prod_t                                                     prod_hi3_q[QR_ROWS][QR_COLS] [2];
+  half_prod_t                                                     prod_lo3_q[QR_ANTENNAS][QR_COLS] [2];
+  half_prod_t                                                     prod_hi3_q[QR_ANTENNAS][QR_COLS] [2];
   qr_a_mat_t                                                      a4_q;
   qr_a_mat_t                                                      a5_q;
   qr_a_mat_t                                                      a6_q;
   qr_a_mat_t                                                      a7_q;
   qr_a_mat_t                                                      a8_q;
-  partial_t                                                       pp5_q     [QR_ROWS][QR_COLS] [2];
-  square_t                                                        sq6_q     [QR_ROWS][QR_COLS] [2];
+  partial_t                                                       pp5_q     [QR_ANTENNAS][QR_COLS] [2];
+  square_t                                                        sq6_q     [QR_ANTENNAS][QR_COLS] [2];
+  logic      [   QR_COLS-1:0][    QR_D2_W-1:0]                    d2_6_q;
   quad_lo_t                                                       quad_lo7_q[QR_COLS][QR_QUADS];
   quad_hi_t                                                       quad_hi7_q[QR_COLS][QR_QUADS];
   qr_norm_t  [   QR_COLS-1:0]                                     norm8_q;
+  logic      [   QR_COLS-1:0]                                     zero8_q;
   qr_meta_t  [QR_SCALE_LAT:1]                                     meta_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,14 +88,14 @@ module bb_qr_scale
   end
 
   // stage 1: input register, absent antennas cleared
-  logic [QR_ROWS-1:0] present;
+  logic [QR_ANTENNAS-1:0] present;
 
-  assign present = qr_present_rows(in_meta.n_rx);
+  assign present = qr_present_antennas(in_meta.n_rx);
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int j = 0; j < QR_COLS; j++) begin
-        for (int i = 0; i < QR_ROWS; i++) begin
+        for (int i = 0; i < QR_ANTENNAS; i++) begin
           h1_q[j][i] <= present[i] ? in_h[j][i] : '0;
         end
       end
@@ -128,8 +128,8 @@ module bb_qr_scale
   end
 
   // stage 3: half products per real part
-  half_prod_t prod_lo[QR_ROWS][QR_COLS][2];
-  half_prod_t prod_hi[QR_ROWS][QR_COLS][2];
+  half_prod_t prod_lo[QR_ANTENNAS][QR_COLS][2];
+  half_prod_t prod_hi[QR_ANTENNAS][QR_COLS][2];
 
   always_comb begin
     for (int j = 0; j < QR_COLS; j++) begin
@@ -137,7 +137,7 @@ module bb_qr_scale
       logic signed [GAIN_HI_W:0] gain_hi;
       gain_lo = {1'b0, gc2_q[j][GAIN_LO_W-1:0]};
       gain_hi = {1'b0, gc2_q[j][BB_G_W-1:GAIN_LO_W]};
-      for (int i = 0; i < QR_ROWS; i++) begin
+      for (int i = 0; i < QR_ANTENNAS; i++) begin
         for (int part = 0; part < 2; part++) begin
           sample_t sample;
           sample = h2_q[j][i][part*BB_SAMPLE_W+:BB_SAMPLE_W];
@@ -172,7 +172,7 @@ module bb_qr_scale
     for (int j = 0; j < QR_COLS; j++) begin
       int unsigned shift;
       shift = QR_A_SHIFT + qr_gc_extra(meta_q[3].mods[j]) - int'(g_exp3_q);
-      for (int i = 0; i < QR_ROWS; i++) begin
+      for (int i = 0; i < QR_ANTENNAS; i++) begin
         a_scaled[i][j].re = round_a(prod_lo3_q[i][j][0], prod_hi3_q[i][j][0], shift);
         a_scaled[i][j].im = round_a(prod_lo3_q[i][j][1], prod_hi3_q[i][j][1], shift);
       end
@@ -200,10 +200,10 @@ module bb_qr_scale
     return result;
   endfunction
 
-  partial_t partial[QR_ROWS][QR_COLS][2];
+  partial_t partial[QR_ANTENNAS][QR_COLS][2];
 
   always_comb begin
-    for (int i = 0; i < QR_ROWS; i++) begin
+    for (int i = 0; i < QR_ANTENNAS; i++) begin
       for (int j = 0; j < QR_COLS; j++) begin
         partial[i][j][0] = split_square(a4_q[i][j].re);
         partial[i][j][1] = split_square(a4_q[i][j].im);
@@ -221,10 +221,10 @@ module bb_qr_scale
   // stage 6: squares
   // The outer products do not overlap and are concatenated, so the one add
   // is of the mixed term, and the low QR_A_LO_W + 1 bits pass through.
-  square_t square[QR_ROWS][QR_COLS][2];
+  square_t square[QR_ANTENNAS][QR_COLS][2];
 
   always_comb begin
-    for (int i = 0; i < QR_ROWS; i++) begin
+    for (int i = 0; i < QR_ANTENNAS; i++) begin
       for (int j = 0; j < QR_COLS; j++) begin
         for (int part = 0; part < 2; part++) begin
           partial_t pp;
@@ -237,23 +237,33 @@ module bb_qr_scale
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
-      a6_q  <= a5_q;
-      sq6_q <= square;
+  // D2 of each column, zero in zero-forcing mode
+  logic [QR_COLS-1:0][QR_D2_W-1:0] d2;
+
+  always_comb begin
+    for (int j = 0; j < QR_COLS; j++) begin
+      d2[j] = meta_q[5].mmse ? qr_mmse_d2(meta_q[5].mods[j]) : '0;
     end
   end
 
-  // stage 7: sums over two antennas, low and high fields apart
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      a6_q   <= a5_q;
+      sq6_q  <= square;
+      d2_6_q <= d2;
+    end
+  end
+
+  // stage 7: sums over two antennas, low and high fields apart, D2 in quad 0
   quad_lo_t quad_lo[QR_COLS][QR_QUADS];
   quad_hi_t quad_hi[QR_COLS][QR_QUADS];
 
   always_comb begin
     for (int j = 0; j < QR_COLS; j++) begin
       for (int quad = 0; quad < QR_QUADS; quad++) begin
-        quad_lo[j][quad] = '0;
+        quad_lo[j][quad] = (quad == 0) ? quad_lo_t'(d2_6_q[j]) : '0;
         quad_hi[j][quad] = '0;
-        for (int i = 2 * quad; i < 2 * quad + 2 && i < QR_ROWS; i++) begin
+        for (int i = 2 * quad; i < 2 * quad + 2 && i < QR_ANTENNAS; i++) begin
           for (int part = 0; part < 2; part++) begin
             quad_lo[j][quad] = quad_lo[j][quad] + quad_lo_t'(sq6_q[i][j][part][QR_SQ_LO_W-1:0]);
             quad_hi[j][quad] = quad_hi[j][quad]
@@ -272,7 +282,7 @@ module bb_qr_scale
     end
   end
 
-  // stage 8: norms
+  // stage 8: keys and zero columns
   // The carry of the low field is a few bits, so the high field is one sum
   // of the quads and that carry.
   localparam int unsigned LO_SUM_W = QR_QUAD_LO_W + $clog2(QR_QUADS);
@@ -294,16 +304,29 @@ module bb_qr_scale
     end
   end
 
+  logic [QR_COLS-1:0] zero;
+
+  always_comb begin
+    for (int j = 0; j < QR_COLS; j++) begin
+      zero[j] = 1'b1;
+      for (int i = 0; i < QR_ANTENNAS; i++) begin
+        zero[j] &= a7_q[i][j] == '0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
       a8_q    <= a7_q;
       norm8_q <= norm;
+      zero8_q <= zero;
     end
   end
 
   assign out_valid = valid_q[QR_SCALE_LAT];
   assign out_a     = a8_q;
   assign out_norm  = norm8_q;
+  assign out_zero  = zero8_q;
   assign out_meta  = meta_q[QR_SCALE_LAT];
 
 `ifndef SYNTHESIS
@@ -311,11 +334,20 @@ module bb_qr_scale
   a_valid_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid);
 
-  // a norm never exceeds 2 QR_ROWS squares of 2^(2 QR_A_W - 2)
+  // a key never exceeds 2 QR_ANTENNAS squares of 2^(2 QR_A_W - 2) and D2
   for (genvar j = 0; j < QR_COLS; j++) begin : g_assert
     a_norm_range :
     assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> 64'(norm8_q[j].hi) <= QR_NORM_HI_MAX);
+
+    // a zero column has the key D2 alone
+    logic [QR_D2_W-1:0] zero_key;
+
+    assign zero_key = out_meta.mmse ? qr_mmse_d2(out_meta.mods[j]) : '0;
+
+    a_zero_key :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_zero[j] |-> out_norm[j].hi == '0 && out_norm[j].lo == zero_key);
   end
 `endif
 

@@ -1,10 +1,12 @@
 // Column order and working matrix.
 //
-// Every present column gets its rank from six pairwise norm compares, lower
+// Every present column gets its rank from six pairwise key compares, lower
 // column first on a tie. Absent columns keep their own index and are zero in
-// the working matrix. The matrix leaves as two half-matrices: the sorted H
-// columns and the first Q^H columns on the lead cycle, and the other Q^H
-// columns on the trail. The Q^H side starts as the identity.
+// the working matrix. In MMSE mode the D row of sorted position k is placed
+// at row n_rx + k, below the antenna rows. The matrix leaves as two
+// half-matrices: the sorted H columns and the first Q^H columns on the lead
+// cycle, and the other Q^H columns on the trail. The Q^H side starts as the
+// identity on the present antenna rows.
 module bb_qr_sort
   import bb_pkg::*;
   import bb_qr_pkg::*;
@@ -14,6 +16,7 @@ module bb_qr_sort
     input  logic                    in_valid,
     input  qr_a_mat_t               in_a,
     input  qr_norm_t  [QR_COLS-1:0] in_norm,
+    input  logic      [QR_COLS-1:0] in_zero,
     input  qr_meta_t                in_meta,
     output logic                    out_lead,
     output logic                    out_trail,
@@ -28,6 +31,7 @@ module bb_qr_sort
   logic                    trail_q;
   logic      [QR_COLS-1:0] present_q;
   rank_t     [QR_COLS-1:0] rank_q;
+  logic      [QR_COLS-1:0] zero_q;
   qr_a_mat_t               a_q;
   qr_meta_t                meta_q;
   qr_half_t                data_q;
@@ -79,43 +83,57 @@ module bb_qr_sort
     if (in_valid) begin
       present_q <= present;
       rank_q    <= rank;
+      zero_q    <= in_zero;
       a_q       <= in_a;
       meta_q    <= in_meta;
     end
   end
 
   // stage 2: permute into the working matrix
-  qr_half_t sorted;
-  qr_side_t side;
+  // The antenna rows at or above n_rx are zero, so a D row simply replaces
+  // its row's entry.
+  qr_half_t              sorted;
+  qr_side_t              side;
+  logic     [QR_D_W-1:0] d      [QR_COLS];
 
   always_comb begin
     logic [QR_COLS-1:0] select;
     sorted         = '0;
-    side.n_rx      = meta_q.n_rx;
+    side.mmse      = meta_q.mmse;
+    side.rows      = qr_present_rows(meta_q.n_rx, meta_q.n_streams, meta_q.mmse);
     side.n_streams = meta_q.n_streams;
     side.bank      = meta_q.bank;
     side.addr      = meta_q.addr;
     for (int k = 0; k < QR_COLS; k++) begin
-      side.perm[k] = 2'(k);
-      side.mods[k] = '0;
+      side.perm[k]      = 2'(k);
+      side.mods[k]      = '0;
+      side.zero_norm[k] = 1'b0;
+      d[k]              = '0;
       for (int j = 0; j < QR_COLS; j++) begin
         select[j] = present_q[j] && rank_q[j] == rank_t'(k);
       end
       for (int j = 0; j < QR_COLS; j++) begin
         if (select[j]) begin
-          side.perm[k] = 2'(j);
-          side.mods[k] = meta_q.mods[j];
-          for (int i = 0; i < QR_ROWS; i++) begin
+          side.perm[k]      = 2'(j);
+          side.mods[k]      = meta_q.mods[j];
+          side.zero_norm[k] = zero_q[j];
+          d[k]              = meta_q.mmse ? qr_mmse_d(meta_q.mods[j]) : '0;
+          for (int i = 0; i < QR_ANTENNAS; i++) begin
             sorted[i][k].re = qr_word_t'(a_q[i][j].re) <<< QR_GUARD;
             sorted[i][k].im = qr_word_t'(a_q[i][j].im) <<< QR_GUARD;
           end
         end
       end
+      if (meta_q.n_rx == BB_NRX_8) begin
+        sorted[QR_ANTENNAS+k][k].re = qr_word_t'(d[k]);
+      end else begin
+        sorted[QR_MIN_RX+k][k].re = qr_word_t'(d[k]);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    data_q <= valid_q ? sorted | qr_identity(1'b0) : qr_identity(1'b1);
+    data_q <= valid_q ? sorted | qr_identity(1'b0, meta_q.n_rx) : qr_identity(1'b1, meta_q.n_rx);
     if (valid_q) side_q <= side;
   end
 
@@ -125,6 +143,18 @@ module bb_qr_sort
   assign out_side  = side_q;
 
 `ifndef SYNTHESIS
+  // n_rx is one of the two antenna counts
+  a_rx_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_q |-> meta_q.n_rx == BB_NRX_4 || meta_q.n_rx == BB_NRX_8);
+
+  // rows at or above the present ones enter as zeros
+  for (genvar row = 0; row < QR_ROWS; row++) begin : g_absent
+    a_absent_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q && !side.rows[row] |-> sorted[row] == '0);
+  end
+
   // every sorted position below n_streams holds exactly one column
   for (genvar k = 0; k < QR_COLS; k++) begin : g_assert
     logic [QR_COLS-1:0] owners;
