@@ -14,6 +14,10 @@ module bb_qr_tb;
   localparam real UNITARY_TOL = 5.0e-4;
   localparam real RECON_ABS = 6.0;
   localparam real RECON_REL = 1.0e-4;
+  localparam real MMSE_COND_MAX = 256.0;
+
+  // MMSE regularization in the working format, 14 fraction bits
+  localparam int D[6] = '{11585, 5181, 2528, 1257, 628, 314};
 
   localparam int MAX_GAP = 4;
   // reset phase: matrices offered back to back, reset after RESET_AT of them
@@ -35,6 +39,7 @@ module bb_qr_tb;
     int bank;
     int addr;
     int n_rx;
+    int mmse;
     int mods[4];
     int h[4][RX][2];  // [column][antenna][re, im]
     // exact row
@@ -70,8 +75,8 @@ module bb_qr_tb;
       "column order",
       "R vs float QR",
       "Q^H vs float QR",
-      "Q^H Q = I",
-      "Q^H A = R",
+      "Q^H Q = I (float Q^H Q in MMSE mode)",
+      "Q^H A = R (float Q^H A in MMSE mode)",
       "diagonal real and nonnegative",
       "zero beyond n_streams",
       "Q^H zero on absent antennas",
@@ -129,7 +134,7 @@ module bb_qr_tb;
       code = 0;
       code += $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d",
           v.case_id,
           v.mode,
           v.n_streams,
@@ -137,7 +142,8 @@ module bb_qr_tb;
           v.g_exp,
           v.bank,
           v.addr,
-          v.n_rx
+          v.n_rx,
+          v.mmse
       );
       for (int j = 0; j < 4; j++) code += $fscanf(fd, "%d", v.mods[j]);
       for (int j = 0; j < 4; j++)
@@ -161,7 +167,7 @@ module bb_qr_tb;
       for (int k = 0; k < 4; k++)
       for (int i = 0; i < RX; i++)
       for (int p = 0; p < 2; p++) code += $fscanf(fd, "%f", v.q[k][i][p]);
-      if (code != 8 + 4 + 8 * RX + 4 + 12 + 8 * RX + 12 + 8 * RX + 32 + 8 * RX) begin
+      if (code != 9 + 4 + 8 * RX + 4 + 12 + 8 * RX + 12 + 8 * RX + 32 + 8 * RX) begin
         $fatal(1, "%s: matrix %0d is short (%0d fields)", path, m, code);
       end
       vectors.push_back(v);
@@ -171,6 +177,7 @@ module bb_qr_tb;
 
   function automatic bb_qr_req_t to_request(vector_t v);
     bb_qr_req_t req;
+    req.qr_mmse   = v.mmse[0];
     req.n_streams = 3'(v.n_streams);
     req.n_rx      = BB_NRX_W'(v.n_rx);
     req.g         = 16'(v.g);
@@ -241,8 +248,8 @@ module bb_qr_tb;
     vector_t v;
     v = vectors[idx];
     if (failures[v.case_id][check] < 3) begin
-      $display("  mismatch %s matrix %0d (%0dx%0d): %s: %s", case_names[v.case_id], idx, v.n_rx,
-               v.n_streams, check_name[check], text);
+      $display("  mismatch %s matrix %0d (%0dx%0d%s): %s: %s", case_names[v.case_id], idx, v.n_rx,
+               v.n_streams, v.mmse != 0 ? " MMSE" : "", check_name[check], text);
     end
     failures[v.case_id][check]++;
   endfunction
@@ -254,6 +261,11 @@ module bb_qr_tb;
     int           n;
     real          amax;
     real          rho;
+    real          pivot_min;
+    real          gram_tol;
+    real          recon_tol;
+    int           compared;
+    int           rows;
     v   = vectors[idx];
     row = rsp.row;
     n   = v.n_streams > 4 ? 4 : v.n_streams;
@@ -341,37 +353,49 @@ module bb_qr_tb;
     end
 
     // R and Q^H against the float QR, row by row while the pivots allow
+    // In MMSE mode the column norms include d, and a zero stream's diagonal
+    // is zero by rule.
     amax = 1.0;
     for (int k = 0; k < n; k++) begin
       real norm2;
       norm2 = 0.0;
       for (int i = 0; i < RX; i++) norm2 += v.a[i][k][0] ** 2 + v.a[i][k][1] ** 2;
+      if (v.mmse != 0) norm2 += (real'(D[v.mods_sorted[k]]) / 16.0) ** 2;
       if ($sqrt(norm2) > amax) amax = $sqrt(norm2);
     end
+    pivot_min = PIVOT_MIN;
+    if (v.mmse != 0 && amax / MMSE_COND_MAX > pivot_min) pivot_min = amax / MMSE_COND_MAX;
     rho = 1.0e30;
+    compared = 0;
     for (int k = 0; k < n; k++) begin
       real tol_r;
       real tol_q;
       if (v.r[k][k][0] > 0.0 && v.r[k][k][0] < rho) rho = v.r[k][k][0];
-      if (rho < PIVOT_MIN) begin
+      if (rho < pivot_min) begin
         float_skipped[v.case_id]++;
         continue;
       end
+      compared++;
       tol_r = R_ABS + R_COND * amax / rho + R_REL * amax;
       tol_q = QH_ABS + QH_COND * 16384.0 / rho;
       for (int j = k; j < n; j++) begin
         real re;
         real im;
+        real want_re;
+        real want_im;
         row_r(row, k, j, re, im);
-        if (magnitude(re - clip_r(v.r[k][j][0]), im - clip_r(v.r[k][j][1])) > tol_r) begin
+        want_re = clip_r(v.r[k][j][0]);
+        want_im = clip_r(v.r[k][j][1]);
+        if (v.mmse != 0 && j == k && v.zero_diag[k] != 0) want_re = 0.0;
+        if (magnitude(re - want_re, im - want_im) > tol_r) begin
           fail(idx, CHK_FLOAT_R, $sformatf(
                "R[%0d][%0d] (%0.0f, %0.0f), float (%0.1f, %0.1f), tol %0.1f",
                k,
                j,
                re,
                im,
-               v.r[k][j][0],
-               v.r[k][j][1],
+               want_re,
+               want_im,
                tol_r
                ));
         end
@@ -396,13 +420,38 @@ module bb_qr_tb;
       end
     end
 
-    // Q^H Q = I over the present rows
-    for (int k = 0; k < n; k++) begin
-      for (int l = 0; l < n; l++) begin
+    // Q^H Q and Q^H A
+    // Zero-forcing Q^H is unitary and reproduces R. In MMSE mode it is the
+    // antenna part of a unitary matrix, so both are compared with the float
+    // QR's over the rows compared above, within the Q^H error of the
+    // weakest pivot.
+    rows = n;
+    gram_tol = UNITARY_TOL;
+    recon_tol = RECON_ABS + RECON_REL * amax;
+    if (v.mmse != 0) begin
+      real q_err;
+      rows  = compared;
+      q_err = rows > 0 ? (QH_ABS + QH_COND * 16384.0 / rho) / 16384.0 : 0.0;
+      gram_tol += 2.0 * q_err;
+      recon_tol += q_err * amax;
+    end
+    for (int k = 0; k < rows; k++) begin
+      for (int l = 0; l < rows; l++) begin
         real re;
         real im;
+        real want_re;
+        real want_im;
         re = 0.0;
         im = 0.0;
+        want_re = (k == l) ? 1.0 : 0.0;
+        want_im = 0.0;
+        if (v.mmse != 0) begin
+          want_re = 0.0;
+          for (int i = 0; i < RX; i++) begin
+            want_re += (v.q[k][i][0] * v.q[l][i][0] + v.q[k][i][1] * v.q[l][i][1]) / 2.0 ** 28;
+            want_im += (v.q[k][i][1] * v.q[l][i][0] - v.q[k][i][0] * v.q[l][i][1]) / 2.0 ** 28;
+          end
+        end
         for (int i = 0; i < RX; i++) begin
           real ar;
           real ai;
@@ -415,16 +464,14 @@ module bb_qr_tb;
           re += ar * br + ai * bi;
           im += ai * br - ar * bi;
         end
-        if (k == l) re -= 1.0;
-        if (magnitude(re, im) > UNITARY_TOL) begin
-          fail(idx, CHK_UNITARY, $sformatf("(Q^H Q)[%0d][%0d] off by %0.2e", k, l, magnitude(re, im)
-               ));
+        if (magnitude(re - want_re, im - want_im) > gram_tol) begin
+          fail(idx, CHK_UNITARY, $sformatf(
+               "(Q^H Q)[%0d][%0d] off by %0.2e", k, l, magnitude(re - want_re, im - want_im)));
         end
       end
     end
 
-    // Q^H A reproduces R, zero below the diagonal
-    for (int k = 0; k < n; k++) begin
+    for (int k = 0; k < rows; k++) begin
       for (int j = 0; j < n; j++) begin
         real re;
         real im;
@@ -432,6 +479,8 @@ module bb_qr_tb;
         real ei;
         re = 0.0;
         im = 0.0;
+        er = 0.0;
+        ei = 0.0;
         for (int i = 0; i < RX; i++) begin
           real qr_;
           real qi;
@@ -439,13 +488,20 @@ module bb_qr_tb;
           qi  = real'(field(row.qh[k][i], 1)) / 16384.0;
           re += qr_ * v.a[i][j][0] - qi * v.a[i][j][1];
           im += qr_ * v.a[i][j][1] + qi * v.a[i][j][0];
+          if (v.mmse != 0) begin
+            er += (v.q[k][i][0] * v.a[i][j][0] - v.q[k][i][1] * v.a[i][j][1]) / 16384.0;
+            ei += (v.q[k][i][0] * v.a[i][j][1] + v.q[k][i][1] * v.a[i][j][0]) / 16384.0;
+          end
         end
-        er = 0.0;
-        ei = 0.0;
-        if (j >= k) row_r(row, k, j, er, ei);
-        if (magnitude(clip_r(re) - er, clip_r(im) - ei) > RECON_ABS + RECON_REL * amax) begin
+        if (v.mmse != 0) begin
+          er = clip_r(er);
+          ei = clip_r(ei);
+        end else if (j >= k) begin
+          row_r(row, k, j, er, ei);
+        end
+        if (magnitude(clip_r(re) - er, clip_r(im) - ei) > recon_tol) begin
           fail(idx, CHK_RECON, $sformatf(
-               "(Q^H A)[%0d][%0d] (%0.1f, %0.1f), R (%0.0f, %0.0f)", k, j, re, im, er, ei));
+               "(Q^H A)[%0d][%0d] (%0.1f, %0.1f), expected (%0.1f, %0.1f)", k, j, re, im, er, ei));
         end
       end
     end

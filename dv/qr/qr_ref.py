@@ -11,6 +11,8 @@ import numpy as np
 
 ANTENNAS = 8
 STREAMS = 4
+# working-matrix rows: the antennas, then one D row per stream
+ROWS = ANTENNAS + STREAMS
 RX_COUNTS = (4, 8)
 WORD_W = 28
 GUARD = 4
@@ -19,6 +21,9 @@ KINV = 39797
 NORM = [46341, 20724, 10112, 5026, 2510, 1254]
 # extra fraction bits of gc per modulation code
 GC_EXTRA = [0, 0, 0, 0, 0, 5]
+# MMSE regularization: D in the working format, D2 at the norm's scale
+D = [11585, 5181, 2528, 1257, 628, 314]
+D2 = [524289, 104855, 24964, 6167, 1538, 384]
 # scaled columns: 20 bits with 10 fraction bits, R: 21 bits
 A_W = 20
 R_W = 21
@@ -39,6 +44,11 @@ R_REL = 1.0e-4
 QH_ABS = 4.0
 QH_COND = 8.0
 PIVOT_MIN = 16.0
+# In MMSE mode every pivot is at least d, so PIVOT_MIN no longer finds the
+# ill-conditioned rows, and rows with rho_k below amax / MMSE_COND_MAX are
+# left to the exact checks too. There Q^H Q and Q^H A are compared with the
+# float QR's over the rows compared.
+MMSE_COND_MAX = 256.0
 UNITARY_TOL = 5.0e-4
 RECON_ABS = 6.0
 RECON_REL = 1.0e-4
@@ -104,20 +114,65 @@ def rotate(u, v, pre, steps):
     return check_word(corr(u)), check_word(corr(v))
 
 
-def givens_rounds(rows, k):
-    """Rounds of column k: list rows k.. ascending, pair 1st-2nd, 3rd-4th, ..."""
-    order = list(range(k, rows))
-    rounds = []
-    while len(order) > 1:
-        rounds.append([(order[i], order[i + 1]) for i in range(0, len(order) - 1, 2)])
-        order = order[::2]
-    return rounds
+def givens_schedule(rows=ROWS, cols=STREAMS):
+    """Steps of the overlapped schedule by its rule.
+
+    Row i works on columns 0 .. min(i, cols - 1). Each step first pairs, per
+    column, the rows there that took their phase vectoring in an earlier step
+    (ascending, first with second, ...), then gives every other row that has
+    not taken its phase at its current column that phase vectoring. Returns a
+    list of (phases, pairs), phases as (column, row), pairs as (column, p, q).
+    """
+    col = [0] * rows
+    phased = [False] * rows
+    done = [False] * rows
+    steps = []
+    while True:
+        phases, pairs, busy = [], [], set()
+        for k in range(cols):
+            listed = [i for i in range(rows) if not done[i] and col[i] == k and phased[i]]
+            for n in range(0, len(listed) - 1, 2):
+                pairs.append((k, listed[n], listed[n + 1]))
+                busy.update(listed[n:n + 2])
+        for i in range(rows):
+            if not done[i] and not phased[i] and i not in busy:
+                phases.append((col[i], i))
+        if not phases and not pairs:
+            return steps
+        for _, i in phases:
+            phased[i] = True
+        for k, _, q in pairs:
+            if k < min(q, cols - 1):
+                col[q], phased[q] = k + 1, False
+            else:
+                done[q] = True
+        steps.append((phases, pairs))
 
 
-# Givens schedule per column: list of rounds, each a list of (p, q) pairs
-SCHEDULE = [givens_rounds(ANTENNAS, k) for k in range(STREAMS)]
-assert [givens_rounds(4, k) for k in range(4)] == [
-    [[(0, 1), (2, 3)], [(0, 2)]], [[(1, 2)], [(1, 3)]], [[(2, 3)]], []]
+SCHEDULE = givens_schedule()
+
+# The table of the specification (CORDIC QR), column: rows and column: pairs.
+SPEC_TABLE = [
+    ({0: range(12)}, {}),
+    ({}, {0: [(0, 1), (2, 3), (4, 5), (6, 7), (8, 9), (10, 11)]}),
+    ({1: [1, 3, 5, 7, 9, 11]}, {0: [(0, 2), (4, 6), (8, 10)]}),
+    ({1: [2, 6, 10]}, {0: [(0, 4)], 1: [(1, 3), (5, 7), (9, 11)]}),
+    ({1: [4], 2: [3, 7, 11]}, {0: [(0, 8)], 1: [(1, 2), (5, 6), (9, 10)]}),
+    ({1: [8], 2: [2, 6, 10]}, {1: [(1, 4), (5, 9)], 2: [(3, 7)]}),
+    ({2: [4, 9], 3: [7]}, {1: [(1, 5)], 2: [(2, 3), (6, 10)]}),
+    ({2: [5], 3: [3, 10]}, {1: [(1, 8)], 2: [(2, 4), (6, 9)]}),
+    ({2: [8], 3: [4, 9]}, {2: [(2, 5), (6, 11)], 3: [(3, 7)]}),
+    ({3: [5, 11]}, {2: [(2, 6)], 3: [(3, 4), (9, 10)]}),
+    ({3: [6]}, {2: [(2, 8)], 3: [(3, 5), (9, 11)]}),
+    ({3: [8]}, {3: [(3, 6)]}),
+    ({}, {3: [(3, 8)]}),
+    ({}, {3: [(3, 9)]}),
+]
+assert [(sorted(ph), sorted(pa)) for ph, pa in SCHEDULE] == [
+    (sorted((k, i) for k, rows in ph.items() for i in rows),
+     sorted((k, p, q) for k, pairs in pa.items() for p, q in pairs))
+    for ph, pa in SPEC_TABLE], "schedule rule differs from the specification's table"
+assert sum(len(ph) for ph, _ in SCHEDULE) == 42 and sum(len(pa) for _, pa in SCHEDULE) == 38
 
 
 def scale(h, n_streams, mods, g, g_exp, n_rx=ANTENNAS):
@@ -133,48 +188,58 @@ def scale(h, n_streams, mods, g, g_exp, n_rx=ANTENNAS):
     return a, gc
 
 
-def column_order(a, n_streams):
+def column_order(a, n_streams, mods, mmse=0):
     norms = [sum(a[i][j][0] ** 2 + a[i][j][1] ** 2 for i in range(ANTENNAS))
              for j in range(STREAMS)]
+    keys = [norms[j] + (D2[min(mods[j], 5)] if mmse else 0) for j in range(STREAMS)]
     n = min(n_streams, STREAMS)
-    present = sorted(range(n), key=lambda j: (norms[j], j))
+    present = sorted(range(n), key=lambda j: (keys[j], j))
     perm = present + list(range(n, STREAMS))
-    return perm, norms
+    return perm, norms, keys
 
 
-def qr_exact(h, n_streams, mods, g, g_exp=0, n_rx=ANTENNAS):
+def present_rows(n_rx, n, mmse):
+    return n_rx + (n if mmse else 0)
+
+
+def qr_exact(h, n_streams, mods, g, g_exp=0, n_rx=ANTENNAS, mmse=0):
     """Bit-exact model of the specification. Returns a dict of row fields."""
     a, gc = scale(h, n_streams, mods, g, g_exp, n_rx)
-    perm, norms = column_order(a, n_streams)
+    perm, norms, keys = column_order(a, n_streams, mods, mmse)
     n = min(n_streams, STREAMS)
     wide = STREAMS + ANTENNAS
+    rows = present_rows(n_rx, n, mmse)
 
     # W[i][c] as [re, im] lists
-    w = [[[0, 0] for _ in range(wide)] for _ in range(ANTENNAS)]
-    for i in range(ANTENNAS):
+    w = [[[0, 0] for _ in range(wide)] for _ in range(ROWS)]
+    for i in range(n_rx):
         for k in range(n):
             w[i][k] = [part << GUARD for part in a[i][perm[k]]]
         w[i][STREAMS + i] = [1 << (16 + GUARD), 0]
+    if mmse:
+        for k in range(n):
+            w[n_rx + k][k] = [D[min(mods[perm[k]], 5)], 0]
 
-    # absent rows take part in no phase step and no pair
-    for k in range(STREAMS):
-        for i in range(k, n_rx):
+    # absent rows take part in no phase vectoring and no pair
+    for phases, pairs in SCHEDULE:
+        for k, i in phases:
+            if i >= rows:
+                continue
             x, pre, steps = vector(w[i][k][0], w[i][k][1])
             w[i][k] = [x, 0]
             for j in range(k + 1, wide):
                 w[i][j] = list(rotate(w[i][j][0], w[i][j][1], pre, steps))
-        for step in SCHEDULE[k]:
-            for p, q in step:
-                if q >= n_rx:
-                    continue
-                x, pre, steps = vector(w[p][k][0], w[q][k][0])
-                w[p][k] = [x, 0]
-                w[q][k] = [0, 0]
-                for j in range(k + 1, wide):
-                    for part in range(2):
-                        u, v = rotate(w[p][j][part], w[q][j][part], pre, steps)
-                        w[p][j][part] = u
-                        w[q][j][part] = v
+        for k, p, q in pairs:
+            if q >= rows:
+                continue
+            x, pre, steps = vector(w[p][k][0], w[q][k][0])
+            w[p][k] = [x, 0]
+            w[q][k] = [0, 0]
+            for j in range(k + 1, wide):
+                for part in range(2):
+                    u, v = rotate(w[p][j][part], w[q][j][part], pre, steps)
+                    w[p][j][part] = u
+                    w[q][j][part] = v
 
     r_diag = [0] * STREAMS
     r_off = [[0, 0] for _ in range(6)]
@@ -185,6 +250,10 @@ def qr_exact(h, n_streams, mods, g, g_exp=0, n_rx=ANTENNAS):
     for k in range(n):
         r_diag[k] = sat(rnd(w[k][k][0], GUARD), R_W)
         assert r_diag[k] >= 0
+        if mmse and norms[perm[k]] == 0:
+            r_diag[k] = 0
+        elif mmse:
+            assert r_diag[k] > 0, "MMSE diagonal of a nonzero column is zero"
         for i in range(ANTENNAS):
             qh[k][i] = [sat(rnd(w[k][STREAMS + i][part], 2 + GUARD), 16) for part in range(2)]
         mods_sorted[k] = mods[perm[k]]
@@ -193,7 +262,7 @@ def qr_exact(h, n_streams, mods, g, g_exp=0, n_rx=ANTENNAS):
         if j < n and k < n:
             r_off[idx] = [sat(rnd(w[j][k][part], GUARD), R_W) for part in range(2)]
     return {
-        "n": n, "a": a, "gc": gc, "norms": norms, "perm": perm, "w": w,
+        "n": n, "a": a, "gc": gc, "norms": norms, "keys": keys, "perm": perm, "w": w,
         "r_diag": r_diag, "r_off": r_off, "qh": qh,
         "mods": mods_sorted, "zero_diag": zero_diag,
     }
@@ -211,47 +280,56 @@ def _angle(x, y):
     return -math.atan2(y, x)
 
 
-def qr_float(a_sorted, n_streams, n_rx=ANTENNAS):
+def qr_float(a_sorted, n_streams, n_rx=ANTENNAS, d_sorted=None):
     """Givens QR of the sorted matrix with exact rotations, same schedule.
 
     a_sorted is an 8x4 complex array in units of 2^-10 (columns k >= n and
-    rows i >= n_rx zero). Returns R (8x4 complex, 2^-10 units) and Q^H
-    (8x8 complex).
+    rows i >= n_rx zero), d_sorted the MMSE regularization per sorted
+    position in the same units (None in zero-forcing mode). Returns R (4x4
+    complex, 2^-10 units) and the antenna part of Q^H (4x8 complex).
     """
-    w = np.zeros((ANTENNAS, STREAMS + ANTENNAS), dtype=complex)
-    w[:, :STREAMS] = a_sorted
-    w[:, STREAMS:] = np.eye(ANTENNAS) * 2.0 ** 16
+    n = min(n_streams, STREAMS)
+    rows = present_rows(n_rx, n, d_sorted is not None)
+    w = np.zeros((ROWS, STREAMS + ANTENNAS), dtype=complex)
+    w[:ANTENNAS, :STREAMS] = a_sorted
+    w[:n_rx, STREAMS:STREAMS + n_rx] = np.eye(n_rx) * 2.0 ** 16
+    if d_sorted is not None:
+        for k in range(n):
+            w[n_rx + k, k] = d_sorted[k]
 
     def rot(vec, theta):
         c, s = math.cos(theta), math.sin(theta)
         return vec * complex(c, s)
 
-    for k in range(STREAMS):
-        for i in range(k, n_rx):
+    for phases, pairs in SCHEDULE:
+        for k, i in phases:
+            if i >= rows:
+                continue
             theta = _angle(w[i, k].real, w[i, k].imag)
             w[i, k:] = rot(w[i, k:], theta)
             w[i, k] = complex(w[i, k].real, 0.0)
-        for step in SCHEDULE[k]:
-            for p, q in step:
-                if q >= n_rx:
-                    continue
-                theta = _angle(w[p, k].real, w[q, k].real)
-                c, s = math.cos(theta), math.sin(theta)
-                up = w[p, k:].copy()
-                uq = w[q, k:].copy()
-                w[p, k:] = up * c - uq * s
-                w[q, k:] = up * s + uq * c
-                w[p, k] = complex(w[p, k].real, 0.0)
-                w[q, k] = 0.0
-    r = np.triu(w[:, :STREAMS])
-    qh = w[:, STREAMS:] / 2.0 ** 16
+        for k, p, q in pairs:
+            if q >= rows:
+                continue
+            theta = _angle(w[p, k].real, w[q, k].real)
+            c, s = math.cos(theta), math.sin(theta)
+            up = w[p, k:].copy()
+            uq = w[q, k:].copy()
+            w[p, k:] = up * c - uq * s
+            w[q, k:] = up * s + uq * c
+            w[p, k] = complex(w[p, k].real, 0.0)
+            w[q, k] = 0.0
+    r = np.triu(w[:STREAMS, :STREAMS])
+    qh = w[:STREAMS, STREAMS:] / 2.0 ** 16
     return r, qh
 
 
-def numpy_qr_check(a_sorted, n_streams, r_float, qh_float):
+def numpy_qr_check(a_sorted, n_streams, r_float, qh_float, d_sorted=None):
     """Cross-check the Givens float model against numpy's QR (full rank)."""
     n = min(n_streams, STREAMS)
     amat = a_sorted[:, :n]
+    if d_sorted is not None:
+        amat = np.vstack([amat, np.diag(d_sorted[:n])])
     if np.linalg.matrix_rank(amat, tol=1e-6 * max(1.0, np.abs(amat).max())) < n:
         return
     q, r = np.linalg.qr(amat, mode="reduced")
@@ -262,7 +340,7 @@ def numpy_qr_check(a_sorted, n_streams, r_float, qh_float):
         return
     scale_r = max(1.0, np.abs(amat).max())
     assert np.allclose(r, r_float[:n, :n], atol=1e-9 * scale_r), "R mismatch"
-    assert np.allclose(q.conj().T, qh_float[:n, :], atol=1e-9), "Q mismatch"
+    assert np.allclose(q[:ANTENNAS].conj().T, qh_float[:n, :], atol=1e-9), "Q mismatch"
 
 
 # channel generation
@@ -519,32 +597,180 @@ def gen_mixed_rx(name, count):
     return out
 
 
-# traffic modes: 0 every cycle, 1 random gaps
+def column_gain(mod, g, g_exp):
+    """Scaled value of one input LSB of a column, a = h * column_gain roughly."""
+    extra = GC_EXTRA[min(mod, 5)]
+    gc = (g * NORM[min(mod, 5)] + (1 << (15 - extra))) >> (16 - extra)
+    return gc / 2.0 ** (23 + extra - R_FRAC - g_exp)
+
+
+def gen_mmse_zero_position(name, n_rx):
+    """MMSE mode with a zero column at every sorted position of every stream count.
+
+    A zero column's key is its D2 alone. The columns meant to sort ahead of it
+    are weak 4096-QAM ones, whose key falls below that D2.
+    """
+    rng = np.random.default_rng(seed_of(name))
+    out = []
+    for n in range(1, STREAMS + 1):
+        for target in range(n):
+            for _ in range(2):
+                for attempt in range(500):
+                    amp = 2.0 ** rng.uniform(10, 13)
+                    h = rayleigh_h(rng, amp, n_rx)
+                    zero = int(rng.integers(0, n))
+                    others = [j for j in range(n) if j != zero]
+                    weak = [int(j) for j in rng.permutation(others)[:target]]
+                    mods = [int(rng.integers(0, 5)) for _ in range(STREAMS)]
+                    mods[zero] = int(rng.integers(0, 3))
+                    for j in weak:
+                        mods[j] = 5
+                    g, g_exp = scaled_g(rng, amp, mods, n)
+                    h[zero] = [(0, 0)] * ANTENNAS
+                    for j in weak:
+                        level = D2[mods[zero]] * rng.uniform(0.05, 0.8)
+                        sigma = math.sqrt(level / (2 * n_rx)) / column_gain(5, g, g_exp)
+                        h[j] = [(to_int16(rng.normal(0, sigma)), to_int16(rng.normal(0, sigma)))
+                                if i < n_rx else (0, 0) for i in range(ANTENNAS)]
+                    garbage_absent(rng, h, mods, n, n_rx)
+                    ref = qr_exact(h, n, mods, g, g_exp, n_rx, mmse=1)
+                    if ref["perm"][target] == zero:
+                        break
+                else:
+                    raise RuntimeError(f"{name}: no zero column at sorted position {target}")
+                out.append((h, n, mods, g, g_exp, n_rx))
+    return out
+
+
+def sum_of_four_squares(value, rng):
+    """Four nonnegative integers whose squares sum to value."""
+    for _ in range(10000):
+        x = int(rng.integers(0, math.isqrt(value) + 1))
+        rest = value - x * x
+        y = math.isqrt(rest)
+        while y >= 0:
+            left = rest - y * y
+            z = math.isqrt(left)
+            while z >= 0 and left - z * z <= z * z:
+                w = math.isqrt(left - z * z)
+                if w * w == left - z * z:
+                    return [x, y, z, w]
+                z -= 1
+            y -= 1
+    raise RuntimeError(f"no four squares for {value}")
+
+
+def gen_d2_ties(name, n_rx):
+    """A QPSK and a 16-QAM column whose norms differ by 419,434 and one LSB more or less.
+
+    The keys of MMSE mode then differ by -1, 0 or +1. g keeps the 16-QAM gain
+    below one per input LSB, so every scaled value can be reached exactly.
+    """
+    rng = np.random.default_rng(seed_of(name))
+    g, g_exp = 20000, 0
+    gain16 = column_gain(1, g, g_exp)
+    assert gain16 < 1.0
+    parts = 2 * n_rx
+    out = []
+    for delta in (-1, 0, 1):
+        for qpsk_col in (0, 1):
+            for n in (2, 3):
+                h = rayleigh_h(rng, 2.0 ** rng.uniform(8, 10.5), n_rx)
+                mods = [int(rng.integers(2, 6)) for _ in range(STREAMS)]
+                mods[qpsk_col], mods[1 - qpsk_col] = 0, 1
+                a, _ = scale(h, n, mods, g, g_exp, n_rx)
+                norm_qpsk = sum(a[i][qpsk_col][0] ** 2 + a[i][qpsk_col][1] ** 2
+                                for i in range(ANTENNAS))
+                wanted = norm_qpsk + D2[0] - D2[1] + delta
+                # all but four parts at random, the last four from the remainder
+                while True:
+                    values = [int(rng.integers(-800, 801)) for _ in range(parts - 4)]
+                    rest = wanted - sum(v * v for v in values)
+                    if rest >= 0:
+                        break
+                values += [int(v) * int(rng.choice([-1, 1]))
+                           for v in sum_of_four_squares(rest, rng)]
+                values = [int(v) for v in rng.permutation(values)]
+                column = []
+                for i in range(ANTENNAS):
+                    entry = []
+                    for part in range(2):
+                        if i >= n_rx:
+                            entry.append(0)
+                            continue
+                        want = values[2 * i + part]
+                        guess = int(round(want / gain16))
+                        for trial in (guess, guess - 1, guess + 1, guess - 2, guess + 2):
+                            if sat(rnd(trial * ((g * NORM[1] + (1 << 15)) >> 16), 13 - g_exp),
+                                   A_W) == want:
+                                entry.append(trial)
+                                break
+                        else:
+                            raise RuntimeError("16-QAM entry not reachable")
+                    column.append(tuple(entry))
+                h[1 - qpsk_col] = column
+                garbage_absent(rng, h, mods, n, n_rx)
+                perm, norms, keys = column_order(scale(h, n, mods, g, g_exp, n_rx)[0], n,
+                                                 mods, 1)
+                assert norms[1 - qpsk_col] - norms[qpsk_col] == 419434 + delta
+                assert keys[1 - qpsk_col] - keys[qpsk_col] == delta
+                out.append((h, n, mods, g, g_exp, n_rx))
+    return out
+
+
+def alternate(cases):
+    """Every second matrix in MMSE mode."""
+    return [case + (index % 2,) for index, case in enumerate(cases)]
+
+
+# traffic: 0 every cycle, 1 random gaps. QR mode: 0 zero-forcing, 1 MMSE, or
+# the generator gives it per matrix.
 CASES = [
-    ("qr_4x1_rayleigh", 0, lambda n: gen_rayleigh(n, 1, 40)),
-    ("qr_4x2_rayleigh", 0, lambda n: gen_rayleigh(n, 2, 40)),
-    ("qr_4x3_rayleigh", 1, lambda n: gen_rayleigh(n, 3, 40)),
-    ("qr_4x4_rayleigh", 0, lambda n: gen_rayleigh(n, 4, 80)),
-    ("qr_8x1_rayleigh", 0, lambda n: gen_rayleigh(n, 1, 40, n_rx=8)),
-    ("qr_8x2_rayleigh", 1, lambda n: gen_rayleigh(n, 2, 40, n_rx=8)),
-    ("qr_8x3_rayleigh", 0, lambda n: gen_rayleigh(n, 3, 40, n_rx=8)),
-    ("qr_8x4_rayleigh", 0, lambda n: gen_rayleigh(n, 4, 80, n_rx=8)),
-    ("qr_4x4_single_mod", 1, lambda n: gen_rayleigh(n, 4, 30, mixed=False)),
-    ("qr_8x4_gaps", 1, lambda n: gen_rayleigh(n, 4, 40, n_rx=8)),
-    ("qr_mixed_rx", 0, lambda n: gen_mixed_rx(n, 60)),
-    ("qr_zero_column", 0, lambda n: gen_zero_column(n, 30)),
-    ("qr_8rx_zero_column", 1, lambda n: gen_zero_column(n, 30, n_rx=8)),
-    ("qr_8x4_zero_position", 0, lambda n: gen_zero_position(n, 16)),
-    ("qr_rank_deficient", 1, lambda n: gen_rank_deficient(n, 30)),
-    ("qr_8x4_rank_deficient", 0, lambda n: gen_rank_deficient(n, 24, n_rx=8, streams=4)),
-    ("qr_full_scale", 0, lambda n: gen_full_scale(n, 24)),
-    ("qr_8rx_full_scale", 0, lambda n: gen_full_scale(n, 24, n_rx=8)),
-    ("qr_8rx_saturated_column", 1, lambda n: gen_saturated_column(n, 24)),
-    ("qr_ties", 0, lambda n: gen_ties(n, 30)),
-    ("qr_8rx_ties", 0, lambda n: gen_ties(n, 30, n_rx=8)),
-    ("qr_qpsk_4096", 1, lambda n: gen_qpsk_4096(n, 40)),
-    ("qr_8rx_qpsk_4096", 1, lambda n: gen_qpsk_4096(n, 40, n_rx=8)),
-    ("qr_exponents", 0, lambda n: gen_exponents(n, 48, n_rx=8)),
+    ("qr_4x1_rayleigh", 0, 0, lambda n: gen_rayleigh(n, 1, 40)),
+    ("qr_4x2_rayleigh", 0, 0, lambda n: gen_rayleigh(n, 2, 40)),
+    ("qr_4x3_rayleigh", 1, 0, lambda n: gen_rayleigh(n, 3, 40)),
+    ("qr_4x4_rayleigh", 0, 0, lambda n: gen_rayleigh(n, 4, 80)),
+    ("qr_8x1_rayleigh", 0, 0, lambda n: gen_rayleigh(n, 1, 40, n_rx=8)),
+    ("qr_8x2_rayleigh", 1, 0, lambda n: gen_rayleigh(n, 2, 40, n_rx=8)),
+    ("qr_8x3_rayleigh", 0, 0, lambda n: gen_rayleigh(n, 3, 40, n_rx=8)),
+    ("qr_8x4_rayleigh", 0, 0, lambda n: gen_rayleigh(n, 4, 80, n_rx=8)),
+    ("qr_mmse_4x1_rayleigh", 0, 1, lambda n: gen_rayleigh(n, 1, 30)),
+    ("qr_mmse_4x2_rayleigh", 1, 1, lambda n: gen_rayleigh(n, 2, 30)),
+    ("qr_mmse_4x3_rayleigh", 0, 1, lambda n: gen_rayleigh(n, 3, 30)),
+    ("qr_mmse_4x4_rayleigh", 0, 1, lambda n: gen_rayleigh(n, 4, 60)),
+    ("qr_mmse_8x1_rayleigh", 0, 1, lambda n: gen_rayleigh(n, 1, 30, n_rx=8)),
+    ("qr_mmse_8x2_rayleigh", 0, 1, lambda n: gen_rayleigh(n, 2, 30, n_rx=8)),
+    ("qr_mmse_8x3_rayleigh", 1, 1, lambda n: gen_rayleigh(n, 3, 30, n_rx=8)),
+    ("qr_mmse_8x4_rayleigh", 0, 1, lambda n: gen_rayleigh(n, 4, 60, n_rx=8)),
+    ("qr_4x4_single_mod", 1, 0, lambda n: gen_rayleigh(n, 4, 30, mixed=False)),
+    ("qr_8x4_gaps", 1, 0, lambda n: gen_rayleigh(n, 4, 40, n_rx=8)),
+    ("qr_mixed_rx", 0, 0, lambda n: gen_mixed_rx(n, 60)),
+    ("qr_alternating_modes", 0, None, lambda n: alternate(gen_mixed_rx(n, 80))),
+    ("qr_zero_column", 0, 0, lambda n: gen_zero_column(n, 30)),
+    ("qr_8rx_zero_column", 1, 0, lambda n: gen_zero_column(n, 30, n_rx=8)),
+    ("qr_8x4_zero_position", 0, 0, lambda n: gen_zero_position(n, 16)),
+    ("qr_mmse_zero_column", 0, 1, lambda n: gen_zero_column(n, 30)),
+    ("qr_mmse_8rx_zero_column", 1, 1, lambda n: gen_zero_column(n, 30, n_rx=8)),
+    ("qr_mmse_zero_position", 0, 1, lambda n: gen_mmse_zero_position(n, 4)),
+    ("qr_mmse_8rx_zero_position", 0, 1, lambda n: gen_mmse_zero_position(n, 8)),
+    ("qr_mmse_d2_ties", 0, 1, lambda n: gen_d2_ties(n, 4)),
+    ("qr_mmse_8rx_d2_ties", 1, 1, lambda n: gen_d2_ties(n, 8)),
+    ("qr_rank_deficient", 1, 0, lambda n: gen_rank_deficient(n, 30)),
+    ("qr_8x4_rank_deficient", 0, 0, lambda n: gen_rank_deficient(n, 24, n_rx=8, streams=4)),
+    ("qr_mmse_rank_deficient", 0, 1, lambda n: gen_rank_deficient(n, 24, n_rx=8)),
+    ("qr_full_scale", 0, 0, lambda n: gen_full_scale(n, 24)),
+    ("qr_8rx_full_scale", 0, 0, lambda n: gen_full_scale(n, 24, n_rx=8)),
+    ("qr_mmse_full_scale", 0, 1, lambda n: gen_full_scale(n, 24)),
+    ("qr_mmse_8rx_full_scale", 0, 1, lambda n: gen_full_scale(n, 24, n_rx=8)),
+    ("qr_8rx_saturated_column", 1, 0, lambda n: gen_saturated_column(n, 24)),
+    ("qr_ties", 0, 0, lambda n: gen_ties(n, 30)),
+    ("qr_8rx_ties", 0, 0, lambda n: gen_ties(n, 30, n_rx=8)),
+    ("qr_mmse_ties", 0, 1, lambda n: gen_ties(n, 30, n_rx=8)),
+    ("qr_qpsk_4096", 1, 0, lambda n: gen_qpsk_4096(n, 40)),
+    ("qr_8rx_qpsk_4096", 1, 0, lambda n: gen_qpsk_4096(n, 40, n_rx=8)),
+    ("qr_mmse_qpsk_4096", 1, 1, lambda n: gen_qpsk_4096(n, 40, n_rx=8)),
+    ("qr_exponents", 0, 0, lambda n: gen_exponents(n, 48, n_rx=8)),
+    ("qr_mmse_exponents", 0, 1, lambda n: gen_exponents(n, 24)),
 ]
 
 
@@ -552,8 +778,8 @@ def cplx(pair):
     return complex(pair[0], pair[1])
 
 
-def record(case_id, mode, index, h, n_streams, mods, g, g_exp, n_rx):
-    ref = qr_exact(h, n_streams, mods, g, g_exp, n_rx)
+def record(case_id, traffic, index, h, n_streams, mods, g, g_exp, n_rx, mmse):
+    ref = qr_exact(h, n_streams, mods, g, g_exp, n_rx, mmse)
     n = ref["n"]
     for k in range(STREAMS):
         for i in range(n_rx, ANTENNAS):
@@ -562,12 +788,16 @@ def record(case_id, mode, index, h, n_streams, mods, g, g_exp, n_rx):
     for i in range(ANTENNAS):
         for k in range(n):
             a_sorted[i, k] = cplx(ref["a"][i][ref["perm"][k]])
-    r_f, qh_f = qr_float(a_sorted, n_streams, n_rx)
-    numpy_qr_check(a_sorted, n_streams, r_f, qh_f)
+    d_sorted = None
+    if mmse:
+        d_sorted = [D[min(mods[ref["perm"][k]], 5)] / 2.0 ** GUARD for k in range(STREAMS)]
+    r_f, qh_f = qr_float(a_sorted, n_streams, n_rx, d_sorted)
+    numpy_qr_check(a_sorted, n_streams, r_f, qh_f, d_sorted)
+
     bank = index & 1
     addr = (index * 37 + case_id * 101) & 0xFFF
 
-    fields = [case_id, mode, n_streams, g, g_exp, bank, addr, n_rx]
+    fields = [case_id, traffic, n_streams, g, g_exp, bank, addr, n_rx, mmse]
     fields += mods
     for j in range(STREAMS):
         for i in range(ANTENNAS):
@@ -598,8 +828,13 @@ def clip_r(z):
     return complex(min(max(z.real, low), high), min(max(z.imag, low), high))
 
 
-def float_checks(ref, a_sorted, r_f, qh_f):
-    """The bench's float checks applied to the exact model, as tolerance fractions."""
+def float_checks(ref, a_sorted, r_f, qh_f, mmse):
+    """The bench's float checks applied to the exact model, as tolerance fractions.
+
+    In MMSE mode Q^H is the antenna part of a unitary matrix, so its Gram
+    matrix and Q^H A are compared with those of the float QR, within what the
+    Q^H tolerance of the weakest row allows.
+    """
     n = ref["n"]
     pairs = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
     r_rtl = np.zeros((STREAMS, STREAMS), dtype=complex)
@@ -608,32 +843,59 @@ def float_checks(ref, a_sorted, r_f, qh_f):
     for idx, (j, k) in enumerate(pairs):
         r_rtl[j, k] = cplx(ref["r_off"][idx])
     qh = np.array([[cplx(ref["qh"][k][i]) for i in range(ANTENNAS)] for k in range(STREAMS)])
-    amax = max(1.0, float(np.linalg.norm(a_sorted, axis=0).max()))
+    # largest column norm of the working matrix, D rows included
+    norms = np.linalg.norm(a_sorted, axis=0) ** 2
+    if mmse:
+        for k in range(n):
+            norms[k] += (D[ref["mods"][k]] / 2.0 ** GUARD) ** 2
+    amax = max(1.0, math.sqrt(float(norms.max())))
     worst = {"r": 0.0, "qh": 0.0, "unitary": 0.0, "recon": 0.0, "skipped": 0}
+    pivot_min = max(PIVOT_MIN, amax / MMSE_COND_MAX) if mmse else PIVOT_MIN
     rho = math.inf
+    compared = 0
     for k in range(n):
         if r_f[k, k].real > 0.0:
             rho = min(rho, r_f[k, k].real)
-        if rho < PIVOT_MIN:
+        if rho < pivot_min:
             worst["skipped"] += 1
             continue
+        compared += 1
         tol_r = R_ABS + R_COND * amax / rho + R_REL * amax
         tol_q = QH_ABS + QH_COND * 2.0 ** 14 / rho
         for j in range(k, n):
-            err = abs(r_rtl[k, j] - clip_r(r_f[k, j]))
+            want = clip_r(r_f[k, j])
+            # the specification's diagonal of a zero stream in MMSE mode
+            if mmse and j == k and ref["zero_diag"][k]:
+                want = 0.0
+            err = abs(r_rtl[k, j] - want)
             worst["r"] = max(worst["r"], err / tol_r)
         for i in range(ANTENNAS):
             err = abs(qh[k, i] - qh_f[k, i] * 2.0 ** 14)
             worst["qh"] = max(worst["qh"], err / tol_q)
-    q = qh[:n] / 2.0 ** 14
-    if n:
-        gram = q @ q.conj().T - np.eye(n)
-        worst["unitary"] = float(np.abs(gram).max()) / UNITARY_TOL
+    if mmse:
+        # rows below compared, against the float QR
+        m = compared
+        q = qh[:m] / 2.0 ** 14
+        q_f = qh_f[:m]
+        q_err = (QH_ABS + QH_COND * 2.0 ** 14 / rho) / 2.0 ** 14 if m else 0.0
+        gram_want = q_f @ q_f.conj().T
+        prod_want = np.array([[clip_r(z) for z in row] for row in q_f @ a_sorted[:, :n]])
+        gram_tol = UNITARY_TOL + 2.0 * q_err
+        tol = RECON_ABS + RECON_REL * amax + q_err * amax
+    else:
+        m = n
+        q = qh[:m] / 2.0 ** 14
+        gram_want = np.eye(m)
+        prod_want = r_rtl[:m, :n]
+        gram_tol = UNITARY_TOL
+        tol = RECON_ABS + RECON_REL * amax
+    if m:
+        gram = q @ q.conj().T - gram_want
+        worst["unitary"] = float(np.abs(gram).max()) / gram_tol
     prod = q @ a_sorted[:, :n]
-    tol = RECON_ABS + RECON_REL * amax
-    for k in range(n):
+    for k in range(m):
         for j in range(n):
-            err = abs(clip_r(prod[k, j]) - r_rtl[k, j])
+            err = abs(clip_r(prod[k, j]) - prod_want[k, j])
             worst["recon"] = max(worst["recon"], err / tol)
     return worst
 
@@ -651,16 +913,18 @@ def main():
     names = []
     index = 0
     failed = False
-    for case_id, (name, mode, gen) in enumerate(CASES):
+    for case_id, (name, traffic, mmse, gen) in enumerate(CASES):
         names.append(name)
         worst = {"r": 0.0, "qh": 0.0, "unitary": 0.0, "recon": 0.0, "skipped": 0}
-        for h, n_streams, mods, g, g_exp, n_rx in gen(name):
-            line, ref, a_sorted, r_f, qh_f = record(case_id, mode, index, h, n_streams, mods, g,
-                                                    g_exp, n_rx)
+        for case in gen(name):
+            h, n_streams, mods, g, g_exp, n_rx = case[:6]
+            mode = case[6] if mmse is None else mmse
+            line, ref, a_sorted, r_f, qh_f = record(case_id, traffic, index, h, n_streams, mods,
+                                                    g, g_exp, n_rx, mode)
             lines.append(line)
             index += 1
             if args.stats:
-                for key, value in float_checks(ref, a_sorted, r_f, qh_f).items():
+                for key, value in float_checks(ref, a_sorted, r_f, qh_f, mode).items():
                     if key == "skipped":
                         worst[key] += value
                     else:
