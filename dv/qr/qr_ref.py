@@ -718,59 +718,65 @@ def gen_d2_ties(name, n_rx):
     return out
 
 
+def in_mode(cases, mmse):
+    """The cases with their QR mode, 0 zero-forcing or 1 MMSE."""
+    return [case + (mmse,) for case in cases]
+
+
 def alternate(cases):
     """Every second matrix in MMSE mode."""
     return [case + (index % 2,) for index, case in enumerate(cases)]
 
 
-# traffic: 0 every cycle, 1 random gaps. QR mode: 0 zero-forcing, 1 MMSE, or
-# the generator gives it per matrix.
+# traffic: 0 every cycle, 1 random gaps. Each generator gives its matrices
+# with their QR mode.
 CASES = [
-    ("qr_4x1_rayleigh", 0, 0, lambda n: gen_rayleigh(n, 1, 40)),
-    ("qr_4x2_rayleigh", 0, 0, lambda n: gen_rayleigh(n, 2, 40)),
-    ("qr_4x3_rayleigh", 1, 0, lambda n: gen_rayleigh(n, 3, 40)),
-    ("qr_4x4_rayleigh", 0, 0, lambda n: gen_rayleigh(n, 4, 80)),
-    ("qr_8x1_rayleigh", 0, 0, lambda n: gen_rayleigh(n, 1, 40, n_rx=8)),
-    ("qr_8x2_rayleigh", 1, 0, lambda n: gen_rayleigh(n, 2, 40, n_rx=8)),
-    ("qr_8x3_rayleigh", 0, 0, lambda n: gen_rayleigh(n, 3, 40, n_rx=8)),
-    ("qr_8x4_rayleigh", 0, 0, lambda n: gen_rayleigh(n, 4, 80, n_rx=8)),
-    ("qr_mmse_4x1_rayleigh", 0, 1, lambda n: gen_rayleigh(n, 1, 30)),
-    ("qr_mmse_4x2_rayleigh", 1, 1, lambda n: gen_rayleigh(n, 2, 30)),
-    ("qr_mmse_4x3_rayleigh", 0, 1, lambda n: gen_rayleigh(n, 3, 30)),
-    ("qr_mmse_4x4_rayleigh", 0, 1, lambda n: gen_rayleigh(n, 4, 60)),
-    ("qr_mmse_8x1_rayleigh", 0, 1, lambda n: gen_rayleigh(n, 1, 30, n_rx=8)),
-    ("qr_mmse_8x2_rayleigh", 0, 1, lambda n: gen_rayleigh(n, 2, 30, n_rx=8)),
-    ("qr_mmse_8x3_rayleigh", 1, 1, lambda n: gen_rayleigh(n, 3, 30, n_rx=8)),
-    ("qr_mmse_8x4_rayleigh", 0, 1, lambda n: gen_rayleigh(n, 4, 60, n_rx=8)),
-    ("qr_4x4_single_mod", 1, 0, lambda n: gen_rayleigh(n, 4, 30, mixed=False)),
-    ("qr_8x4_gaps", 1, 0, lambda n: gen_rayleigh(n, 4, 40, n_rx=8)),
-    ("qr_mixed_rx", 0, 0, lambda n: gen_mixed_rx(n, 60)),
-    ("qr_alternating_modes", 0, None, lambda n: alternate(gen_mixed_rx(n, 80))),
-    ("qr_zero_column", 0, 0, lambda n: gen_zero_column(n, 30)),
-    ("qr_8rx_zero_column", 1, 0, lambda n: gen_zero_column(n, 30, n_rx=8)),
-    ("qr_8x4_zero_position", 0, 0, lambda n: gen_zero_position(n, 16)),
-    ("qr_mmse_zero_column", 0, 1, lambda n: gen_zero_column(n, 30)),
-    ("qr_mmse_8rx_zero_column", 1, 1, lambda n: gen_zero_column(n, 30, n_rx=8)),
-    ("qr_mmse_zero_position", 0, 1, lambda n: gen_mmse_zero_position(n, 4)),
-    ("qr_mmse_8rx_zero_position", 0, 1, lambda n: gen_mmse_zero_position(n, 8)),
-    ("qr_mmse_d2_ties", 0, 1, lambda n: gen_d2_ties(n, 4)),
-    ("qr_mmse_8rx_d2_ties", 1, 1, lambda n: gen_d2_ties(n, 8)),
-    ("qr_rank_deficient", 1, 0, lambda n: gen_rank_deficient(n, 30)),
-    ("qr_8x4_rank_deficient", 0, 0, lambda n: gen_rank_deficient(n, 24, n_rx=8, streams=4)),
-    ("qr_mmse_rank_deficient", 0, 1, lambda n: gen_rank_deficient(n, 24, n_rx=8)),
-    ("qr_full_scale", 0, 0, lambda n: gen_full_scale(n, 24)),
-    ("qr_8rx_full_scale", 0, 0, lambda n: gen_full_scale(n, 24, n_rx=8)),
-    ("qr_mmse_full_scale", 0, 1, lambda n: gen_full_scale(n, 24)),
-    ("qr_mmse_8rx_full_scale", 0, 1, lambda n: gen_full_scale(n, 24, n_rx=8)),
-    ("qr_8rx_saturated_column", 1, 0, lambda n: gen_saturated_column(n, 24)),
-    ("qr_ties", 0, 0, lambda n: gen_ties(n, 30)),
-    ("qr_8rx_ties", 0, 0, lambda n: gen_ties(n, 30, n_rx=8)),
-    ("qr_mmse_ties", 0, 1, lambda n: gen_ties(n, 30, n_rx=8)),
-    ("qr_qpsk_4096", 1, 0, lambda n: gen_qpsk_4096(n, 40)),
-    ("qr_8rx_qpsk_4096", 1, 0, lambda n: gen_qpsk_4096(n, 40, n_rx=8)),
-    ("qr_mmse_qpsk_4096", 1, 1, lambda n: gen_qpsk_4096(n, 40, n_rx=8)),
-    ("qr_exponents", 0, 0, lambda n: gen_exponents(n, 48, n_rx=8)),
-    ("qr_mmse_exponents", 0, 1, lambda n: gen_exponents(n, 24)),
+    ("qr_4x1_rayleigh", 0, lambda n: in_mode(gen_rayleigh(n, 1, 40), 0)),
+    ("qr_4x2_rayleigh", 0, lambda n: in_mode(gen_rayleigh(n, 2, 40), 0)),
+    ("qr_4x3_rayleigh", 1, lambda n: in_mode(gen_rayleigh(n, 3, 40), 0)),
+    ("qr_4x4_rayleigh", 0, lambda n: in_mode(gen_rayleigh(n, 4, 80), 0)),
+    ("qr_8x1_rayleigh", 0, lambda n: in_mode(gen_rayleigh(n, 1, 40, n_rx=8), 0)),
+    ("qr_8x2_rayleigh", 1, lambda n: in_mode(gen_rayleigh(n, 2, 40, n_rx=8), 0)),
+    ("qr_8x3_rayleigh", 0, lambda n: in_mode(gen_rayleigh(n, 3, 40, n_rx=8), 0)),
+    ("qr_8x4_rayleigh", 0, lambda n: in_mode(gen_rayleigh(n, 4, 80, n_rx=8), 0)),
+    ("qr_mmse_4x1_rayleigh", 0, lambda n: in_mode(gen_rayleigh(n, 1, 30), 1)),
+    ("qr_mmse_4x2_rayleigh", 1, lambda n: in_mode(gen_rayleigh(n, 2, 30), 1)),
+    ("qr_mmse_4x3_rayleigh", 0, lambda n: in_mode(gen_rayleigh(n, 3, 30), 1)),
+    ("qr_mmse_4x4_rayleigh", 0, lambda n: in_mode(gen_rayleigh(n, 4, 60), 1)),
+    ("qr_mmse_8x1_rayleigh", 0, lambda n: in_mode(gen_rayleigh(n, 1, 30, n_rx=8), 1)),
+    ("qr_mmse_8x2_rayleigh", 0, lambda n: in_mode(gen_rayleigh(n, 2, 30, n_rx=8), 1)),
+    ("qr_mmse_8x3_rayleigh", 1, lambda n: in_mode(gen_rayleigh(n, 3, 30, n_rx=8), 1)),
+    ("qr_mmse_8x4_rayleigh", 0, lambda n: in_mode(gen_rayleigh(n, 4, 60, n_rx=8), 1)),
+    ("qr_4x4_single_mod", 1, lambda n: in_mode(gen_rayleigh(n, 4, 30, mixed=False), 0)),
+    ("qr_8x4_gaps", 1, lambda n: in_mode(gen_rayleigh(n, 4, 40, n_rx=8), 0)),
+    ("qr_mixed_rx", 0, lambda n: in_mode(gen_mixed_rx(n, 60), 0)),
+    ("qr_alternating_modes", 0, lambda n: alternate(gen_mixed_rx(n, 80))),
+    ("qr_zero_column", 0, lambda n: in_mode(gen_zero_column(n, 30), 0)),
+    ("qr_8rx_zero_column", 1, lambda n: in_mode(gen_zero_column(n, 30, n_rx=8), 0)),
+    ("qr_8x4_zero_position", 0, lambda n: in_mode(gen_zero_position(n, 16), 0)),
+    ("qr_mmse_zero_column", 0, lambda n: in_mode(gen_zero_column(n, 30), 1)),
+    ("qr_mmse_8rx_zero_column", 1, lambda n: in_mode(gen_zero_column(n, 30, n_rx=8), 1)),
+    ("qr_mmse_zero_position", 0, lambda n: in_mode(gen_mmse_zero_position(n, 4), 1)),
+    ("qr_mmse_8rx_zero_position", 0, lambda n: in_mode(gen_mmse_zero_position(n, 8), 1)),
+    ("qr_mmse_d2_ties", 0, lambda n: in_mode(gen_d2_ties(n, 4), 1)),
+    ("qr_mmse_8rx_d2_ties", 1, lambda n: in_mode(gen_d2_ties(n, 8), 1)),
+    ("qr_rank_deficient", 1, lambda n: in_mode(gen_rank_deficient(n, 30), 0)),
+    ("qr_8x4_rank_deficient", 0,
+     lambda n: in_mode(gen_rank_deficient(n, 24, n_rx=8, streams=4), 0)),
+    ("qr_mmse_rank_deficient", 0, lambda n: in_mode(gen_rank_deficient(n, 24, n_rx=8), 1)),
+    ("qr_full_scale", 0, lambda n: in_mode(gen_full_scale(n, 24), 0)),
+    ("qr_8rx_full_scale", 0, lambda n: in_mode(gen_full_scale(n, 24, n_rx=8), 0)),
+    ("qr_mmse_full_scale", 0, lambda n: in_mode(gen_full_scale(n, 24), 1)),
+    ("qr_mmse_8rx_full_scale", 0, lambda n: in_mode(gen_full_scale(n, 24, n_rx=8), 1)),
+    ("qr_8rx_saturated_column", 1, lambda n: in_mode(gen_saturated_column(n, 24), 0)),
+    ("qr_ties", 0, lambda n: in_mode(gen_ties(n, 30), 0)),
+    ("qr_8rx_ties", 0, lambda n: in_mode(gen_ties(n, 30, n_rx=8), 0)),
+    ("qr_mmse_ties", 0, lambda n: in_mode(gen_ties(n, 30, n_rx=8), 1)),
+    ("qr_qpsk_4096", 1, lambda n: in_mode(gen_qpsk_4096(n, 40), 0)),
+    ("qr_8rx_qpsk_4096", 1, lambda n: in_mode(gen_qpsk_4096(n, 40, n_rx=8), 0)),
+    ("qr_mmse_qpsk_4096", 1, lambda n: in_mode(gen_qpsk_4096(n, 40, n_rx=8), 1)),
+    ("qr_exponents", 0, lambda n: in_mode(gen_exponents(n, 48, n_rx=8), 0)),
+    ("qr_mmse_exponents", 0, lambda n: in_mode(gen_exponents(n, 24), 1)),
 ]
 
 
@@ -913,12 +919,10 @@ def main():
     names = []
     index = 0
     failed = False
-    for case_id, (name, traffic, mmse, gen) in enumerate(CASES):
+    for case_id, (name, traffic, gen) in enumerate(CASES):
         names.append(name)
         worst = {"r": 0.0, "qh": 0.0, "unitary": 0.0, "recon": 0.0, "skipped": 0}
-        for case in gen(name):
-            h, n_streams, mods, g, g_exp, n_rx = case[:6]
-            mode = case[6] if mmse is None else mmse
+        for h, n_streams, mods, g, g_exp, n_rx, mode in gen(name):
             line, ref, a_sorted, r_f, qh_f = record(case_id, traffic, index, h, n_streams, mods,
                                                     g, g_exp, n_rx, mode)
             lines.append(line)
