@@ -314,55 +314,49 @@ there.
 Sorted QR
 ---------
 
-``bb_qr`` scales the columns, computes their exact norms and ranks the
-present columns with six pairwise compares. The working matrix has eight rows,
-one per receive antenna, and goes through the 16 steps of the Givens
-schedule: for each of the four columns a phase step and three Givens rounds.
-Each step is a CORDIC vectoring of 16 iterations with rotation cells that
-apply the same directions along the row, followed by a shift-add gain
-correction. A matrix takes 188 cycles (``QR_LATENCY``) from its request to
-its row (8 for the scaling, 2 for the sort, 11 for each step and 2 for the
-row), within the 190-cycle limit.
+``bb_qr`` scales the columns, computes their exact sort keys and ranks the
+present columns with six pairwise compares. The working matrix has 12 rows,
+one per receive antenna and one per stream, and 12 complex columns, four of
+H and eight of Q^H. In zero-forcing mode the four stream rows stay empty. In
+MMSE mode the sort places the regularization d of sorted stream k at row
+n_rx + k, column k, right below the antenna rows, so the array decomposes
+[A; D] and the D rows pick up their Q^H part on the way (which is never
+written out). The matrix goes through the 14 steps of the Givens schedule.
+Each operation of a step is a CORDIC vectoring of 16 iterations with rotation
+cells that apply the same directions along the row, followed by a shift-add
+gain correction. A matrix takes ``QR_LATENCY`` cycles from its request to its
+row, 8 for the scaling, 2 for the sort, ``QR_OP_LAT`` for each step and 2 for
+the row. With steps of 11 stages that is 166 cycles, within the 190-cycle
+limit, and the same in both modes and at every shape.
 
-The schedule is not written out by hand. Constant functions in ``bb_qr_pkg``
-derive it from the row count ``QR_ROWS``, which is ``BB_ANTENNAS`` of the
-configuration. For column k the rows k and up form an ascending list, and a
-round pairs its first and second rows, its third and fourth, and so on. The
-first row of a pair stays in the list and an unpaired last row stays too.
-In round r the lead rows are therefore k, k + 2^r, k + 2 x 2^r and so on, each
-paired with the row 2^(r-1) below it. ``QR_OPS`` and the tables ``OP_PHASE``,
-``OP_COL``, ``OP_LEAD`` and ``OP_PARTNER`` follow from this rule, and ``bb_qr``
-stops the elaboration if the rule with four rows does not give the nine steps
-of the four-antenna array. With eight rows it gives:
+The schedule overlaps the columns. Row i works on columns 0 to min(i, 3) in
+turn, and at each column it takes a phase vectoring and then waits for a
+Givens pair that consumes it as the second row. Each step pairs, per column,
+the rows that took their phase there in an earlier step, in ascending order,
+and then gives every row that still needs one its phase vectoring. A row thus
+moves to column 1 as soon as it has been paired at column 0, while column 0
+is still being reduced. With 12 rows this gives the 14 steps of the table in
+CORDIC QR of the specification, against the 16 that finishing each column
+first needed for eight rows. Step 0 holds 12 phase vectorings and step 13 a
+single pair. Every row takes part in at most one operation per step, so the
+operations of a step run side by side in one ``bb_qr_op`` with a vectoring
+unit each, at their own columns.
 
-.. list-table::
-   :header-rows: 1
+The schedule is not written out by hand. The constant function ``qr_plan`` in
+``bb_qr_pkg`` runs the rule on ``QR_ROWS`` rows (the configuration's antennas
+plus ``BB_STREAMS``) and gives ``QR_STEPS`` and the per-step tables
+``OP_PHASE`` and ``OP_LEAD`` (rows that take a phase vectoring, rows that lead
+a pair), ``OP_COL`` (the column of each row's operation) and ``OP_PARTNER``.
+``bb_qr`` stops the elaboration if the result has the wrong shape: a row in
+two operations of a step, a pair whose first row is not the lower one, or,
+with 12 rows and 4 columns, anything but 14 steps, 42 phase vectorings, 38
+pairs and the first three steps of the specification's table.
 
-   * - Column
-     - Phase step on rows
-     - Round 1
-     - Round 2
-     - Round 3
-   * - 0
-     - 0 to 7
-     - (0, 1) (2, 3) (4, 5) (6, 7)
-     - (0, 2) (4, 6)
-     - (0, 4)
-   * - 1
-     - 1 to 7
-     - (1, 2) (3, 4) (5, 6)
-     - (1, 3) (5, 7)
-     - (1, 5)
-   * - 2
-     - 2 to 7
-     - (2, 3) (4, 5) (6, 7)
-     - (2, 4)
-     - (2, 6)
-   * - 3
-     - 3 to 7
-     - (3, 4) (5, 6)
-     - (3, 5)
-     - (3, 7)
+The D and D2 tables of the specification are constant functions of the
+modulation. D enters the working matrix as it is, because the working words
+have the 14 fraction bits of the table. Entries other than the D rows, the H
+columns of present antennas and the identity on rows 0 to n_rx - 1 are zero,
+and so are all absent rows.
 
 The scaling front end (``bb_qr_scale``) has eight stages:
 
@@ -387,7 +381,7 @@ The scaling front end (``bb_qr_scale``) has eight stages:
    * - 7
      - sums over two antennas, low and high fields apart
    * - 8
-     - norms, the sums of the four antenna pairs
+     - keys, the sums of the four antenna pairs, and the zero-column flags
 
 Stage 1 clears the entries of absent antennas (at or above n_rx), so they
 add nothing to the norms and the rows of absent antennas enter the working
@@ -417,8 +411,20 @@ and the sort compares the two fields in parallel. Stage 7 sums the four
 squares of each antenna pair, and stage 8 the four pair sums with the carry
 of the low field.
 
+In MMSE mode the key is norm_j + D2[m_j]. D2 is below 2^20 and joins the low
+field as a fifth term of the first antenna pair's sum in stage 7, which
+widens that sum by one bit, and its carry reaches the high field in stage 8
+with the others. No adder grows and no compare spans the key, and a
+saturated column still gives a high field of at most 2^22. The row needs to
+know which streams have a norm of exactly zero. A norm is zero exactly when
+every real part of the column is, so stage 8 flags a column whose scaled
+entries are all zero, and the flag travels with the row order to the row
+unit, which writes r_diag = 0 for such a stream in MMSE mode. The array's
+diagonal there is about d, and the rule keeps ``zero_diag`` the one marker of
+a zero stream in both modes.
+
 We run two CORDIC iterations per pipeline stage. One iteration per stage would
-make each of the 16 steps 18 stages long and the QR latency 300 cycles,
+make each of the 14 steps 18 stages long and the QR latency 264 cycles,
 over the 190-cycle limit. With two, a step is 11 stages.
 The vectoring cell runs one iteration ahead of the rotation cells, so each
 rotation stage takes its two direction bits from its own registers. Two
@@ -462,27 +468,32 @@ six: the lead half holds the H columns and Q^H columns 0 and 1, and the trail
 half Q^H columns 2 to 7. Every vectored column is an H column, so it always
 travels on the lead cycle. An even split needs the fewest cells. Sending the
 four H columns alone on the lead cycle and the eight Q^H columns on the trail
-would size every row of cells for eight columns, which is 560 rotation cells
-instead of the 420 we have (156 in the phase steps, 264 in the 22 Givens
-pairs), with 48 vectoring units. Each field of the output row is loaded from
-the half that carries it.
+would size every row of cells for eight columns, which is 944 rotation cells
+instead of the 708 we have (252 in the 42 phase vectorings, 456 in the 38
+Givens pairs), with 80 vectoring units. Each field of the output row is
+loaded from the half that carries it.
 
-Rows of absent antennas (n_rx = 4) must come out of every step exactly as
-they went in, because a CORDIC vectoring of (x, 0) is not an identity. Such a
-row is zero in H and holds its own identity entry in Q^H throughout, so the
-cells of a row that can be absent select that initial row at their output
-when n_rx is 4. A Givens pair whose lead row is present and whose partner
-can be absent, (0, 4), (1, 5), (2, 4), (2, 6), (3, 4), (3, 5) and (3, 7), keeps
-the lead row in a delay line of the step's length and selects it instead.
-The n_rx field travels with the row order and the tags, and the select uses
-its copy at the step's output. Rows 0 to 3 of a four-antenna matrix thus
-see only the pairs among themselves, and the Q^H entries of antennas 4 to 7
-stay exactly zero.
+Absent rows (at or above P, with P = n_rx, or n_rx + N_s in MMSE mode) must
+come out of every step exactly as they went in, because a CORDIC vectoring
+of (x, 0) is not an identity. Such a row is zero throughout, so a phase
+vectoring of a row that can be absent (row 4 and up) selects zero at its
+output when the row is absent. The first row of a pair is the lower one, so
+it can only be absent together with its second row. The 32 pairs whose
+second row can be absent keep their first row in a delay line of the step's
+length and select it, and zero for the second row, when that row is absent.
+The sort computes the mask of present rows, which travels with the row
+order, the mode and the zero-column flags, and each step uses its copy at
+the step's output. Rows 0 to 3 are always present, and the Q^H entries of
+absent antennas stay exactly zero. Assertions in every step check that the
+absent rows enter as zeros, that the present rows are a prefix, and that the
+entries left of each operation's column are zero and a pair's entries at its
+column are real.
 
 The working words are 28 bits. They carry four guard bits below the 20-bit
 scaled entries, and the rest is headroom for the CORDIC gain of 1.65 and a
 column norm of up to sqrt(16) = 4 times the largest entry, which peaks at
-about 6.6 x 2^23, below the 2^27 of the word. In an earlier version
+about 6.6 x 2^23, below the 2^27 of the word. A D entry is below 2^14 and
+adds next to nothing to a column's norm. In an earlier version
 without guard bits, every flooring shift lost up to one LSB, small R entries
 came out biased high, and the reference model's bit error rate on 4x4 16-QAM
 was 12 percent above the floating-point K-best at 18 dB (5,000 vectors per
