@@ -10,6 +10,10 @@ module bb_qr_exact_tb;
   localparam int REPORT_LIMIT = 20;
   localparam int STALL_LIMIT = 1000;
 
+  // regularization, D in the working format and D2 at the norm's scale
+  localparam longint D[8] = '{11585, 5181, 2528, 1257, 628, 314, 0, 0};
+  localparam longint D2[8] = '{524289, 104855, 24964, 6167, 1538, 384, 0, 0};
+
   class qr_item;
     string        name;
     int           id;
@@ -145,6 +149,7 @@ module bb_qr_exact_tb;
   // sections, to catch a model slip before it is blamed on the design.
   function automatic void check_order(qr_item item);
     longint norm[BB_STREAMS];
+    longint key[BB_STREAMS];
     int n_streams = int'(item.req.n_streams);
     int order[BB_STREAMS];
     bb_chan_row_t spec_row;
@@ -156,16 +161,17 @@ module bb_qr_exact_tb;
           norm[j] += a * a;
         end
       end
+      key[j]   = norm[j] + (item.req.qr_mmse ? D2[item.req.mods[j]] : 0);
       order[j] = j;
     end
     for (int x = 1; x < n_streams; x++) begin
-      for (int y = x; y > 0 && norm[order[y]] < norm[order[y-1]]; y--) begin
+      for (int y = x; y > 0 && key[order[y]] < key[order[y-1]]; y--) begin
         int swap = order[y];
         order[y]   = order[y-1];
         order[y-1] = swap;
       end
     end
-    spec_row = spec_qr(item.req, order);
+    spec_row = spec_qr(item.req, order, norm);
     item.spec_row = spec_row;
     if (spec_row !== item.row) begin
       bb_chan_row_t model_row = item.row;
@@ -185,6 +191,8 @@ module bb_qr_exact_tb;
         if ($signed(item.row.r_diag[k]) < 0) model_fail(item, $sformatf("r_diag[%0d] negative", k));
         if (item.row.zero_diag[k] != (item.row.r_diag[k] == 0))
           model_fail(item, $sformatf("zero_diag[%0d] disagrees with r_diag", k));
+        if (item.req.qr_mmse && item.row.zero_diag[k] != (norm[want_perm] == 0))
+          model_fail(item, $sformatf("zero_diag[%0d] in MMSE mode is not the zero norm", k));
       end else if (item.row.r_diag[k] != 0 || item.row.zero_diag[k] || item.row.qh[k] != 0) begin
         model_fail(item, $sformatf("sorted position %0d beyond N_s not zero", k));
       end
@@ -206,8 +214,10 @@ module bb_qr_exact_tb;
 
   // CORDIC QR section worked independently of the model
   localparam int WIDE = BB_STREAMS + BB_ANTENNAS;
+  localparam int ROWS = BB_ANTENNAS + BB_STREAMS;
 
-  typedef longint w_t[BB_ANTENNAS][WIDE][2];  // row, column, part
+
+  typedef longint w_t[ROWS][WIDE][2];  // row, column, part
   typedef bit steps_t[BB_CORDIC_ITER];
 
   localparam int GUARD = BB_CORDIC_GUARD;
@@ -325,60 +335,110 @@ module bb_qr_exact_tb;
     end
   endfunction
 
-  function automatic bb_chan_row_t spec_qr(bb_qr_req_t req, int order[BB_STREAMS]);
+  function automatic void phase(ref w_t w, input int i, input int k);
+    int pre;
+    steps_t d;
+    longint x = w[i][k][0];
+    longint y = w[i][k][1];
+    vectoring(x, y, pre, d);
+    w[i][k][0] = x;
+    w[i][k][1] = 0;
+    for (int j = k + 1; j < WIDE; j++) begin
+      longint u = w[i][j][0];
+      longint v = w[i][j][1];
+      rotation(u, v, pre, d);
+      w[i][j][0] = u;
+      w[i][j][1] = v;
+    end
+  endfunction
+
+  // The schedule by its rule: row i works on columns 0 to min(i, 3). Each
+  // step pairs, per column, the rows that took their phase there in an
+  // earlier step in ascending order, then gives every other row that has not
+  // taken its phase at its column that phase. Operations of absent rows, and
+  // pairs whose second row is absent, are left out. Returns the step count.
+  function automatic int run_schedule(ref w_t w, input int present);
+    int col[ROWS];
+    bit phased[ROWS];
+    bit done[ROWS];
+    int steps = 0;
+    for (int i = 0; i < ROWS; i++) begin
+      col[i]    = 0;
+      phased[i] = 1'b0;
+      done[i]   = 1'b0;
+    end
+    forever begin
+      bit busy[ROWS];
+      int listed[$];
+      int phases[$];
+      int any = 0;
+      for (int i = 0; i < ROWS; i++) busy[i] = 1'b0;
+      for (int k = 0; k < BB_STREAMS; k++) begin
+        listed.delete();
+        for (int i = 0; i < ROWS; i++) begin
+          if (!done[i] && col[i] == k && phased[i]) listed.push_back(i);
+        end
+        for (int x = 0; x + 1 < listed.size(); x += 2) begin
+          int p = listed[x];
+          int q = listed[x+1];
+          if (q < present) givens(w, p, q, k);
+          busy[p] = 1'b1;
+          busy[q] = 1'b1;
+          any++;
+          if (k < ((q < BB_STREAMS - 1) ? q : BB_STREAMS - 1)) begin
+            col[q]    = k + 1;
+            phased[q] = 1'b0;
+          end else begin
+            done[q] = 1'b1;
+          end
+        end
+      end
+      for (int i = 0; i < ROWS; i++) begin
+        if (!done[i] && !phased[i] && !busy[i]) phases.push_back(i);
+      end
+      foreach (phases[x]) begin
+        if (phases[x] < present) phase(w, phases[x], col[phases[x]]);
+        phased[phases[x]] = 1'b1;
+        any++;
+      end
+      if (any == 0) return steps;
+      steps++;
+    end
+  endfunction
+
+  int schedule_steps = -1;
+
+  function automatic bb_chan_row_t spec_qr(bb_qr_req_t req, int order[BB_STREAMS],
+                                           longint norm[BB_STREAMS]);
     w_t w;
     bb_chan_row_t row = '0;
     int n_streams = int'(req.n_streams);
     int n_rx = int'(req.n_rx);
+    int present = n_rx + (req.qr_mmse ? n_streams : 0);
     int pair = 0;
-    for (int i = 0; i < BB_ANTENNAS; i++) begin
-      for (int k = 0; k < BB_STREAMS; k++) begin
-        for (int part = 0; part < 2; part++) begin
-          w[i][k][part] = (k < n_streams) ? scaled(req, order[k], i, part) <<< GUARD : 0;
-        end
-      end
-      for (int l = 0; l < BB_ANTENNAS; l++) begin
-        for (int part = 0; part < 2; part++) begin
-          w[i][BB_STREAMS+l][part] = (part == 0 && i == l) ? (longint'(1) << (16 + GUARD)) : 0;
-        end
+    for (int i = 0; i < ROWS; i++) begin
+      for (int c = 0; c < WIDE; c++) begin
+        for (int part = 0; part < 2; part++) w[i][c][part] = 0;
       end
     end
-    for (int k = 0; k < BB_STREAMS; k++) begin
-      int rows[$];
-      // phase, present rows only
-      for (int i = k; i < n_rx; i++) begin
-        int pre;
-        steps_t d;
-        longint x = w[i][k][0];
-        longint y = w[i][k][1];
-        vectoring(x, y, pre, d);
-        w[i][k][0] = x;
-        w[i][k][1] = 0;
-        for (int j = k + 1; j < WIDE; j++) begin
-          longint u = w[i][j][0];
-          longint v = w[i][j][1];
-          rotation(u, v, pre, d);
-          w[i][j][0] = u;
-          w[i][j][1] = v;
+    for (int i = 0; i < n_rx; i++) begin
+      for (int k = 0; k < n_streams; k++) begin
+        for (int part = 0; part < 2; part++) begin
+          w[i][k][part] = scaled(req, order[k], i, part) <<< GUARD;
         end
       end
-      // Givens rounds on the list of rows k .. BB_ANTENNAS - 1, pairs with
-      // an absent row skipped
-      for (int i = k; i < BB_ANTENNAS; i++) rows.push_back(i);
-      while (rows.size() > 1) begin
-        int kept[$];
-        for (int x = 0; x < rows.size(); x += 2) begin
-          kept.push_back(rows[x]);
-          if (x + 1 < rows.size() && rows[x+1] < n_rx) givens(w, rows[x], rows[x+1], k);
-        end
-        rows = kept;
-      end
+      w[i][BB_STREAMS+i][0] = longint'(1) << (16 + GUARD);
     end
+    if (req.qr_mmse) begin
+      for (int k = 0; k < n_streams; k++) w[n_rx+k][k][0] = D[req.mods[order[k]]];
+    end
+    schedule_steps = run_schedule(w, present);
     for (int k = 0; k < BB_STREAMS; k++) begin
       row.perm[k] = 2'((k < n_streams) ? order[k] : k);
       if (k >= n_streams) continue;
       row.mods[k] = req.mods[order[k]];
       row.r_diag[k] = BB_R_W'(sat(round_guard(w[k][k][0], GUARD), BB_R_W));
+      if (req.qr_mmse && norm[order[k]] == 0) row.r_diag[k] = '0;
       row.zero_diag[k] = (row.r_diag[k] == 0);
       for (int i = 0; i < BB_ANTENNAS; i++) begin
         row.qh[k][i] = {
@@ -534,6 +594,7 @@ module bb_qr_exact_tb;
     req.g_exp = BB_G_EXP_W'(rng.below(1 << BB_G_EXP_W));
     // four or eight antennas, the absent ones zero as the source sends them
     req.n_rx = rng.chance(50) ? BB_NRX_8 : BB_NRX_4;
+    req.qr_mmse = rng.chance(50);
     for (int j = 0; j < BB_STREAMS; j++)
     for (int i = int'(req.n_rx); i < BB_ANTENNAS; i++) req.h[j][i] = '0;
     if (garbage) begin
@@ -695,6 +756,8 @@ module bb_qr_exact_tb;
     $display("qr: %0d CORDIC values outside %0d bits in the recomputation", range_faults,
              BB_CORDIC_W);
     if (range_faults != 0) fail("a CORDIC value left the specification's word range");
+    $display("qr: %0d steps in the recomputed schedule", schedule_steps);
+    if (schedule_steps != 14) fail("the schedule rule does not give 14 steps");
     $display("qr: %0d design mismatches, %0d model inconsistencies", errors, model_errors);
     if (errors + model_errors == 0) begin
       $display("PASS bb_qr_exact_tb");
