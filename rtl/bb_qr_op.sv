@@ -26,23 +26,7 @@ module bb_qr_op
     output qr_side_t out_side
 );
 
-  function automatic logic [QR_ROWS-1:0] second_rows();
-    logic [QR_ROWS-1:0] rows;
-    rows = '0;
-    for (int row = 0; row < QR_ROWS; row++) begin
-      if (LEAD[row]) rows[PARTNER[row]] = 1'b1;
-    end
-    return rows;
-  endfunction
-
-  function automatic int unsigned lead_of(input int unsigned partner);
-    for (int row = 0; row < QR_ROWS; row++) begin
-      if (LEAD[row] && int'(PARTNER[row]) == partner) return row;
-    end
-    return 0;
-  endfunction
-
-  localparam logic [QR_ROWS-1:0] SECOND = second_rows();
+  localparam logic [QR_ROWS-1:0] SECOND = qr_second_rows(LEAD, PARTNER);
 
   if ((PHASE & LEAD) != '0 || ((PHASE | LEAD) & SECOND) != '0) begin : g_shape_check
     $error("bb_qr_op: a row takes part in two operations");
@@ -229,7 +213,9 @@ module bb_qr_op
       end
 
     end else if (SECOND[r]) begin : g_partner
-      assign out_data[r]    = partner_row[lead_of(r)];
+      localparam int unsigned FIRST = qr_first_row(LEAD, PARTNER, r);
+
+      assign out_data[r]    = partner_row[FIRST];
       assign partner_row[r] = '0;
 
     end else begin : g_idle

@@ -153,19 +153,33 @@ package bb_qr_pkg;
   localparam qr_op_col_t OP_COL = QR_PLAN.col[QR_STEPS-1:0];
   localparam qr_op_partner_t OP_PARTNER = QR_PLAN.partner[QR_STEPS-1:0];
 
-  // rows that are the second row of a pair in step n
-  function automatic logic [QR_ROWS-1:0] qr_partners(input int unsigned n);
+  // rows that are the second row of a pair, and the first row of the pair
+  // of such a row
+  function automatic logic [QR_ROWS-1:0] qr_second_rows(
+      input logic [QR_ROWS-1:0] lead, input logic [QR_ROWS-1:0][QR_IDX_W-1:0] partner);
     logic [QR_ROWS-1:0] rows;
     rows = '0;
     for (int unsigned row = 0; row < QR_ROWS; row++) begin
-      if (OP_LEAD[n][row]) rows[OP_PARTNER[n][row]] = 1'b1;
+      if (lead[row]) rows[partner[row]] = 1'b1;
     end
     return rows;
   endfunction
 
-  // Shape of the schedule: every row in at most one operation per step,
-  // each pair's first row above its second and both at one column, and for
-  // 12 rows and 4 columns the figures and first steps of the specification.
+  function automatic int unsigned qr_first_row(input logic [QR_ROWS-1:0] lead,
+                                               input logic [QR_ROWS-1:0][QR_IDX_W-1:0] partner,
+                                               input int unsigned second);
+    int unsigned first;
+    first = 0;
+    for (int unsigned row = 0; row < QR_ROWS; row++) begin
+      if (lead[row] && int'(partner[row]) == second) first = row;
+    end
+    return first;
+  endfunction
+
+  // Shape of the schedule: every row in at most one operation per step, the
+  // first row of each pair the lower one, no operation right of its row's
+  // diagonal, and for 12 rows and 4 columns the figures and first steps of
+  // the specification.
   function automatic logic qr_schedule_ok();
     logic                      ok;
     logic        [QR_ROWS-1:0] partners;
@@ -175,7 +189,7 @@ package bb_qr_pkg;
     phases = 0;
     pairs  = 0;
     for (int unsigned n = 0; n < QR_STEPS; n++) begin
-      partners = qr_partners(n);
+      partners = qr_second_rows(OP_LEAD[n], OP_PARTNER[n]);
       ok &= (OP_PHASE[n] & OP_LEAD[n]) == '0;
       ok &= ((OP_PHASE[n] | OP_LEAD[n]) & partners) == '0;
       for (int unsigned row = 0; row < QR_ROWS; row++) begin
