@@ -1,18 +1,19 @@
 // CORDIC rotation cell: pre-rotation, 16 iterations and gain correction.
 //
-// Stage 0 does the pre-rotation and iteration 0, stage 1 iteration 1, and
-// every later stage two iterations, trailing the vectoring cell by one
-// iteration. The cell takes a new pair every cycle. It keeps its own copy of
-// the directions of each stage, loaded on the lead cycle one stage earlier
-// and held through the trail cycle, so both halves of a matrix see them.
-// Every stage sums all its terms at once and ends in one carry-propagate add
-// per word, so no two word-wide carry chains follow each other in a cycle.
+// Stage 0 does the pre-rotation and iteration 0, the next few stages one
+// iteration each and the rest two (qr_rot_first and qr_rot_count), trailing
+// the vectoring cell by one iteration. The cell takes a new pair every cycle.
+// It keeps its own copy of the directions of each stage, loaded on the lead
+// cycle one stage earlier and held through the trail cycle, so both halves of
+// a matrix see them. Every stage sums all its terms at once and ends in one
+// carry-propagate add per word, so no two word-wide carry chains follow each
+// other in a cycle.
 module bb_cordic_rot
   import bb_qr_pkg::*;
 (
     input logic clk,
     input logic rst_n,  // the range checks only
-    input logic [QR_STAGES-2:0] lead,  // lead cycle at the input of stages 0 .. 7
+    input logic [QR_STAGES-2:0] lead,  // lead cycle at the input of all stages but the last
     input logic [QR_STAGES-1:0] valid,  // lead or trail cycle, for the checks
     input qr_pair_t in_pair,
     input qr_dir_t dir0,
@@ -23,6 +24,10 @@ module bb_cordic_rot
 );
 
   qr_pair_t stage_q[1:QR_STAGES];
+
+  if (qr_rot_first(QR_STAGES - 1) + qr_rot_count(QR_STAGES - 1) != 16) begin : g_split_check
+    $error("the rotation stages do not make 16 iterations");
+  end
 
   for (genvar s = 0; s < QR_STAGES; s++) begin : g_stage
     localparam int unsigned FIRST = qr_rot_first(s);

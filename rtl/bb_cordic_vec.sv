@@ -1,14 +1,15 @@
 // CORDIC vectoring direction generator.
 //
-// We run the vectoring one iteration ahead of the rotation cells, so the two
+// We run the vectoring one iteration ahead of the rotation cells, so the
 // directions a rotation stage needs are known one cycle before it runs. Each
 // rotation cell registers its own copy from dir_next, which keeps the fanout
 // of these bits off the stage paths. Stage 0 takes its pre-rotation and first
 // direction straight from the input signs on the lead cycle, and from a held
-// copy on the trail cycle. To keep one carry-propagate add per path, every
-// later stage forms its second iteration for both second directions as one
-// sum of shifted stage inputs, and the sign of the first iteration only picks
-// one of the two.
+// copy on the trail cycle. Every later stage runs as many iterations as the
+// rotation stage after it, one or two (qr_rot_count). To keep one
+// carry-propagate add per path, a two-iteration stage forms its second
+// iteration for both second directions as one sum of shifted stage inputs,
+// and the sign of the first iteration only picks one of the two.
 module bb_cordic_vec
   import bb_qr_pkg::*;
 (
@@ -73,7 +74,7 @@ module bb_cordic_vec
     return result;
   endfunction
 
-  // sign of y after two_iterations, for the last stage
+  // sign of v after two_iterations, for the last stage
   function automatic logic two_iterations_negative(input qr_pair_t pair, input int unsigned shift,
                                                    input logic d_second);
     /* verilator lint_off UNUSEDSIGNAL */  // u has no reader
@@ -122,38 +123,51 @@ module bb_cordic_vec
   assign dir0        = lead[0] ? dir0_live : dir0_q;
   assign dir_next[1] = {1'b0, ~stage0.v[QR_W-1]};
 
-  // stages 1 .. LAST-1: iterations 2s-1 and 2s
+  // stages 1 .. LAST-1, one iteration ahead of rotation stage s + 1
   for (genvar s = 1; s < LAST; s++) begin : g_stage
+    localparam int unsigned SHIFT = qr_rot_first(s + 1) - 1;
+    localparam int unsigned COUNT = qr_rot_count(s + 1);
+    localparam bit HOLD = s < LAST - 1;  // the last stage hands on signs only
+
     qr_pair_t first;
-    logic     d_second;
+    logic     d_after;
+    /* verilator lint_off UNUSEDSIGNAL */  // u of the last stage has no reader
+    qr_pair_t result;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // only the sign of the first iteration is used
-    assign first    = qr_iter(state_q[s], 2 * s - 1, ~state_q[s].v[QR_W-1]);
-    assign d_second = ~first.v[QR_W-1];
+    // a two-iteration stage uses only the sign of its first iteration
+    assign first   = qr_iter(state_q[s], SHIFT, ~state_q[s].v[QR_W-1]);
+    assign d_after = ~first.v[QR_W-1];
 
-    // Both candidates are kept as wires, because synthesis otherwise shares
-    // one adder between them and moves the late choice in front of it.
-    if (s < LAST - 1) begin : g_hold
+    if (COUNT == 1) begin : g_one
+      assign result        = first;
+      assign dir_next[s+1] = {1'b0, d_after};
+    end else if (HOLD) begin : g_two
+      // Both candidates are kept as wires, because synthesis otherwise shares
+      // one adder between them and moves the late choice in front of it.
       (* keep *) qr_pair_t second_pos;
       (* keep *) qr_pair_t second_neg;
-      qr_pair_t second;
 
-      assign second_pos    = two_iterations(state_q[s], 2 * s - 1, 1'b1);
-      assign second_neg    = two_iterations(state_q[s], 2 * s - 1, 1'b0);
-      assign second        = d_second ? second_pos : second_neg;
-      assign dir_next[s+1] = {~second.v[QR_W-1], d_second};
-
-      always_ff @(posedge clk) begin
-        if (lead[s]) state_q[s+1] <= second;
-      end
-    end else begin : g_end
-      // the last stage needs only the sign of y
+      assign second_pos    = two_iterations(state_q[s], SHIFT, 1'b1);
+      assign second_neg    = two_iterations(state_q[s], SHIFT, 1'b0);
+      assign result        = d_after ? second_pos : second_neg;
+      assign dir_next[s+1] = {~result.v[QR_W-1], d_after};
+    end else begin : g_two_end
+      // Kept words would keep their u adders too, so the last stage keeps
+      // the two signs alone.
       (* keep *) logic pos_negative;
       (* keep *) logic neg_negative;
 
-      assign pos_negative  = two_iterations_negative(state_q[s], 2 * s - 1, 1'b1);
-      assign neg_negative  = two_iterations_negative(state_q[s], 2 * s - 1, 1'b0);
-      assign dir_next[s+1] = {~(d_second ? pos_negative : neg_negative), d_second};
+      assign pos_negative  = two_iterations_negative(state_q[s], SHIFT, 1'b1);
+      assign neg_negative  = two_iterations_negative(state_q[s], SHIFT, 1'b0);
+      assign result        = '0;
+      assign dir_next[s+1] = {~(d_after ? pos_negative : neg_negative), d_after};
+    end
+
+    if (HOLD) begin : g_hold
+      always_ff @(posedge clk) begin
+        if (lead[s]) state_q[s+1] <= result;
+      end
     end
   end
 
@@ -177,26 +191,25 @@ module bb_cordic_vec
   assert property (@(posedge clk) disable iff (!rst_n) lead[0] |-> pre_fits0 && iter_fits0);
 
   for (genvar s = 1; s < LAST; s++) begin : g_assert_range
+    localparam int unsigned SHIFT = qr_rot_first(s + 1) - 1;
+    localparam int unsigned COUNT = qr_rot_count(s + 1);
+
     logic first_fits;
     logic second_fits;
 
-    assign first_fits  = qr_iter_fits(state_q[s], 2 * s - 1, ~state_q[s].v[QR_W-1]);
-    assign second_fits = qr_iter_fits(g_stage[s].first, 2 * s, g_stage[s].d_second);
+    assign first_fits = qr_iter_fits(state_q[s], SHIFT, ~state_q[s].v[QR_W-1]);
+
+    if (COUNT == 2) begin : g_two
+      assign second_fits = qr_iter_fits(g_stage[s].first, SHIFT + 1, g_stage[s].d_after);
+    end else begin : g_one
+      assign second_fits = 1'b1;
+    end
 
     a_range :
     assert property (@(posedge clk) disable iff (!rst_n) lead[s] |-> first_fits && second_fits);
   end
 
   // the merged sums against the reference iterations
-  function automatic logic iter_negative(input qr_pair_t pair, input int unsigned shift,
-                                         input logic d);
-    /* verilator lint_off UNUSEDSIGNAL */  // u has no reader
-    qr_pair_t result;
-    /* verilator lint_on UNUSEDSIGNAL */
-    result = qr_iter(pair, shift, d);
-    return result.v[QR_W-1];
-  endfunction
-
   qr_pair_t stage0_ref;
 
   assign stage0_ref = qr_iter(start_pre, 0, dir0_live.d[0]);
@@ -206,28 +219,28 @@ module bb_cordic_vec
       lead[0] |-> stage0 == stage0_ref && dir_next[1] == {1'b0, ~stage0_ref.v[QR_W-1]});
 
   for (genvar s = 1; s < LAST; s++) begin : g_assert_exact
-    qr_pair_t first_ref;
-    logic     d_second_ref;
-    logic     d_third_ref;
-    logic     result_equal;
+    localparam int unsigned SHIFT = qr_rot_first(s + 1) - 1;
+    localparam int unsigned COUNT = qr_rot_count(s + 1);
 
-    assign first_ref    = qr_iter(state_q[s], 2 * s - 1, ~state_q[s].v[QR_W-1]);
-    assign d_second_ref = ~first_ref.v[QR_W-1];
+    qr_pair_t   first_ref;
+    qr_pair_t   result_ref;
+    logic [1:0] dir_ref;
 
-    if (s < LAST - 1) begin : g_hold
-      qr_pair_t second_ref;
+    assign first_ref = qr_iter(state_q[s], SHIFT, ~state_q[s].v[QR_W-1]);
 
-      assign second_ref   = qr_iter(first_ref, 2 * s, d_second_ref);
-      assign d_third_ref  = ~second_ref.v[QR_W-1];
-      assign result_equal = g_stage[s].g_hold.second == second_ref;
-    end else begin : g_end
-      assign d_third_ref  = ~iter_negative(first_ref, 2 * s, d_second_ref);
-      assign result_equal = 1'b1;
+    if (COUNT == 2) begin : g_two
+      assign result_ref = qr_iter(first_ref, SHIFT + 1, ~first_ref.v[QR_W-1]);
+      assign dir_ref    = {~result_ref.v[QR_W-1], ~first_ref.v[QR_W-1]};
+    end else begin : g_one
+      assign result_ref = first_ref;
+      assign dir_ref    = {1'b0, ~result_ref.v[QR_W-1]};
     end
 
+    // the last stage hands on no word
     a_exact :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lead[s] |-> result_equal && dir_next[s+1] == {d_third_ref, d_second_ref});
+        lead[s] |-> (s == LAST - 1 || g_stage[s].result == result_ref)
+                    && dir_next[s+1] == dir_ref);
   end
 `endif
 

@@ -115,7 +115,7 @@ package bb_qr_pkg;
   // pipeline depths
   localparam int unsigned QR_SCALE_LAT = 8;
   localparam int unsigned QR_SORT_LAT = 2;
-  localparam int unsigned QR_STAGES = 9;  // pre-rotation and 16 iterations
+  localparam int unsigned QR_STAGES = 10;  // pre-rotation and 16 iterations
   localparam int unsigned QR_GAIN_LAT = 2;
   localparam int unsigned QR_OP_LAT = QR_STAGES + QR_GAIN_LAT;
   localparam int unsigned QR_ROW_LAT = 2;
@@ -289,13 +289,15 @@ package bb_qr_pkg;
     return (mod == BB_QAM4096) ? QR_GC_EXTRA : 0;
   endfunction
 
-  // first iteration and iteration count of rotation stage s
-  function automatic int unsigned qr_rot_first(input int unsigned stage);
-    return (stage < 2) ? stage : 2 * stage - 2;
+  // Iteration count and first iteration of rotation stage s. The first
+  // 2 QR_STAGES - 16 stages take one iteration and the others two, because
+  // the vectoring's early two-iteration stages are the hardest to time.
+  function automatic int unsigned qr_rot_count(input int unsigned stage);
+    return (stage < 2 * QR_STAGES - 16) ? 1 : 2;
   endfunction
 
-  function automatic int unsigned qr_rot_count(input int unsigned stage);
-    return (stage < 2) ? 1 : 2;
+  function automatic int unsigned qr_rot_first(input int unsigned stage);
+    return (stage < 2 * QR_STAGES - 16) ? stage : 2 * stage - (2 * QR_STAGES - 16);
   endfunction
 
   // (u, v) to (v, -u) for pos, (-v, u) for neg

@@ -13,6 +13,7 @@ stage5
 stage6
 stage7
 stage8
+stage9
 
 [options]
 mode prove
@@ -37,6 +38,7 @@ stage5: chformal -remove c:* c:*.u_cordic_props.g_stage?5?.* %d
 stage6: chformal -remove c:* c:*.u_cordic_props.g_stage?6?.* %d
 stage7: chformal -remove c:* c:*.u_cordic_props.g_stage?7?.* %d
 stage8: chformal -remove c:* c:*.u_cordic_props.g_stage?8?.* %d
+stage9: chformal -remove c:* c:*.u_cordic_props.g_stage?9?.* %d
 opt_clean
 prep -top bb_cordic_formal
 

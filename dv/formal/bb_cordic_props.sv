@@ -7,7 +7,7 @@ module bb_cordic_props
     input logic     [QR_STAGES-1:0]       valid,
     input qr_pair_t                       in_pair,
     input qr_dir_t                        dir0,
-    // entry of stage 0, d[1] of stages 0 and 1 unused
+    // entry of stage 0 and d[1] of one-iteration stages unused
     /* verilator lint_off UNUSEDSIGNAL */
     input qr_pair_t [QR_STAGES-1:0]       entry,
     input logic     [QR_STAGES-1:0][1:0]  d,

@@ -13,6 +13,7 @@ rot5 rot_cell
 rot6 rot_cell
 rot7 rot_cell
 rot8 rot_cell
+rot9 rot_cell
 gain gain_unit
 vec0 vec_cell
 vec1 vec_cell
@@ -22,6 +23,7 @@ vec4 vec_cell
 vec5 vec_cell
 vec6 vec_cell
 vec7 vec_cell
+vec8 vec_cell
 sort sort_unit
 
 [options]
@@ -58,6 +60,8 @@ rot7: chformal -remove c:* c:u_rot_range.g_stage?7?.* %d
 rot7: chformal -assert2assume c:u_rot_range.g_stage?7?.a_in
 rot8: chformal -remove c:* c:u_rot_range.g_stage?8?.* %d
 rot8: chformal -assert2assume c:u_rot_range.g_stage?8?.a_in
+rot9: chformal -remove c:* c:u_rot_range.g_stage?9?.* %d
+rot9: chformal -assert2assume c:u_rot_range.g_stage?9?.a_in
 gain: chformal -assert2assume c:u_gain_range.a_in
 vec0: chformal -remove c:* c:u_vec_range.a_in0 c:u_vec_range.a_out0 %u %d
 vec0: chformal -assert2assume c:u_vec_range.a_in0
@@ -75,6 +79,8 @@ vec6: chformal -remove c:* c:u_vec_range.g_stage?6?.* %d
 vec6: chformal -assert2assume c:u_vec_range.g_stage?6?.a_in
 vec7: chformal -remove c:* c:u_vec_range.g_stage?7?.* %d
 vec7: chformal -assert2assume c:u_vec_range.g_stage?7?.a_in
+vec8: chformal -remove c:* c:u_vec_range.g_stage?8?.* %d
+vec8: chformal -assert2assume c:u_vec_range.g_stage?8?.a_in
 sort: chformal -remove c:* c:u_sort_range.* %d
 opt_clean
 rot_cell: prep -top bb_cordic_rot

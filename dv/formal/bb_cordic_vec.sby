@@ -4,13 +4,14 @@
 # property unbounded.
 [tasks]
 stage0
-stage1 pair
-stage2 pair
-stage3 pair
-stage4 pair
-stage5 pair
-stage6 pair
-stage7 pair
+stage1 later
+stage2 later
+stage3 later
+stage4 later
+stage5 later
+stage6 later
+stage7 later
+stage8 later
 
 # The assertions sample the cycle before. Depth 2 is the least at which a
 # stage's base case can fail, and 4 for the trail check of stage 0, which
@@ -18,7 +19,7 @@ stage7 pair
 [options]
 mode prove
 stage0: depth 4
-pair: depth 2
+later: depth 2
 timeout 900
 
 [engines]
@@ -37,6 +38,7 @@ stage4: chformal -assert -remove c:* c:*.u_vec_props.g_stage?4?.* %d
 stage5: chformal -assert -remove c:* c:*.u_vec_props.g_stage?5?.* %d
 stage6: chformal -assert -remove c:* c:*.u_vec_props.g_stage?6?.* %d
 stage7: chformal -assert -remove c:* c:*.u_vec_props.g_stage?7?.* %d
+stage8: chformal -assert -remove c:* c:*.u_vec_props.g_stage?8?.* %d
 opt_clean
 prep -top bb_cordic_vec_formal
 

@@ -6,7 +6,7 @@ module bb_cordic_vec_props
     input logic                           rst_n,
     input qr_word_t                       x,
     input qr_word_t                       y,
-    // lead of stage 8, and d[1] of stage 0 and of the first dir_next, unused
+    // lead of the last stage, d[1] of stage 0 and of one-iteration stages unused
     /* verilator lint_off UNUSEDSIGNAL */
     input logic     [QR_STAGES-1:0]       lead,
     input qr_dir_t                        dir0,
@@ -14,7 +14,7 @@ module bb_cordic_vec_props
     /* verilator lint_on UNUSEDSIGNAL */
     input qr_pair_t                       stage0,
     input qr_pair_t [QR_STAGES-2:1]       state,
-    input qr_pair_t [QR_STAGES-3:1]       second
+    input qr_pair_t [QR_STAGES-3:1]       result
 );
 
   localparam int unsigned LAST = QR_STAGES - 1;
@@ -87,40 +87,49 @@ module bb_cordic_vec_props
       assert property (@(posedge clk) disable iff (!rst_n)
                        !(lead0_q && !lead[0] && fits0_q)
                        || (dir0.pos == pos_q && dir0.neg == neg_q && dir0.d[0] == d0_q));
-    end else begin : g_pair
-      localparam int unsigned SHIFT = 2 * s - 1;
+    end else begin : g_later
+      localparam int unsigned SHIFT = qr_rot_first(s + 1) - 1;
+      localparam int unsigned COUNT = qr_rot_count(s + 1);
 
-      qr_pair_t first;
+      qr_pair_t   first;
       /* verilator lint_off UNUSEDSIGNAL */  // u unused in the last stage
-      qr_pair_t expected;
+      qr_pair_t   expected;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic     d_first;
-      logic     d_second;
-      logic     d_third;
-      logic     fits;
+      logic       d_first;
+      logic       d_second;
+      logic [1:0] dir_expected;
+      logic       fits;
 
       assign d_first  = state[s].v >= 0;
       assign first    = qr_iter(state[s], SHIFT, d_first);
       assign d_second = first.v >= 0;
-      assign expected = qr_iter(first, SHIFT + 1, d_second);
-      assign d_third  = expected.v >= 0;
 
-      assign fits = qr_iter_fits(state[s], SHIFT, d_first)
-                 && qr_iter_fits(first, SHIFT + 1, d_second);
+      if (COUNT == 2) begin : g_two
+        assign expected     = qr_iter(first, SHIFT + 1, d_second);
+        assign dir_expected = {expected.v >= 0, d_second};
+        assign fits         = qr_iter_fits(state[s], SHIFT, d_first)
+                           && qr_iter_fits(first, SHIFT + 1, d_second);
+      end else begin : g_one
+        assign expected     = first;
+        assign dir_expected = {1'b0, d_second};
+        assign fits         = qr_iter_fits(state[s], SHIFT, d_first);
+      end
 
+      // only the bits the rotation stage reads
       a_dir :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       !(lead[s] && fits) || dir_next[s+1] == {d_third, d_second});
+                       !(lead[s] && fits)
+                       || dir_next[s+1][COUNT-1:0] == dir_expected[COUNT-1:0]);
 
       // the last stage hands on its directions only
       if (s < LAST - 1) begin : g_word
         a_u :
         assert property (@(posedge clk) disable iff (!rst_n)
-                         !(lead[s] && fits) || second[s].u == expected.u);
+                         !(lead[s] && fits) || result[s].u == expected.u);
 
         a_v :
         assert property (@(posedge clk) disable iff (!rst_n)
-                         !(lead[s] && fits) || second[s].v == expected.v);
+                         !(lead[s] && fits) || result[s].v == expected.v);
       end
     end
   end

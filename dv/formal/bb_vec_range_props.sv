@@ -43,20 +43,27 @@ module bb_vec_range_props
                             && qr_iter_fits(start_pre, 0, ~y[QR_W-1])
                             && range_pair_within(stage0, range_after(1))));
 
-  // stages 1 .. LAST: iterations 2s-1 and 2s
+  // stages 1 .. LAST-1, one iteration ahead of rotation stage s + 1
   for (genvar s = 1; s < LAST; s++) begin : g_stage
-    localparam int unsigned FIRST = 2 * s - 1;
+    localparam int unsigned FIRST = qr_rot_first(s + 1) - 1;
+    localparam int unsigned COUNT = qr_rot_count(s + 1);
     localparam longint IN_BOUND = range_after(FIRST);
-    localparam longint OUT_BOUND = range_after(FIRST + 2);
+    localparam longint OUT_BOUND = range_after(FIRST + COUNT);
 
-    qr_pair_t first;
-    logic     first_fits;
-    logic     second_fits;
-    logic     result_in;
+    logic first_fits;
+    logic second_fits;
+    logic result_in;
 
-    assign first       = qr_iter(state[s], FIRST, ~state[s].v[QR_W-1]);
-    assign first_fits  = qr_iter_fits(state[s], FIRST, ~state[s].v[QR_W-1]);
-    assign second_fits = qr_iter_fits(first, FIRST + 1, ~first.v[QR_W-1]);
+    assign first_fits = qr_iter_fits(state[s], FIRST, ~state[s].v[QR_W-1]);
+
+    if (COUNT == 2) begin : g_two
+      qr_pair_t first;
+
+      assign first       = qr_iter(state[s], FIRST, ~state[s].v[QR_W-1]);
+      assign second_fits = qr_iter_fits(first, FIRST + 1, ~first.v[QR_W-1]);
+    end else begin : g_one
+      assign second_fits = 1'b1;
+    end
 
     // the last stage keeps only a sign
     if (s < LAST - 1) begin : g_hold
