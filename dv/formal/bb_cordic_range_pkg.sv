@@ -23,11 +23,15 @@ package bb_cordic_range_pkg;
     return root;
   endfunction
 
+  // largest regularization entry D of an MMSE column (QPSK)
+  localparam longint RANGE_D = 11585;
+
   // Column norm of the working matrix at the input of every step. A column
-  // of 2 QR_ROWS saturated parts has norm sqrt(2 QR_ROWS) * RANGE_SORTED, and
-  // we allow a sixteenth more for the drift of the steps.
-  localparam longint RANGE_NORM = (range_isqrt(2 * QR_ROWS * 4096) + 1) * RANGE_SORTED * 17
-                                / (64 * 16);
+  // holds at most one real and one imaginary part per antenna, each within
+  // RANGE_SORTED, and in MMSE mode one D entry. We allow a sixteenth more for
+  // the drift of the steps.
+  localparam longint RANGE_NORM = (range_isqrt(2 * bb_pkg::BB_ANTENNAS * RANGE_SORTED * RANGE_SORTED
+                                               + RANGE_D * RANGE_D) + 1) * 17 / 16;
 
   // largest value of a working word
   localparam longint RANGE_WORD = (longint'(1) << (QR_W - 1)) - 1;
