@@ -326,7 +326,7 @@ Each operation of a step is a CORDIC vectoring of 16 iterations with rotation
 cells that apply the same directions along the row, followed by a shift-add
 gain correction. A matrix takes ``QR_LATENCY`` cycles from its request to its
 row, 8 for the scaling, 2 for the sort, ``QR_OP_LAT`` for each step and 2 for
-the row. With steps of 11 stages that is 166 cycles, within the 190-cycle
+the row. With steps of 12 stages that is 180 cycles, within the 190-cycle
 limit, and the same in both modes and at every shape.
 
 The schedule overlaps the columns. Row i works on columns 0 to min(i, 3) in
