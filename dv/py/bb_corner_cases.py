@@ -39,10 +39,11 @@ def noise_scale(snr_db, amplitude=0.12):
 
 
 class Packet:
-    def __init__(self, name, n_s, mods, g, settings, n_sym, n_rx=4):
+    def __init__(self, name, n_s, mods, g, settings, n_sym, n_rx=4, qr_mmse=False):
         self.name = name
         self.n_s = n_s
         self.n_rx = n_rx
+        self.qr_mmse = qr_mmse
         self.mods = list(mods) + [0] * (4 - len(mods))
         self.g = g  # (mantissa, exponent)
         self.settings = settings
@@ -62,6 +63,7 @@ class Packet:
         return len(self.channels) - 1
 
     def row(self, sc):
+        assert not self.qr_mmse, "the row models here are zero-forcing ones"
         if self.n_rx == 4:
             return bb_model_lib.qr(channel_parts(self.channels[sc]), self.n_s,
                                    self.mods[:self.n_s], *self.g)
@@ -83,10 +85,17 @@ class Packet:
         y = y + sigma * noise / np.sqrt(2)
         return quantize(y * 32768.0)
 
+    # n_rx and the QR mode close the line only where they differ from 4 and
+    # zero-forcing, so the files of earlier packets stay as they were
+    def packet_line_end(self):
+        if self.qr_mmse:
+            return f" {self.n_rx} 1"
+        return "" if self.n_rx == 4 else f" {self.n_rx}"
+
     def write(self, out):
         out.write(f"packet {self.name} {len(self.channels)} {self.n_sym} {self.n_s} "
                   + " ".join(str(m) for m in self.mods) + f" {self.g[0]} {self.g[1]} {self.settings:05x}"
-                  + ("" if self.n_rx == 4 else f" {self.n_rx}") + "\n")
+                  + self.packet_line_end() + "\n")
         for sc, columns in enumerate(self.channels):
             out.write(f"# sc {sc}: {self.notes[sc]}\n")
             for col in range(self.n_s):
