@@ -38,7 +38,7 @@ module bb_tb
   localparam logic [11:0] REG_LAST_EVENT = 12'h090;
   localparam logic [11:0] REG_COUNT0 = 12'h0A0;
 
-  localparam logic [31:0] ID_VALUE = 32'h424D_0300;
+  localparam logic [31:0] ID_VALUE = 32'h424D_0301;
   localparam logic [31:0] SETTINGS_RESET = 32'h0002_7F20;
   localparam logic [31:0] PRIOR_WAIT_RESET = 32'h0000_0100;
 
@@ -318,7 +318,10 @@ module bb_tb
       end
       REG_DESC_DL_LO: staged.deadline[31:0] = data;
       REG_DESC_DL_HI: staged.deadline[63:32] = data;
-      REG_DESC_NRX: staged.n_rx = data[BB_NRX_W-1:0];
+      REG_DESC_NRX: begin
+        staged.n_rx    = data[BB_NRX_W-1:0];
+        staged.qr_mmse = data[8];
+      end
       REG_DESC_PUSH: begin
         if (data[0]) begin
           result = bb_model_push(staged);
@@ -558,6 +561,10 @@ module bb_tb
     return 32'({d.g_exp, d.g});
   endfunction
 
+  function automatic logic [31:0] nrx_word(input bb_desc_t d);
+    return {23'h0, d.qr_mmse, 4'h0, d.n_rx};
+  endfunction
+
   // stage and push a descriptor, returning the model's verdict
   task automatic push_desc(input bb_desc_t d, output bit accepted);
     int n;
@@ -571,7 +578,7 @@ module bb_tb
     apb_write(REG_DESC_DL_LO, d.deadline[31:0]);
     apb_write(REG_DESC_DL_HI, d.deadline[63:32]);
     // DESC_NRX holds its value across pushes, so it is written only to change it
-    if (staged.n_rx != d.n_rx) apb_write(REG_DESC_NRX, 32'(d.n_rx));
+    if (staged.n_rx != d.n_rx || staged.qr_mmse != d.qr_mmse) apb_write(REG_DESC_NRX, nrx_word(d));
     n = push_results.size();
     apb_write(REG_DESC_PUSH, 32'h1);
     if (push_results.size() <= n) begin

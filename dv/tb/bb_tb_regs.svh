@@ -32,7 +32,7 @@ localparam logic [31:0] RW_FIELDS[REG_COUNT] = '{
     32'h0007_FFFF,
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,
-    32'h0000_000F,
+    32'h0000_010F,
     32'h0000_07FF
 };
 localparam logic [31:0] RW_RESET[REG_COUNT] = '{
@@ -210,8 +210,10 @@ task automatic test_registers();
 
   // A valid descriptor staged with every reserved bit set. The pushes
   // without bit 0 must leave the queue empty, and the packet later runs
-  // from what the staging registers took.
+  // from what the staging registers took, in MMSE mode, so the row check
+  // sees the QR mode bit go through.
   p = new_packet(6, 2, 2, '{1, 0, 0, 0});
+  p.desc.qr_mmse = 1'b1;
   apb_write(REG_DESC_ID, 32'hFFFF_FF00 | 32'(p.desc.pkt_id));
   apb_write(REG_DESC_NSC, 32'hFFFF_E000 | 32'(p.desc.n_sc));
   apb_write(REG_DESC_NSYM, 32'hFFFF_0000 | 32'(p.desc.n_sym));
@@ -219,9 +221,9 @@ task automatic test_registers();
   apb_write(REG_DESC_G, 32'hFFF8_0000 | g_word(p.desc));
   apb_write(REG_DESC_DL_LO, p.desc.deadline[31:0]);
   apb_write(REG_DESC_DL_HI, p.desc.deadline[63:32]);
-  apb_write(REG_DESC_NRX, 32'hFFFF_FFF0 | 32'(p.desc.n_rx));
+  apb_write(REG_DESC_NRX, 32'hFFFF_FEF0 | nrx_word(p.desc));
   apb_check(REG_DESC_ID, 32'(p.desc.pkt_id), "DESC_ID with reserved bits written");
-  apb_check(REG_DESC_NRX, 32'(p.desc.n_rx), "DESC_NRX with reserved bits written");
+  apb_check(REG_DESC_NRX, nrx_word(p.desc), "DESC_NRX with reserved bits written");
   apb_check(REG_DESC_NSC, 32'(p.desc.n_sc), "DESC_NSC with reserved bits written");
   apb_check(REG_DESC_NSYM, 32'(p.desc.n_sym), "DESC_NSYM with reserved bits written");
   apb_check(REG_DESC_STREAMS, streams_word(p.desc), "DESC_STREAMS with reserved bits written");
