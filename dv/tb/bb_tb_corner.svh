@@ -59,10 +59,11 @@ function automatic logic [31:0] corner_entry(input int re, input int im);
   return {16'(im), 16'(re)};
 endfunction
 
-// Case file: "packet name n_sc n_sym n_s mod0..mod3 g g_exp settings n_rx",
-// the h lines by subcarrier and column, the y lines by symbol and subcarrier,
-// then "end". Files from before the exponent leave g_exp out, which reads as
-// 0, and files from before the antenna count leave n_rx out, which reads as 4.
+// Case file: "packet name n_sc n_sym n_s mod0..mod3 g g_exp settings n_rx
+// qr_mode", the h lines by subcarrier and column, the y lines by symbol and
+// subcarrier, then "end". Files from before the exponent leave g_exp out,
+// which reads as 0, files from before the antenna count leave n_rx out, which
+// reads as 4, and zero-forcing packets may leave qr_mode out.
 // An h line holds re im of the N_rx antennas and is sent as N_rx / 4 beats. A
 // y line holds re im of four or eight antennas. Entries of absent antennas go
 // to the port as written, and the block must ignore them. An "a" line after a
@@ -79,6 +80,7 @@ task automatic corner_load(input string path);
   int g;
   int g_exp;
   int n_rx;
+  int qr_mode;
   int h_lines;
   int y_lines;
   bit open;
@@ -104,9 +106,17 @@ task automatic corner_load(input string path);
     if (kind == "packet") begin
       if (open) fail($sformatf("%s:%0d: packet inside packet %s", path, line_number, p.name));
       corner_split(line, tokens);
-      g_exp = 0;
-      n_rx  = 4;
-      if (tokens.size() == 13) begin
+      g_exp   = 0;
+      n_rx    = 4;
+      qr_mode = 0;
+      if (tokens.size() == 14) begin
+        if ($sscanf(line, "packet %s %d %d %d %d %d %d %d %d %d %h %d %d", p.name, n_sc, n_sym,
+                    n_s, mods[0], mods[1], mods[2], mods[3], g, g_exp, p.settings, n_rx,
+                    qr_mode) != 13 || (n_rx != 4 && n_rx != 8) || (qr_mode != 0 && qr_mode != 1)) begin
+          fail($sformatf("%s:%0d: bad packet line", path, line_number));
+          break;
+        end
+      end else if (tokens.size() == 13) begin
         if ($sscanf(line, "packet %s %d %d %d %d %d %d %d %d %d %h %d", p.name, n_sc, n_sym, n_s,
                     mods[0], mods[1], mods[2], mods[3], g, g_exp, p.settings, n_rx) != 12 ||
             (n_rx != 4 && n_rx != 8)) begin
@@ -131,6 +141,7 @@ task automatic corner_load(input string path);
       p.desc.n_sym     = n_sym[BB_NSYM_W-1:0];
       p.desc.n_streams = n_s[2:0];
       p.desc.n_rx      = n_rx[BB_NRX_W-1:0];
+      p.desc.qr_mmse   = qr_mode[0];
       for (int j = 0; j < BB_STREAMS; j++) p.desc.mods[j] = mods[j][BB_MOD_W-1:0];
       p.desc.g        = g[BB_G_W-1:0];
       p.desc.g_exp    = g_exp[BB_G_EXP_W-1:0];
