@@ -1,7 +1,10 @@
 // Channel-memory rows written by the QR, against the model's, included in the testbench module
 
-// the block's rows by packet id and subcarrier, for the checks of R and the sort
+// the block's rows by packet id and subcarrier, for the checks of R and the
+// sort, with the cycle and bank of each write
 bb_chan_row_t written_rows[int];
+longint       written_cycle[int];
+bit           written_bank[int];
 
 longint rows_checked;
 longint rows_by_rule;
@@ -79,7 +82,9 @@ function automatic void row_seen(input bb_qr_rsp_t write);
   if (kind == 1) rows_by_rule++;
   else rows_by_first_write++;
 
-  written_rows[row_key(pkt_id, sc)] = write.row;
+  written_rows[row_key(pkt_id, sc)]  = write.row;
+  written_cycle[row_key(pkt_id, sc)] = cyc;
+  written_bank[row_key(pkt_id, sc)]  = write.bank;
   if (write.bank !== 1'(bank) || write.addr !== BB_SC_W'(sc)) begin
     fail($sformatf("row of packet %0d written to bank %0d sc %0d at cycle %0d, expected bank %0d%s sc %0d",
                    pkt_id, write.bank, write.addr, cyc, bank,
