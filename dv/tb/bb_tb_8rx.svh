@@ -111,9 +111,11 @@ task automatic test_rx8_shapes();
   end
   drain();
   foreach (packets[n])
-    if (sb.ready_of(packets[n].id()) == n_sc)
+    if (sb.ready_of(packets[n].id()) == n_sc) begin
       for (int j = 0; j < int'(packets[n].n_s); j++)
         cover_shape(packets[n].n_s, packets[n].mods[j], packets[n].n_rx);
+      cover_qr_mode(packets[n].n_s, packets[n].n_rx, packets[n].desc.qr_mmse);
+    end
   foreach (packets[n])
     require(sb.ready_of(packets[n].id()) == n_sc, $sformatf(
             "rx8_shapes: %s packet %0d, modulations%s, %0d of %0d vectors ready",

@@ -83,6 +83,7 @@ int cov_stall;
 int cov_prior;
 int cov_channel_antennas;
 int cov_channel_outcome;
+int cov_qr_mode;
 
 covergroup bb_cg_shape;
   antennas: coverpoint cov_antennas {bins rx4 = {4}; bins rx8 = {8};}
@@ -92,6 +93,13 @@ covergroup bb_cg_shape;
     bins qam4096 = {5};
   }
   shape_x_modulation: cross antennas, streams, modulation;
+endgroup
+
+covergroup bb_cg_qr_mode;
+  qr_mode: coverpoint cov_qr_mode {bins zf = {0}; bins mmse = {1};}
+  antennas: coverpoint cov_antennas {bins rx4 = {4}; bins rx8 = {8};}
+  streams: coverpoint cov_streams {bins s1 = {1}; bins s2 = {2}; bins s3 = {3}; bins s4 = {4};}
+  qr_mode_x_shape: cross qr_mode, antennas, streams;
 endgroup
 
 covergroup bb_cg_settings;
@@ -142,6 +150,7 @@ covergroup bb_cg_channel;
 endgroup
 
 bb_cg_shape cg_shape = new();
+bb_cg_qr_mode cg_qr_mode = new();
 bb_cg_settings cg_settings = new();
 bb_cg_event cg_event = new();
 bb_cg_overrun cg_overrun = new();
@@ -161,11 +170,21 @@ function automatic string settings_bin(input bit norm_linf, input bit extrinsic)
   return name;
 endfunction
 
+function automatic string qr_mode_bin(input bit mmse, input int n_rx, input int n_s);
+  string name;
+  if (mmse) name = "mmse";
+  else name = "zf";
+  return $sformatf("%s_%0dx%0d", name, n_rx, n_s);
+endfunction
+
 function automatic void cover_declare_shapes();
   for (int rx = 4; rx <= 8; rx += 4)
     for (int n = 1; n <= 4; n++)
       foreach (mod_names[m])
         cover_table.declare("shape_x_modulation", $sformatf("%0dx%0d_%s", rx, n, mod_names[m]));
+  for (int mmse = 0; mmse < 2; mmse++)
+    for (int rx = 4; rx <= 8; rx += 4)
+      for (int n = 1; n <= 4; n++) cover_table.declare("qr_mode_x_shape", qr_mode_bin(mmse, rx, n));
   cover_shapes_active = 1'b1;
 endfunction
 
@@ -196,6 +215,15 @@ function automatic void cover_shape(input int n_s, input int mod, input int n_rx
   cov_mod      = mod;
   cg_shape.sample();
   cover_table.hit("shape_x_modulation", $sformatf("%0dx%0d_%s", n_rx, n_s, mod_names[mod]));
+endfunction
+
+// once per detected packet
+function automatic void cover_qr_mode(input int n_s, input int n_rx, input bit mmse);
+  cov_antennas = n_rx;
+  cov_streams  = n_s;
+  cov_qr_mode  = mmse;
+  cg_qr_mode.sample();
+  cover_table.hit("qr_mode_x_shape", qr_mode_bin(mmse, n_rx, n_s));
 endfunction
 
 function automatic void cover_settings(input bit norm_linf, input bit extrinsic);

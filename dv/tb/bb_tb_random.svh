@@ -44,6 +44,7 @@ typedef struct {
   int unsigned mods[BB_STREAMS];
   bit          norm_linf;
   bit          extrinsic;
+  bit          qr_mmse;
   bit          sampled;
 } bb_random_info_t;
 
@@ -75,6 +76,10 @@ logic [31:0]     current_settings;
 int unsigned     prior_wait;
 
 int unsigned     shape_mod[2][BB_STREAMS];  // by antenna count 4, 8
+
+// The QR mode of each packet comes from a generator of its own, so the
+// other draws of a seed stay as they were before the mode existed.
+bb_rng           mode_rng;
 
 // pipeline bookkeeping
 int unsigned     launches_active;
@@ -153,6 +158,7 @@ function automatic void random_output(input logic [319:0] data, input logic [103
     bb_random_info_t info;
     info = random_info[int'(user.pkt_id)];
     for (int j = 0; j < int'(info.n_s); j++) cover_shape(info.n_s, info.mods[j], info.n_rx);
+    cover_qr_mode(info.n_s, info.n_rx, info.qr_mmse);
     cover_settings(info.norm_linf, info.extrinsic);
     random_info[int'(user.pkt_id)].sampled = 1'b1;
   end
@@ -248,6 +254,7 @@ function automatic void remember(input bb_packet p);
   foreach (info.mods[j]) info.mods[j] = p.mods[j];
   info.norm_linf        = current_settings[0];
   info.extrinsic        = current_settings[1];
+  info.qr_mmse          = p.desc.qr_mmse;
   info.sampled          = 1'b0;
   random_info[p.id()] = info;
 endfunction
@@ -284,6 +291,7 @@ function automatic bb_random_plan plan_packet(input bit stall = 1'b0, input bit 
   plan.packet       = new_packet(n_sc, plan.syms * (plan.iterative ? 2 : 1), n_s, mods,
                                  4.0 + 5.0 * real'(max_mod(mods, n_s)) + real'(rng.range(-2, 6)),
                                  n_rx);
+  plan.packet.desc.qr_mmse = mode_rng.below(2) == 1;
   // a coarser mantissa under a larger exponent now and then
   if (rng.below(4) == 0) begin
     int unsigned g_exp;
@@ -655,6 +663,7 @@ task automatic episode_errors();
     n_sym    = rng.range(1, 2);
     n_rx     = (rng.below(2) == 0) ? 4 : 8;
     group[g] = new_packet(n_sc, n_sym, n_s, mods, -1.0, n_rx);
+    group[g].desc.qr_mmse = mode_rng.below(2) == 1;
     remember(group[g]);
     push_packet(group[g]);
   end
@@ -874,6 +883,7 @@ task automatic test_random();
 
   cover_declare();
   random_state_reset();
+  mode_rng = new(seed ^ 64'h4D4D_5345_5152_0000);
   foreach (shape_mod[a, n]) shape_mod[a][n] = rng.below(MODULATIONS);
   packets     = arg("PACKETS", 10);
   resets      = arg("RESETS", 3);
