@@ -576,9 +576,11 @@ task automatic test_all_modulations();
   drain();
   $display("%0d packets", count);
   foreach (sent[n])
-    if (sb.ready_of(sent[n].id()) == 2 * n_sc)
+    if (sb.ready_of(sent[n].id()) == 2 * n_sc) begin
       for (int j = 0; j < int'(sent[n].n_s); j++)
         cover_shape(sent[n].n_s, sent[n].mods[j], sent[n].n_rx);
+      cover_qr_mode(sent[n].n_s, sent[n].n_rx, sent[n].desc.qr_mmse);
+    end
   expect_no_not_ready("all_modulations");
   require(sb.apriori_used_out == count * n_sc, "all_modulations: a-priori beats not all joined");
 endtask
@@ -1254,6 +1256,7 @@ endtask
 `include "bb_tb_qam4096.svh"
 `include "bb_tb_8rx.svh"
 `include "bb_tb_length.svh"
+`include "bb_tb_mmse.svh"
 
 // Every test runs in a process of its own, so that Verilator writes it as a
 // coroutine of its own. Called directly, all the tests and their tasks are
@@ -1325,6 +1328,17 @@ task automatic run_test(input string name);
     "rx8_corner_rank_deficient": fork test_rx8_corner_rank_deficient(); join
     "rx8_corner_saturation": fork test_rx8_corner_saturation(); join
     "qam4096_rx8_mixed": fork test_qam4096_rx8_mixed(); join
+    "mmse_shapes":      fork test_mmse_shapes(); join
+    "mmse_alternate":   fork test_mmse_alternate(); join
+    "mmse_zero_column": fork test_mmse_zero_column(); join
+    "mmse_ties":        fork test_mmse_ties(); join
+    "mmse_rank_deficient": fork test_mmse_rank_deficient(); join
+    "mmse_saturation":  fork test_mmse_saturation(); join
+    "mmse_qr_time":     fork test_mmse_qr_time(); join
+    "mmse_full_rate_8x4": fork test_mmse_full_rate_8x4(); join
+    "mmse_reset_mid_packet": fork test_mmse_reset_mid_packet(); join
+    "mmse_apriori_8x4": fork test_mmse_apriori_8x4(); join
+    "mmse_desc_bit":    fork test_mmse_desc_bit(); join
     "deadline_edge", "deadline_edge_skip", "event_order", "queue_leave", "queue_leave_skip",
     "event_edges", "prior_wrap", "prior_wait_write",
     "time_wide", "reset_held", "deadline_push",
