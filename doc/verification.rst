@@ -83,6 +83,19 @@ absent antennas failed 57, each first at the row check. The second fault
 changes no LLR, because the rotation ignores absent antennas, so without the
 row check no test fails on it.
 
+The MMSE tests (``dv/tb/bb_tb_mmse.svh``) also hold every row they write to
+the rules of the specification directly, without the model. The bench
+scales each column by the integer formula, forms its sort key, and requires
+the ``perm`` and ``mods`` that the keys give, a zero diagonal exactly where
+an MMSE column is zero and a positive one elsewhere. The first diagonal is
+the length of the first sorted column of [A; D], so it must lie within
+16 + r / 1024 LSB of the square root of that column's key. Where d moves it
+further than that, the row shows its mode, and ``top_mmse_desc_bit``
+requires this for most of its low-SNR QPSK rows. The MMSE case files
+(``dv/tests/cases/corner_mmse_*.txt``) end their packet lines in N_rx and the
+QR mode. ``dv/py/bb_corner_mmse.py`` writes them from the scaling formula
+and the sort key alone, with no QR model, so it can build exact key ties.
+
 The bench follows the meeting rules of the specification exactly. The
 STATUS bases of a W1C are taken before the events of the write's own edge,
 and a counter clear in the model keeps the increments of its own edge. The
@@ -100,7 +113,7 @@ The test shuffles a list of episodes and runs them with the sources, the
 sink and the host all active:
 
 * packets on four or eight antennas with one to four streams, per-stream
-  modulation, N_sc from 1 to 96 and one or two symbols, with new settings
+  modulation, either QR mode, N_sc from 1 to 96 and one or two symbols, with new settings
   (norm, LLR mode, shift, clip, a-priori scale) about a third of the time,
   and the next channel sent while the current packet is detected. Stream 0
   takes the six modulations in turn for every shape, and half of the
@@ -132,6 +145,9 @@ sink and the host all active:
 * at the end, loads against three pending deadlines (one passed, one reached
   by counting, one far ahead) with TIME_LO, TIME_HI and DEADLINE_MISS
   checked, then a reset and one last packet.
+
+The QR mode of each packet is drawn from a generator of its own, so the
+other draws of a seed are those it made before the mode existed.
 
 SETTINGS is written only once every channel beat has been taken and before
 the next channel is queued, because the copy into the packet context happens
@@ -256,7 +272,8 @@ never from RTL signals. Each is a covergroup in ``dv/tb/bb_tb_cov.svh``,
 which compiles in the simulator and in Verilator. The random test samples
 all of them but ``channel_length_x_antennas``, which only directed tests
 sample, and ``top_all_modulations`` and ``top_rx8_shapes`` report the shape
-bins as well. ``top_errors`` hits the two 4-antenna TLAST bins of
+bins as well. Those two hit the zero-forcing bins of ``qr_mode_x_shape``,
+``top_mmse_shapes`` the MMSE bins and ``top_mmse_alternate`` some of each. ``top_errors`` hits the two 4-antenna TLAST bins of
 ``channel_length_x_antennas``, ``top_rx8_group_check`` both group bins and
 ``top_rx8_channel_length`` the three 8-antenna bins.
 
@@ -266,6 +283,9 @@ Cover point                    Bins                                Sampled when
 ``shape_x_modulation``         4 and 8 antennas crossed with 1 to  the first ready beat of a packet
                                4 streams and QPSK to 4096-QAM      leaves, once per present stream
                                (48)
+``qr_mode_x_shape``            zero-forcing and MMSE crossed with  the first ready beat of a packet
+                               4 and 8 antennas and 1 to 4         leaves
+                               streams (16)
 ``norm_x_llr_mode``            l2 and l-infinity crossed with      the first ready beat of a packet
                                a-posteriori and extrinsic (4)      leaves
 ``event_code``                 the 11 event codes                  a counter read shows the event
@@ -453,6 +473,35 @@ Features against tests
    * - iterative passes at 8x4, and QPSK beside 4096-QAM at 8x4 and 50 dB with
        no R entry saturated (checked on the rows the block wrote)
      - ``top_apriori_8x4``, ``top_mixed_8x4_50db``, ``top_qam4096_rx8_mixed``
+   * - MMSE at 4x1 to 8x4 at every modulation, single- and multi-user, with the
+       sort key, zero diagonals and first diagonal checked on every row
+     - ``top_mmse_shapes``, ``top_random_s*`` (cover point ``qr_mode_x_shape``)
+   * - zero-forcing and MMSE packets back to back, so that each bank holds both
+     - ``top_mmse_alternate``
+   * - an MMSE zero column at each sorted position, a zero QPSK stream above a
+       weak 1024-QAM stream, several zero columns ordered by d^2 alone
+     - ``top_mmse_zero_column``
+   * - QPSK and 16-QAM MMSE keys tied exactly (norms 419,434 apart) and one
+       LSB apart either way, with either user lower, built by
+       ``dv/py/bb_corner_mmse.py`` from the integer scaling
+     - ``top_mmse_ties``
+   * - rank-deficient 4x4 and 8x4 MMSE channels, every diagonal positive
+     - ``top_mmse_rank_deficient``
+   * - full-scale MMSE inputs at the largest g, the saturated column sorted last
+     - ``top_mmse_saturation``
+   * - the MMSE QR time at N = 1 and N = 4096 for 4x1, 4x4, 8x1 and 8x4, and
+       the same row time after the last channel beat in both modes
+     - ``top_mmse_qr_time``
+   * - 4,096 vectors of 8x4 MMSE at one vector per clock, every one at L
+     - ``top_mmse_full_rate_8x4``
+   * - a reset in the data of an MMSE packet and one while an MMSE channel is
+       in the QR, the next packets of both modes bit-exact
+     - ``top_mmse_reset_mid_packet``
+   * - iterative passes with a-priori LLRs at 8x4 MMSE
+     - ``top_mmse_apriori_8x4``
+   * - the QR mode bit of DESC_NRX: reset value, read-back, held across pushes,
+       with a refused antenna count, and the mode of each packet
+     - ``top_mmse_desc_bit``, ``top_registers``
 
 Accuracy
 --------
