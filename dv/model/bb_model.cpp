@@ -204,31 +204,94 @@ uint32_t settings_to_register(const Settings& settings) {
          (settings.clip << 8) | (settings.apriori_scale << 16);
 }
 
+// MMSE regularization per modulation. D2 is its own rounding of NORM^2, not
+// D squared, and it decides ties in the sort.
+unsigned mmse_d(unsigned mod) {
+  static const unsigned d[kModMax + 1] = {11585, 5181, 2528, 1257, 628, 314};
+  return d[std::min(mod, kModMax)];
+}
+
+unsigned mmse_d2(unsigned mod) {
+  static const unsigned d2[kModMax + 1] = {524289, 104855, 24964, 6167, 1538, 384};
+  return d2[std::min(mod, kModMax)];
+}
+
 // sorted CORDIC QR
 
-// Column k's Givens rounds over rows k..rows-1. A round pairs the first and
-// second rows of the list, the third and fourth and so on; the first row of
-// a pair stays in the list and an unpaired last row stays.
-std::vector<std::vector<GivensPair>> givens_rounds(int column, int rows) {
-  std::vector<int> list;
-  for (int i = column; i < rows; ++i) list.push_back(i);
-  std::vector<std::vector<GivensPair>> rounds;
-  while (list.size() > 1) {
-    std::vector<GivensPair> round;
-    std::vector<int> stay;
-    for (size_t n = 0; n < list.size(); n += 2) {
-      stay.push_back(list[n]);
-      if (n + 1 < list.size()) round.push_back({list[n], list[n + 1]});
+// The static schedule, built step by step from the state the earlier steps
+// left. Row i works on columns 0 to min(i, 3): a phase vectoring first, then
+// it waits at the column until it is the second row of a pair.
+std::vector<QrStep> derive_qr_schedule(int rows) {
+  std::vector<int> column(rows, 0);
+  std::vector<bool> phased(rows, false);
+  std::vector<bool> done(rows, false);
+  std::vector<QrStep> steps;
+
+  for (;;) {
+    QrStep step;
+    std::vector<bool> busy(rows, false);
+
+    // pairs of the rows that took their phase vectoring at the column
+    for (int k = 0; k < kStreams; ++k) {
+      std::vector<int> waiting;
+      for (int i = 0; i < rows; ++i)
+        if (!done[i] && column[i] == k && phased[i]) waiting.push_back(i);
+      for (size_t n = 0; n + 1 < waiting.size(); n += 2) {
+        step.pairs.push_back({k, waiting[n], waiting[n + 1]});
+        busy[waiting[n]] = busy[waiting[n + 1]] = true;
+      }
     }
-    rounds.push_back(round);
-    list.swap(stay);
+
+    // phase vectorings of every other row new at its column
+    for (int k = 0; k < kStreams; ++k)
+      for (int i = 0; i < rows; ++i)
+        if (!busy[i] && !done[i] && !phased[i] && column[i] == k) step.phase.push_back({k, i, -1});
+
+    if (step.phase.empty() && step.pairs.empty()) break;
+
+    for (const QrOp& op : step.phase) phased[op.p] = true;
+    for (const QrOp& op : step.pairs) {
+      phased[op.q] = false;
+      if (++column[op.q] > std::min(op.q, kStreams - 1)) done[op.q] = true;
+    }
+    steps.push_back(step);
   }
-  return rounds;
+  return steps;
 }
+
+const std::vector<QrStep>& qr_schedule() {
+  static const std::vector<QrStep> schedule = derive_qr_schedule(kWorkRows);
+  return schedule;
+}
+
+namespace {
+
+using WorkMatrix = int64_t[kWorkRows][kWorkColumns];
+
+void phase_vectoring(WorkMatrix& w_re, WorkMatrix& w_im, int row, int k) {
+  Steps steps;
+  w_re[row][k] = cordic_vector(w_re[row][k], w_im[row][k], steps);
+  w_im[row][k] = 0;
+  for (int j = k + 1; j < kWorkColumns; ++j) cordic_rotate(w_re[row][j], w_im[row][j], steps);
+}
+
+void givens_pair(WorkMatrix& w_re, WorkMatrix& w_im, int p, int q, int k) {
+  Steps steps;
+  w_re[p][k] = cordic_vector(w_re[p][k], w_re[q][k], steps);
+  w_im[p][k] = 0;
+  w_re[q][k] = 0;
+  w_im[q][k] = 0;
+  for (int j = k + 1; j < kWorkColumns; ++j) {
+    cordic_rotate(w_re[p][j], w_re[q][j], steps);
+    cordic_rotate(w_im[p][j], w_im[q][j], steps);
+  }
+}
+
+}  // namespace
 
 ChanRow qr(const QrReq& req) {
   unsigned n = clamp_streams(req.n_streams);
-  int present = static_cast<int>(std::min<unsigned>(req.n_rx, kAntennas));
+  int antennas = static_cast<int>(std::min<unsigned>(req.n_rx, kAntennas));
 
   // scaling, absent antennas zero
   int64_t a_re[kStreams][kAntennas] = {};  // [column][antenna]
@@ -237,7 +300,7 @@ ChanRow qr(const QrReq& req) {
     unsigned extra = gc_extra(req.mods[j]);
     int64_t gc = (int64_t{req.g} * qam_norm(req.mods[j]) + (1 << (15 - extra))) >> (16 - extra);
     unsigned shift = kScaleShift + extra - req.g_exp;
-    for (int i = 0; i < present; ++i) {
+    for (int i = 0; i < antennas; ++i) {
       a_re[j][i] = sat(round_shift(req.h_re[j][i] * gc, shift), kAWidth);
       a_im[j][i] = sat(round_shift(req.h_im[j][i] * gc, shift), kAWidth);
     }
@@ -245,61 +308,46 @@ ChanRow qr(const QrReq& req) {
 
   // column order
   int64_t norm[kStreams] = {};
+  int64_t key[kStreams] = {};
   unsigned perm[kStreams] = {0, 1, 2, 3};
-  for (unsigned j = 0; j < n; ++j)
+  for (unsigned j = 0; j < n; ++j) {
     for (int i = 0; i < kAntennas; ++i) norm[j] += a_re[j][i] * a_re[j][i] + a_im[j][i] * a_im[j][i];
-  std::stable_sort(perm, perm + n, [&](unsigned x, unsigned y) { return norm[x] < norm[y]; });
+    key[j] = norm[j] + (req.qr_mmse ? mmse_d2(req.mods[j]) : 0);
+  }
+  std::stable_sort(perm, perm + n, [&](unsigned x, unsigned y) { return key[x] < key[y]; });
 
-  // working matrix, rows by antenna
-  int64_t w_re[kAntennas][kWorkColumns] = {};
-  int64_t w_im[kAntennas][kWorkColumns] = {};
-  for (int i = 0; i < kAntennas; ++i) {
+  // working matrix: antennas, then one D row per stream in MMSE mode
+  WorkMatrix w_re = {};
+  WorkMatrix w_im = {};
+  for (int i = 0; i < antennas; ++i) {
     for (unsigned k = 0; k < n; ++k) {
       w_re[i][k] = a_re[perm[k]][i] * (1 << kCordicGuard);
       w_im[i][k] = a_im[perm[k]][i] * (1 << kCordicGuard);
     }
     w_re[i][kStreams + i] = int64_t{1} << kIdentityFrac;
   }
+  int present = antennas;
+  if (req.qr_mmse) {
+    for (unsigned k = 0; k < n; ++k) w_re[antennas + k][k] = mmse_d(req.mods[perm[k]]);
+    present += static_cast<int>(n);
+  }
 
-  static const auto schedule = [] {
-    std::vector<std::vector<std::vector<GivensPair>>> columns;
-    for (int k = 0; k < kStreams; ++k) columns.push_back(givens_rounds(k, kAntennas));
-    return columns;
-  }();
-
-  // Absent rows are skipped, not vectored as (x, 0): the CORDIC gain
-  // correction would change them.
-  for (int k = 0; k < kStreams; ++k) {
-    // phase
-    for (int i = k; i < present; ++i) {
-      Steps steps;
-      int64_t x = cordic_vector(w_re[i][k], w_im[i][k], steps);
-      w_re[i][k] = x;
-      w_im[i][k] = 0;
-      for (int j = k + 1; j < kWorkColumns; ++j) cordic_rotate(w_re[i][j], w_im[i][j], steps);
-    }
-
-    // Givens rounds
-    for (const auto& round : schedule[k])
-      for (const GivensPair& pair : round) {
-        if (pair.p >= present || pair.q >= present) continue;
-        Steps steps;
-        int64_t x = cordic_vector(w_re[pair.p][k], w_re[pair.q][k], steps);
-        w_re[pair.p][k] = x;
-        w_im[pair.p][k] = 0;
-        w_re[pair.q][k] = 0;
-        w_im[pair.q][k] = 0;
-        for (int j = k + 1; j < kWorkColumns; ++j) {
-          cordic_rotate(w_re[pair.p][j], w_re[pair.q][j], steps);
-          cordic_rotate(w_im[pair.p][j], w_im[pair.q][j], steps);
-        }
-      }
+  // Operations on absent rows are skipped, not vectored as (x, 0): the CORDIC
+  // gain correction would change them. An absent first row never meets a
+  // present second row.
+  for (const QrStep& step : qr_schedule()) {
+    for (const QrOp& op : step.phase)
+      if (op.p < present) phase_vectoring(w_re, w_im, op.p, op.column);
+    for (const QrOp& op : step.pairs)
+      if (op.q < present) givens_pair(w_re, w_im, op.p, op.q, op.column);
   }
 
   ChanRow row;
   for (int k = 0; k < kStreams; ++k) row.perm[k] = perm[k];
   for (unsigned k = 0; k < n; ++k) {
     row.r_diag[k] = static_cast<int>(sat(round_shift(w_re[k][k], kCordicGuard), kRWidth));
+    // a zero stream keeps r_diag = 0 in MMSE mode too, not about d
+    if (req.qr_mmse && norm[perm[k]] == 0) row.r_diag[k] = 0;
     row.zero_diag[k] = row.r_diag[k] == 0;
     row.mods[k] = req.mods[perm[k]];
     for (int i = 0; i < kAntennas; ++i) {
@@ -581,7 +629,8 @@ constexpr unsigned kQrMods = kQrG + kGWidth;
 constexpr unsigned kQrStreams = kQrMods + kStreams * kModWidth;
 constexpr unsigned kQrNrx = kQrStreams + kStreamsWidth;
 constexpr unsigned kQrH = kQrNrx + kNrxWidth;
-static_assert(kQrH + kStreams * kAntennas * kCplxWidth == kQrReqBits, "bb_qr_req_t");
+constexpr unsigned kQrMmse = kQrH + kStreams * kAntennas * kCplxWidth;
+static_assert(kQrMmse + 1 == kQrReqBits, "bb_qr_req_t");
 
 // bb_chan_row_t
 constexpr unsigned kRowDiag = 0;
@@ -629,7 +678,8 @@ constexpr unsigned kDescMods = kDescNrx + kNrxWidth;
 constexpr unsigned kDescG = kDescMods + kStreams * kModWidth;
 constexpr unsigned kDescGExp = kDescG + kGWidth;
 constexpr unsigned kDescDeadline = kDescGExp + kGExpWidth;
-static_assert(kDescDeadline + kTimeWidth == kDescBits, "bb_desc_t");
+constexpr unsigned kDescMmse = kDescDeadline + kTimeWidth;
+static_assert(kDescMmse + 1 == kDescBits, "bb_desc_t");
 
 }  // namespace
 
@@ -664,6 +714,7 @@ QrReq unpack_qr_req(const Bits& bits) {
   for (int j = 0; j < kStreams; ++j)
     for (int i = 0; i < kAntennas; ++i)
       unpack_cplx(bits, kQrH + (kAntennas * j + i) * kCplxWidth, kSampleWidth, req.h_re[j][i], req.h_im[j][i]);
+  req.qr_mmse = bits.get(kQrMmse, 1);
   return req;
 }
 
@@ -679,6 +730,7 @@ Bits pack_qr_req(const QrReq& req) {
   for (int j = 0; j < kStreams; ++j)
     for (int i = 0; i < kAntennas; ++i)
       pack_cplx(bits, kQrH + (kAntennas * j + i) * kCplxWidth, kSampleWidth, req.h_re[j][i], req.h_im[j][i]);
+  bits.set(kQrMmse, 1, req.qr_mmse);
   return bits;
 }
 
@@ -813,6 +865,7 @@ Desc unpack_desc(const Bits& bits) {
   desc.g = static_cast<unsigned>(bits.get(kDescG, kGWidth));
   desc.g_exp = static_cast<unsigned>(bits.get(kDescGExp, kGExpWidth));
   desc.deadline = bits.get(kDescDeadline, kTimeWidth);
+  desc.qr_mmse = bits.get(kDescMmse, 1);
   return desc;
 }
 
@@ -827,6 +880,7 @@ Bits pack_desc(const Desc& desc) {
   bits.set(kDescG, kGWidth, desc.g);
   bits.set(kDescGExp, kGExpWidth, desc.g_exp);
   bits.set(kDescDeadline, kTimeWidth, desc.deadline);
+  bits.set(kDescMmse, 1, desc.qr_mmse);
   return bits;
 }
 
@@ -893,8 +947,23 @@ void Top::configure(const Config& config) {
   rows_dropped_ = 0;
 }
 
+namespace {
+
+// staging registers after reset: zero, but DESC_NRX 4
+Desc staging_reset() {
+  Desc desc;
+  desc.n_sc = 0;
+  desc.n_sym = 0;
+  desc.n_streams = 0;
+  desc.n_rx = kNrxReset;
+  return desc;
+}
+
+}  // namespace
+
 void Top::reset() {
   settings_ = Settings{};
+  staged_ = staging_reset();
   queue_.clear();
   next_seq_ = 0;
   chan_pos_ = 0;
@@ -1000,6 +1069,52 @@ bool Top::push(const Desc& desc) {
   packet->desc = desc;
   queue_.push_back(packet);
   return true;
+}
+
+int Top::desc_write(unsigned addr, uint32_t value) {
+  switch (addr & ~3u) {
+    case kRegDescId: staged_.pkt_id = value & 0xFFu; break;
+    case kRegDescNsc: staged_.n_sc = value & 0x1FFFu; break;
+    case kRegDescNsym: staged_.n_sym = value & 0xFFFFu; break;
+    case kRegDescStreams:
+      staged_.n_streams = value & 7u;
+      for (int j = 0; j < kStreams; ++j) staged_.mods[j] = (value >> (4 * j + 4)) & 7u;
+      break;
+    case kRegDescG:
+      staged_.g = value & 0xFFFFu;
+      staged_.g_exp = (value >> 16) & 7u;
+      break;
+    case kRegDescDeadlineLo: staged_.deadline = (staged_.deadline & ~uint64_t{0xFFFFFFFFu}) | value; break;
+    case kRegDescDeadlineHi: staged_.deadline = (staged_.deadline & 0xFFFFFFFFu) | (uint64_t{value} << 32); break;
+    case kRegDescNrx:
+      staged_.n_rx = value & 0xFu;
+      staged_.qr_mmse = (value >> 8) & 1u;
+      break;
+    case kRegDescPush:
+      if (value & 1u) return push(staged_) ? 1 : 0;
+      break;
+    default: break;
+  }
+  return -1;
+}
+
+bool Top::desc_read(unsigned addr, uint32_t& value) const {
+  switch (addr & ~3u) {
+    case kRegId: value = kIdValue; return true;
+    case kRegDescId: value = staged_.pkt_id; return true;
+    case kRegDescNsc: value = staged_.n_sc; return true;
+    case kRegDescNsym: value = staged_.n_sym; return true;
+    case kRegDescStreams:
+      value = staged_.n_streams;
+      for (int j = 0; j < kStreams; ++j) value |= staged_.mods[j] << (4 * j + 4);
+      return true;
+    case kRegDescG: value = staged_.g | (staged_.g_exp << 16); return true;
+    case kRegDescDeadlineLo: value = static_cast<uint32_t>(staged_.deadline); return true;
+    case kRegDescDeadlineHi: value = static_cast<uint32_t>(staged_.deadline >> 32); return true;
+    case kRegDescNrx: value = staged_.n_rx | (staged_.qr_mmse ? 1u << 8 : 0u); return true;
+    case kRegDescPush: value = 0; return true;
+    default: return false;
+  }
 }
 
 // Banks claimed by packets whose data is not finished. The block keeps a
@@ -1155,6 +1270,7 @@ void Top::chan_place(const int re[kBeatEntries], const int im[kBeatEntries], uns
     for (int j = 0; j < kStreams; ++j) req.mods[j] = packet.desc.mods[j];
     req.g = packet.desc.g;
     req.g_exp = packet.desc.g_exp;
+    req.qr_mmse = packet.desc.qr_mmse;
     req.addr = subcarrier;
     packet.rows[subcarrier] = qr(req);
     packet.written[subcarrier] = true;
@@ -1433,10 +1549,11 @@ void Top::finish_data(Packet& packet, uint64_t edge) {
 // writes no row, which the rule alone settles or no one does.
 void Top::settle_bank(Packet& packet, uint64_t cycle, int observed_bank) {
   // Cycles from a release to a claim that sees it, and a time from a claim
-  // to the packet's first row write that the QR always exceeds (it writes a
-  // row 188 cycles after it takes the matrix).
+  // to the packet's first row write that the QR always exceeds (it takes
+  // the matrix at the claim or later and writes the row kQrLatency after).
   constexpr uint64_t kReleaseSlack = 8;
   constexpr uint64_t kClaimToRow = 100;
+  static_assert(kClaimToRow < kQrLatency, "claim to first row");
   uint64_t latest_claim = cycle > kClaimToRow ? cycle - kClaimToRow : 0;
 
   bool free_before[kBanks] = {true, true};

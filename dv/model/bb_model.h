@@ -15,6 +15,8 @@ constexpr int kAntennas = 8;      // receive antennas of the array
 constexpr int kBeatEntries = 4;   // complex entries of a channel beat
 constexpr int kChanGroups = kAntennas / kBeatEntries;
 constexpr int kWorkColumns = kStreams + kAntennas;  // QR working matrix, R then Q^H
+constexpr int kWorkRows = kAntennas + kStreams;     // antennas, then the MMSE D rows
+constexpr int kQrSteps = 14;
 constexpr int kRows = 8;
 constexpr int kOffDiag = 6;
 constexpr int kK = 16;
@@ -23,8 +25,11 @@ constexpr unsigned kMaxSubcarriers = 4096;
 constexpr unsigned kQueueDepth = 4;
 constexpr int kBanks = 2;
 constexpr unsigned kPriorWaitReset = 256;
-constexpr uint32_t kIdValue = 0x424D0300;  // register ID, release 3.0
+constexpr uint32_t kIdValue = 0x424D0301;  // register ID, release 3.1
 constexpr unsigned kNrxReset = 4;          // DESC_NRX after reset
+
+// QR latency from acceptance to row write: 8 (scale) + 2 (sort) + 14 steps x 12 + 2 (row)
+constexpr unsigned kQrLatency = 180;
 
 // modulation codes, 0 QPSK to 5 4096-QAM
 constexpr unsigned kModMax = 5;
@@ -78,7 +83,7 @@ constexpr unsigned kRecBits = kPamIndexWidth + kParentWidth;
 constexpr unsigned kStageMetricBits = 2 * kMetricWidth + 1;
 
 constexpr unsigned kQrReqBits = kScWidth + 1 + kGExpWidth + kGWidth + kStreams * kModWidth +
-                                kStreamsWidth + kNrxWidth + kStreams * kAntennas * kCplxWidth;
+                                kStreamsWidth + kNrxWidth + kStreams * kAntennas * kCplxWidth + 1;
 constexpr unsigned kRowBits = kStreams * kRWidth + kOffDiag * 2 * kRWidth +
                               kStreams * kAntennas * 2 * kQhWidth + kStreams * kPermWidth +
                               kStreams * kModWidth + kStreams;
@@ -90,7 +95,21 @@ constexpr unsigned kLaneReqBits = kMetaBits + kSettingsBits + kLlrBits + kRows *
                                   kRows * kResWidth;
 constexpr unsigned kLaneRspBits = kMetaBits + kLlrBits;
 constexpr unsigned kDescBits = kPktWidth + kNscWidth + kNsymWidth + kStreamsWidth + kNrxWidth +
-                               kStreams * kModWidth + kGWidth + kGExpWidth + kTimeWidth;
+                               kStreams * kModWidth + kGWidth + kGExpWidth + kTimeWidth + 1;
+
+// register offsets
+enum Reg : unsigned {
+  kRegId = 0x000,
+  kRegDescId = 0x040,
+  kRegDescNsc = 0x044,
+  kRegDescNsym = 0x048,
+  kRegDescStreams = 0x04C,
+  kRegDescG = 0x050,
+  kRegDescDeadlineLo = 0x054,
+  kRegDescDeadlineHi = 0x058,
+  kRegDescNrx = 0x05C,
+  kRegDescPush = 0x060,
+};
 
 enum Flag : unsigned {
   kFlagMarker = 1u << 0,
@@ -160,6 +179,7 @@ struct QrReq {
   unsigned g_exp = 0;
   unsigned bank = 0;
   unsigned addr = 0;
+  bool qr_mmse = false;
 };
 
 struct ChanRow {
@@ -231,6 +251,7 @@ struct Desc {
   unsigned g = 0;
   unsigned g_exp = 0;
   uint64_t deadline = 0;
+  bool qr_mmse = false;
 };
 
 // survivors per level and Schnorr-Euchner children per parent
@@ -251,17 +272,27 @@ struct Config {
 int latency(const Config& config);
 int timestamp_delay(const Config& config);
 
-// Givens pair of the QR, rows p and q; q leaves the list
-struct GivensPair {
+// One operation of the QR schedule at a column: a phase vectoring of row p
+// (q < 0) or a Givens pair (p, q)
+struct QrOp {
+  int column;
   int p;
   int q;
 };
 
+struct QrStep {
+  std::vector<QrOp> phase;
+  std::vector<QrOp> pairs;
+};
+
 // arithmetic units
-std::vector<std::vector<GivensPair>> givens_rounds(int column, int rows);
+std::vector<QrStep> derive_qr_schedule(int rows);
+const std::vector<QrStep>& qr_schedule();  // kWorkRows rows
 unsigned bits_per_axis(unsigned mod);
 unsigned qam_norm(unsigned mod);
 unsigned gc_extra(unsigned mod);  // fraction bits of gc beyond those of g
+unsigned mmse_d(unsigned mod);    // D, working format
+unsigned mmse_d2(unsigned mod);   // D2, norm scale
 ChanRow qr(const QrReq& req);
 LaneReq rotate(const Vec& vec, const ChanRow& row);
 LaneRsp lane(const LaneReq& req, LaneTrace* trace = nullptr, const Tree& tree = Tree{});
@@ -323,6 +354,13 @@ class Top {
   void write_settings(uint32_t value);
   void write_ctrl(uint32_t value);
   bool push(const Desc& desc);
+
+  // Descriptor staging registers and DESC_PUSH. A write returns 1 or 0 for
+  // a push the queue took or refused, else -1. A read covers ID, the staging
+  // registers and DESC_PUSH and returns false for any other address.
+  int desc_write(unsigned addr, uint32_t value);
+  bool desc_read(unsigned addr, uint32_t& value) const;
+  const Desc& staged() const { return staged_; }
 
   // A channel beat accepted at edge cycle and taken by the ingest at edge
   // taken, by default the next one.
@@ -429,6 +467,7 @@ class Top {
 
   Config config_;
   Settings settings_;
+  Desc staged_;
   std::deque<std::shared_ptr<Packet>> queue_;
   uint64_t next_seq_ = 0;
 
