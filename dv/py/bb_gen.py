@@ -97,14 +97,14 @@ def quantize(value):
     return np.clip(np.round(parts), -32768, 32767).astype(np.int32)
 
 
-def rayleigh(name, count, mods, snr_db, n_antennas=4, rng=None):
+def rayleigh(name, count, mods, snr_db, n_antennas=4, rng=None, mmse=False):
     """i.i.d. Rayleigh vectors, each with its own channel.
 
     snr_db is the received signal power over the complex noise power per
     antenna. Returns a dict with h [count, column, antenna, 2] and y
     [count, antenna, 2] as int16 parts (four columns, and four antennas or
     eight with n_antennas = 8), n_rx, the noise scale as g (mantissa, UQ8.8)
-    and g_exp, the points and the bits.
+    and g_exp, the points, the bits and the QR mode (mmse, the descriptor's bit).
     A running generator can stand in for the named seed.
     """
     if n_antennas not in ANTENNA_COUNTS:
@@ -132,6 +132,7 @@ def rayleigh(name, count, mods, snr_db, n_antennas=4, rng=None):
         "points": points,
         "bits": bits,
         "sigma": sigma,
+        "mmse": bool(mmse),
     }
 
 

@@ -104,13 +104,15 @@ def list_llrs(final, mods_sorted, perm, n_streams):
     return llr
 
 
-def detect(h_parts, y_parts, n_streams, mods, g, linf=False, g_exp=0):
+def detect(h_parts, y_parts, n_streams, mods, g, linf=False, g_exp=0, mmse=False):
     """Float sorted QR and K-best of one vector; LLRs in user slot order.
 
     The antenna count N_rx is that of h_parts [column, antenna, 2]. Entries of y
     beyond it are ignored, as the detector ignores antennas 4 to 7 with N_rx = 4.
+    With mmse the QR is that of [A; D], and the tree keeps the biased metric
+    |y - A s|^2 + |D s|^2 as the detector does.
     """
-    perm, r, qh = sorted_qr(h_parts, n_streams, mods, g, g_exp)
+    perm, r, qh = sorted_qr(h_parts, n_streams, mods, g, g_exp, mmse=mmse)
     y = complex_of(y_parts)[:qh.shape[1]] / 32768.0 * noise_scale_value(g, g_exp)
     ytil = qh @ y
     mods_sorted = [mods[p] for p in perm]

@@ -1,11 +1,20 @@
-"""Floating-point sorted QR with the detector's scaling and column order."""
+"""Floating-point sorted QR, zero-forcing or MMSE, with the detector's scaling and column order."""
 import numpy as np
 
-from bb_gen import column_gain
+from bb_gen import NORM, column_gain
 
 # fraction bits of the scaled columns and of R
 COLUMN_FRACTION = 10
 COLUMN_LIMIT = 1 << 19
+
+# d^2 at the norm's 20 fraction bits, round(NORM^2 / 2^12) per modulation code
+D2 = [524289, 104855, 24964, 6167, 1538, 384]
+NORM_FRACTION = 20
+
+
+def regularization(mod):
+    """d of a stream in the scaled units, the noise standard deviation over that of its points."""
+    return NORM[min(mod, 5)] / 65536.0
 
 
 def scaled_columns(h_parts, n_streams, mods, g, g_exp=0):
@@ -23,12 +32,36 @@ def scaled_columns(h_parts, n_streams, mods, g, g_exp=0):
     return a
 
 
-def sorted_qr_of(a):
-    """perm, R and Q^H of columns a[j][i] (n x N_rx), sorted by ascending norm."""
-    norms = np.sum(np.abs(a) ** 2, axis=1)
-    perm = sorted(range(a.shape[0]), key=lambda j: (norms[j], j))
-    r, qh = qr_in_order(a, perm)
+def sort_keys(a, mods, mmse=False):
+    """Column norms, plus d^2 from the integer table in MMSE mode.
+
+    The scaled parts are multiples of 2^-10, so these sums are exact in double
+    and the float model sorts exactly as the detector does, ties included.
+    """
+    keys = np.sum(np.abs(a) ** 2, axis=1)
+    if mmse:
+        keys = keys + np.array([D2[min(m, 5)] for m in mods[:a.shape[0]]]) / 2.0 ** NORM_FRACTION
+    return keys
+
+
+def sorted_qr_of(a, mods=None, mmse=False):
+    """perm, R and Q^H of columns a[j][i] (n x N_rx), sorted by ascending key."""
+    keys = sort_keys(a, mods, mmse)
+    perm = sorted(range(a.shape[0]), key=lambda j: (keys[j], j))
+    if mmse:
+        r, qh = mmse_qr_in_order(a, perm, [regularization(mods[p]) for p in perm])
+    else:
+        r, qh = qr_in_order(a, perm)
     return perm, r, qh
+
+
+def positive_diagonal(q, r, n_streams):
+    """Q and R with the phases of R's diagonal moved into Q."""
+    phase = np.ones(q.shape[1], dtype=complex)
+    for k in range(n_streams):
+        if abs(r[k, k]) > 0:
+            phase[k] = r[k, k] / abs(r[k, k])
+    return q * phase[None, :], np.conj(phase[:r.shape[0]])[:, None] * r
 
 
 def qr_in_order(a, perm):
@@ -36,15 +69,25 @@ def qr_in_order(a, perm):
     n_streams = a.shape[0]
     matrix = a[perm].T  # antennas x sorted streams
     q, r = np.linalg.qr(matrix, mode="complete")
-    phase = np.ones(matrix.shape[0], dtype=complex)
-    for k in range(n_streams):
-        if abs(r[k, k]) > 0:
-            phase[k] = r[k, k] / abs(r[k, k])
-    q = q * phase[None, :]
-    r = np.conj(phase)[:, None] * r
+    q, r = positive_diagonal(q, r, n_streams)
     return r[:n_streams, :n_streams], np.conj(q.T)[:n_streams]
 
 
-def sorted_qr(h_parts, n_streams, mods, g, g_exp=0):
+def mmse_qr_in_order(a, perm, d):
+    """R and Q1^H of [A; D] with the columns a[perm] and D = diag(d) in the same order.
+
+    R^H R = A^H A + D^2. Only the antenna part Q1 of Q is returned, since the
+    received vector has no entries for the D rows.
+    """
+    n_streams = a.shape[0]
+    n_rx = a.shape[1]
+    matrix = np.vstack([a[perm].T, np.diag(np.asarray(d, dtype=complex))])
+    q, r = np.linalg.qr(matrix, mode="complete")
+    q, r = positive_diagonal(q, r, n_streams)
+    return r[:n_streams, :n_streams], np.conj(q[:n_rx, :n_streams].T)
+
+
+def sorted_qr(h_parts, n_streams, mods, g, g_exp=0, mmse=False):
     """Returns perm, R (n x n, real non-negative diagonal) and Q^H (n x N_rx)."""
-    return sorted_qr_of(scaled_columns(h_parts, n_streams, mods, g, g_exp))
+    a = scaled_columns(h_parts, n_streams, mods, g, g_exp)
+    return sorted_qr_of(a, mods, mmse)
