@@ -6,7 +6,8 @@ import numpy as np
 
 from bb_gen import GC_EXTRA, NORM
 
-ROWS = 8
+ANTENNAS = 8
+ROWS = 12
 COLUMNS = 12
 STREAMS = 4
 GUARD = 4
@@ -20,6 +21,10 @@ YT_W = 22
 FRACTION = 10
 PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
 
+# MMSE regularization: D at the working word's 14 fraction bits, D2 at the norm's 20
+D = [11585, 5181, 2528, 1257, 628, 314]
+D2 = [524289, 104855, 24964, 6167, 1538, 384]
+
 
 def rnd(x, n):
     return (x + (1 << (n - 1))) >> n
@@ -29,14 +34,43 @@ def sat(x, w):
     return np.clip(x, -(1 << (w - 1)), (1 << (w - 1)) - 1)
 
 
-def givens_rounds(k):
-    """Pairs of each Givens round of column k, over all eight rows."""
-    rows = list(range(k, ROWS))
-    rounds = []
-    while len(rows) > 1:
-        rounds.append([(rows[i], rows[i + 1]) for i in range(0, len(rows) - 1, 2)])
-        rows = rows[0::2]
-    return rounds
+def build_schedule(rows=ROWS):
+    """Steps of (phase vectorings [(column, row)], Givens pairs [(column, p, q)]).
+
+    Built from the state the earlier steps left. At each column the rows that
+    took their phase vectoring there in an earlier step, and have not been a
+    second row there, pair up in ascending order. Every other row that has not
+    been vectored at its current column is vectored. Row i works on columns 0
+    to min(i, 3), and row k stays at column k as row k of R.
+    """
+    column = [0] * rows
+    vectored = [False] * rows
+    finished = [False] * rows
+    steps = []
+    while True:
+        pairs = []
+        busy = set()
+        for k in range(STREAMS):
+            waiting = [i for i in range(rows) if column[i] == k and vectored[i] and not finished[i]]
+            for first, second in zip(waiting[0::2], waiting[1::2]):
+                pairs.append((k, first, second))
+                busy.update((first, second))
+        vectorings = [(column[i], i) for i in range(rows)
+                      if not finished[i] and not vectored[i] and i not in busy]
+        if not pairs and not vectorings:
+            return steps
+        steps.append((vectorings, pairs))
+        for _, i in vectorings:
+            vectored[i] = True
+        for k, _, second in pairs:
+            if k < min(second, STREAMS - 1):
+                column[second] = k + 1
+                vectored[second] = False
+            else:
+                finished[second] = True
+
+
+SCHEDULE = build_schedule()
 
 
 class Words:
@@ -87,7 +121,7 @@ def scale(h, mods, g, g_exp):
     return sat(a, A_W), a
 
 
-def sorted_qr(h, mods, g, g_exp=0):
+def sorted_qr(h, mods, g, g_exp=0, mmse=False):
     """Row fields of every subcarrier of h [V, column, N_rx, 2] with len(mods) streams.
 
     Returns r_diag [V, 4], r_off [V, 6, 2], qh [V, 4, 8, 2], perm [V, 4], the
@@ -97,48 +131,57 @@ def sorted_qr(h, mods, g, g_exp=0):
     n = len(mods)
     a, _ = scale(h, mods, g, g_exp)
     norms = np.sum(a[:, :n].astype(np.int64) ** 2, axis=(2, 3))
+    keys = norms + (np.array([D2[m] for m in mods], dtype=np.int64)[None, :] if mmse else 0)
     perm = np.tile(np.arange(STREAMS), (count, 1))
-    perm[:, :n] = np.argsort(norms, axis=1, kind="stable")
+    perm[:, :n] = np.argsort(keys, axis=1, kind="stable")
+    present = n_rx + n if mmse else n_rx
 
-    # working matrix, absent rows stay zero
+    # working matrix, D rows beneath the antennas in MMSE mode
     w = np.zeros((count, ROWS, COLUMNS, 2), dtype=np.int64)
     for k in range(n):
         w[:, :n_rx, k] = np.take_along_axis(a, perm[:, k, None, None, None], axis=1)[:, 0] << GUARD
-    for row in range(ROWS):
+        if mmse:
+            w[:, n_rx + k, k, 0] = np.array(D)[np.array(mods)[perm[:, k]]]
+    for row in range(n_rx):
         w[:, row, STREAMS + row, 0] = 1 << 20
     words = Words()
 
-    for k in range(STREAMS):
-        for i in range(k, n_rx):
+    # absent rows are left alone, since vectoring (x, 0) is not an exact identity
+    for vectorings, pairs in SCHEDULE:
+        for k, i in vectorings:
+            if i >= present:
+                continue
             x, pre, steps = vector(w[:, i, k, 0], w[:, i, k, 1], words)
             w[:, i, k] = 0
             w[:, i, k, 0] = x
-            for j in range(k + 1, COLUMNS):
-                w[:, i, j, 0], w[:, i, j, 1] = rotate(w[:, i, j, 0], w[:, i, j, 1], pre, steps, words)
-        for pairs in givens_rounds(k):
-            for p, q in pairs:
-                if q >= n_rx:
-                    continue
-                x, pre, steps = vector(w[:, p, k, 0], w[:, q, k, 0], words)
-                w[:, p, k] = 0
-                w[:, p, k, 0] = x
-                w[:, q, k] = 0
-                for j in range(k + 1, COLUMNS):
-                    for part in range(2):
-                        w[:, p, j, part], w[:, q, j, part] = rotate(
-                            w[:, p, j, part], w[:, q, j, part], pre, steps, words)
+            rest = w[:, i, k + 1:]
+            rest[..., 0], rest[..., 1] = rotate(rest[..., 0], rest[..., 1], pre[:, None],
+                                                steps[:, None], words)
+        for k, p, q in pairs:
+            if q >= present:
+                continue
+            x, pre, steps = vector(w[:, p, k, 0], w[:, q, k, 0], words)
+            w[:, p, k] = 0
+            w[:, p, k, 0] = x
+            w[:, q, k] = 0
+            w[:, p, k + 1:], w[:, q, k + 1:] = rotate(w[:, p, k + 1:], w[:, q, k + 1:],
+                                                      pre[:, None, None], steps[:, None, None], words)
 
     diag_raw = np.zeros((count, STREAMS), dtype=np.int64)
     off_raw = np.zeros((count, len(PAIRS), 2), dtype=np.int64)
-    qh = np.zeros((count, STREAMS, ROWS, 2), dtype=np.int64)
+    qh = np.zeros((count, STREAMS, ANTENNAS, 2), dtype=np.int64)
     for k in range(n):
         diag_raw[:, k] = rnd(w[:, k, k, 0], GUARD)
         qh[:, k] = sat(rnd(w[:, k, STREAMS:], 2 + GUARD), QH_W)
     for index, (j, k) in enumerate(PAIRS):
         if k < n:
             off_raw[:, index] = rnd(w[:, j, k], GUARD)
+    r_diag = sat(diag_raw, R_W)
+    if mmse:
+        # a zero stream gets zero_diag, as in zero-forcing mode, not its d
+        r_diag[:, :n] = np.where(np.take_along_axis(norms, perm[:, :n], axis=1) == 0, 0, r_diag[:, :n])
     return {
-        "r_diag": sat(diag_raw, R_W),
+        "r_diag": r_diag,
         "r_off": sat(off_raw, R_W),
         "qh": qh,
         "perm": perm,
@@ -165,35 +208,99 @@ def rotation(qh, y, n, g, g_exp):
 
 
 def compare_with_model(count=200):
-    """Row fields against the C++ model on random and full-scale 8- and 4-antenna subcarriers."""
+    """Row fields against the C++ model on random and full-scale 8- and 4-antenna subcarriers.
+
+    Zero-forcing cases keep the draws they had. The MMSE cases follow them and
+    add packets with a zero column and columns that tie on their keys.
+    """
     import bb_gen
     import bb_model_lib
 
+    vectorings = sum(len(step[0]) for step in SCHEDULE)
+    pairs = sum(len(step[1]) for step in SCHEDULE)
+    if (len(SCHEDULE), vectorings, pairs) != (14, 42, 38):
+        print(f"FAIL schedule of {len(SCHEDULE)} steps, {vectorings} phase vectorings and {pairs} pairs")
+        return 1
+
     rng = np.random.default_rng(bb_gen.SEEDS["qr_check"])
     cases = []
-    for n_rx in (8, 4):
-        for mods in ([0, 5, 0, 5], [1, 1, 1, 1], [5], [2, 4], [3, 0, 1]):
-            for snr in (10.0, 30.0, 50.0):
-                data = bb_gen.rayleigh("qr_check", count, mods, snr, n_antennas=n_rx, rng=rng)
-                cases.append((data["h"], mods, data["g"], data["g_exp"]))
-        full = np.where(rng.integers(0, 2, (count, STREAMS, n_rx, 2)) == 1, 32767, -32768)
-        cases += [(full, [4, 4, 4, 4], 0xFFFF, 7), (full, [5, 0, 3, 1], 0xFFFF, 7)]
+    for mmse in (False, True):
+        for n_rx in (8, 4):
+            for mods in ([0, 5, 0, 5], [1, 1, 1, 1], [5], [2, 4], [3, 0, 1]):
+                for snr in (10.0, 30.0, 50.0):
+                    data = bb_gen.rayleigh("qr_check", count, mods, snr, n_antennas=n_rx, rng=rng)
+                    cases.append((data["h"], mods, data["g"], data["g_exp"], mmse))
+            full = np.where(rng.integers(0, 2, (count, STREAMS, n_rx, 2)) == 1, 32767, -32768)
+            cases += [(full, [4, 4, 4, 4], 0xFFFF, 7, mmse), (full, [5, 0, 3, 1], 0xFFFF, 7, mmse)]
+        if mmse:
+            cases += mmse_corner_cases(rng, count, n_rx=8) + mmse_corner_cases(rng, count, n_rx=4)
     checked = mismatches = 0
-    for h, mods, g, g_exp in cases:
+    for h, mods, g, g_exp, mmse in cases:
         n = len(mods)
-        fields = sorted_qr(h, mods, g, g_exp)
+        fields = sorted_qr(h, mods, g, g_exp, mmse=mmse)
         for v in range(h.shape[0]):
-            row = bb_model_lib.qr(h[v], n, mods, g, g_exp)
+            row = bb_model_lib.qr(h[v], n, mods, g, g_exp, mmse=mmse)
             qh = fields["qh"][v, :n, :h.shape[2]]
             same = (list(row["perm"]) == list(fields["perm"][v])
+                    and list(row["zero_diag"][:n]) == list(fields["r_diag"][v, :n] == 0)
                     and np.array_equal(row["r_diag"], fields["r_diag"][v])
                     and np.array_equal(row["r_off"], fields["r_off"][v, :, 0] + 1j * fields["r_off"][v, :, 1])
                     and np.array_equal(row["qh"][:n], qh[..., 0] + 1j * qh[..., 1]))
             checked += 1
             mismatches += not same
-    print(f"{'PASS' if mismatches == 0 else 'FAIL'} NumPy QR against the C++ model: "
-          f"{mismatches} of {checked} subcarriers differ")
+    print(f"{'PASS' if mismatches == 0 else 'FAIL'} NumPy QR against the C++ model, zero-forcing and "
+          f"MMSE: {mismatches} of {checked} subcarriers differ")
     return 0 if mismatches == 0 else 1
+
+
+def mmse_corner_cases(rng, count, n_rx):
+    """MMSE subcarriers with a zero column, and QPSK and 16-QAM columns that tie on the key.
+
+    A 16-QAM column ties with a QPSK column when its norm exceeds the QPSK
+    norm by exactly D2[QPSK] - D2[16-QAM] = 419,434. With g = 256, e = 0 we
+    give the QPSK column one part and spread the 16-QAM norm over its parts.
+    """
+    zero = np.zeros((count, STREAMS, n_rx, 2), dtype=np.int64)
+    zero[:, :3] = rng.integers(-4000, 4000, (count, 3, n_rx, 2))
+    zero[:, 1] = 0
+
+    g = 256
+    gains = [(g * NORM[mod] + (1 << 15)) >> 16 for mod in (0, 1)]
+    largest = ((32767 * gains[1]) >> 13) - 1
+    tie = np.zeros((count, STREAMS, n_rx, 2), dtype=np.int64)
+    tie[:, 2:] = rng.integers(-4000, 4000, (count, 2, n_rx, 2))
+    for v in range(count):
+        parts = None
+        while parts is None:
+            qpsk = int(rng.integers(100, 400))
+            parts = squares_summing_to(qpsk * qpsk + D2[0] - D2[1], 2 * n_rx, largest)
+        tie[v, 0, 0, 0] = input_for(qpsk, gains[0])
+        for index, part in enumerate(parts):
+            tie[v, 1, index // 2, index % 2] = input_for(part, gains[1]) * (1 if index % 3 else -1)
+    return [(zero, [0, 1, 3], 256, 0, True), (tie, [0, 1, 2, 5], g, 0, True),
+            (tie[:, [1, 0, 2, 3]], [1, 0, 2, 5], g, 0, True)]
+
+
+def input_for(part, gain):
+    """The smallest input h >= 0 that scales to the given part at g exponent 0."""
+    h = max(0, (part << 13) // gain - 2)
+    while (h * gain + (1 << 12)) >> 13 < part:
+        h += 1
+    return h
+
+
+def squares_summing_to(total, slots, largest):
+    """Parts up to largest whose squares sum to total: equal parts, then two that close the sum.
+
+    Returns None where that does not work out.
+    """
+    equal = min(largest, int(np.sqrt(total / slots)))
+    rest = total - (slots - 2) * equal * equal
+    for first in range(min(largest, int(np.sqrt(rest))) + 1):
+        second = int(np.sqrt(rest - first * first))
+        if second <= largest and first * first + second * second == rest:
+            return [equal] * (slots - 2) + [first, second]
+    return None
 
 
 if __name__ == "__main__":
