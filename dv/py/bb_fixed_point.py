@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Word sizes and rounding losses of the detector's fixed-point formats at 4096-QAM."""
+"""Word sizes and rounding losses of the detector's fixed-point formats at 4096-QAM, zero-forcing and MMSE."""
 import argparse
 import multiprocessing
 import sys
@@ -11,6 +11,7 @@ import bb_kbest_float
 from bb_accuracy_rtl import POINTS
 import bb_qr_fixed
 from bb_gen import NORM, complex_of, noise_scale_value
+from bb_qr_float import D2, NORM_FRACTION, regularization
 
 # limits of the formats in noise units
 FRACTION = 10
@@ -73,12 +74,29 @@ def round_to(values, fraction):
     return (np.floor(values.real * step + 0.5) + 1j * np.floor(values.imag * step + 0.5)) / step
 
 
-def qr_all(columns):
-    """Sorted float QR of every vector's columns [V, stream, antenna]."""
-    norms = np.sum(np.abs(columns) ** 2, axis=2)
-    perm = np.argsort(norms, axis=1, kind="stable")
-    r, qh = qr_in_order(np.take_along_axis(columns, perm[:, :, None], axis=1))
+def qr_all(columns, mods=None, mmse=False):
+    """Sorted float QR of every vector's columns [V, stream, antenna], zero-forcing or MMSE.
+
+    In MMSE mode the columns are sorted by norm plus the D2 table and
+    decomposed with D beneath them, and Q^H keeps the antenna part alone.
+    """
+    keys = np.sum(np.abs(columns) ** 2, axis=2)
+    if mmse:
+        keys = keys + np.array([D2[m] for m in mods])[None, :] / 2.0 ** NORM_FRACTION
+    perm = np.argsort(keys, axis=1, kind="stable")
+    r, qh = sorted_qr_in_order(columns, perm, mods, mmse)
     return perm, r, qh
+
+
+def sorted_qr_in_order(columns, perm, mods=None, mmse=False):
+    """Float R and Q^H (antenna part) of the columns in the order perm [V, stream]."""
+    ordered = np.take_along_axis(columns, perm[:, :, None], axis=1)
+    if not mmse:
+        return qr_in_order(ordered)
+    count, n, n_rx = ordered.shape
+    d = np.array([regularization(m) for m in mods])[perm]
+    r, qh = qr_in_order(np.concatenate([ordered, d[:, :, None] * np.eye(n)[None]], axis=2))
+    return r, qh[:, :, :n_rx]
 
 
 def qr_in_order(columns):
@@ -124,21 +142,21 @@ def tree_trace(ytil, r, mods_sorted, workers):
     return {key: np.concatenate([p[key] for p in parts]) for key in parts[0]}
 
 
-def shape_name(n_rx, mods):
-    return f"{n_rx}x{len(mods)} codes {mods}"
+def shape_name(n_rx, mods, mmse=False):
+    return f"{n_rx}x{len(mods)} codes {mods}, {'MMSE' if mmse else 'zero-forcing'} QR"
 
 
 # studies
 
-def sizes(n_rx, mods, snr, vectors, tree_vectors, workers):
+def sizes(n_rx, mods, snr, vectors, tree_vectors, workers, mmse=False):
     """Largest values against each format's limit. Returns the largest R and the largest y~ or b."""
-    data = bb_gen.rayleigh("fixed_point", vectors, mods, snr, n_antennas=n_rx)
+    data = bb_gen.rayleigh("fixed_point", vectors, mods, snr, n_antennas=n_rx, mmse=mmse)
     n = len(mods)
     g_value = noise_scale_value(data["g"], data["g_exp"])
-    print(f"Sizes: {shape_name(n_rx, mods)}, {snr} dB, {vectors} vectors, "
+    print(f"Sizes: {shape_name(n_rx, mods, mmse)}, {snr} dB, {vectors} vectors, "
           f"g = {data['g']} * 2^{data['g_exp']} / 256 = {g_value:.1f}")
     a = exact_columns(data, mods)
-    perm, r, qh = qr_all(a)
+    perm, r, qh = qr_all(a, mods, mmse)
     y = complex_of(data["y"]) / 32768.0 * g_value
     ytil = np.einsum("vki,vi->vk", qh, y)
     diag = np.abs(np.diagonal(r, axis1=1, axis2=2).real)
@@ -221,15 +239,17 @@ def shares(n_rx, snr, vectors, mods, gc_bits):
     return results
 
 
-def exact_share(n_rx, snr, vectors, mods):
+def exact_share(n_rx, snr, vectors, mods, mmse=False):
     """Everything the bit-exact QR and rotation add beside the noise, per sorted row.
 
     Also counts the R fields that sat21 clipped and gives the largest CORDIC word.
+    In MMSE mode the float reference is the QR of [A; D], whose R x and Q1^H y
+    differ from y~ by the MMSE term Q1^H A x - R x as well as by the noise.
     """
-    data = bb_gen.rayleigh("fixed_point", vectors, mods, snr, n_antennas=n_rx)
+    data = bb_gen.rayleigh("fixed_point", vectors, mods, snr, n_antennas=n_rx, mmse=mmse)
     n = len(mods)
     g_value = noise_scale_value(data["g"], data["g_exp"])
-    fields = bb_qr_fixed.sorted_qr(data["h"], mods, data["g"], data["g_exp"])
+    fields = bb_qr_fixed.sorted_qr(data["h"], mods, data["g"], data["g_exp"], mmse=mmse)
     yt_parts, yt_raw = bb_qr_fixed.rotation(fields["qh"], data["y"], n, data["g"], data["g_exp"])
     perm = fields["perm"][:, :n]
 
@@ -242,13 +262,13 @@ def exact_share(n_rx, snr, vectors, mods):
     yt = (yt_parts[:, :n, 0] + 1j * yt_parts[:, :n, 1]) / 2.0 ** FRACTION
     r = r / 2.0 ** FRACTION
 
-    # the noise as a float QR of the unrounded columns in the same order rotates it
+    # what a float QR of the unrounded columns in the same order leaves beside R x
     exact = exact_columns(data, mods)
-    ordered = np.take_along_axis(exact, perm[:, :, None], axis=1)
-    _, qf = qr_in_order(ordered)
-    noise = np.einsum("vki,vi->vk", qf, y_noise(data, exact, g_value))
+    rf, qf = sorted_qr_in_order(exact, perm, mods, mmse)
     x_sorted = np.take_along_axis(data["points"], perm, axis=1)
-    errors = yt - np.einsum("vkj,vj->vk", r, x_sorted) - noise
+    y = complex_of(data["y"]) / 32768.0 * g_value
+    reference = np.einsum("vki,vi->vk", qf, y) - np.einsum("vkj,vj->vk", rf, x_sorted)
+    errors = yt - np.einsum("vkj,vj->vk", r, x_sorted) - reference
     power = np.mean(np.abs(errors) ** 2, axis=0)
 
     limit = 1 << (bb_qr_fixed.R_W - 1)
@@ -256,19 +276,13 @@ def exact_share(n_rx, snr, vectors, mods):
         (fields["r_off_raw"] < -limit) | (fields["r_off_raw"] >= limit)))
     yt_limit = 1 << (bb_qr_fixed.YT_W - 1)
     yt_clipped = int(np.sum((yt_raw < -yt_limit) | (yt_raw >= yt_limit)))
-    print(f"Bit-exact QR and rotation: {shape_name(n_rx, mods)}, {snr} dB, {vectors} vectors: "
+    print(f"Bit-exact QR and rotation: {shape_name(n_rx, mods, mmse)}, {snr} dB, {vectors} vectors: "
           f"{100 * power.mean():.3f}% of the noise variance on average, "
           f"{100 * power.max():.3f}% in the worst row (sorted rows "
           + ", ".join(f"{100 * p:.3f}" for p in power) + f"); R parts clipped by sat21 {clipped}, "
           f"y~ parts clipped by sat22 {yt_clipped}, largest CORDIC word 2^"
           f"{np.log2(max(fields['cordic_top'], 1)):.2f} of 2^{bb_qr_fixed.WORD_W - 1}")
     return power.max(), clipped + yt_clipped
-
-
-def y_noise(data, exact, g_value):
-    """The received vector less the exact signal, in noise units."""
-    y = complex_of(data["y"]) / 32768.0 * g_value
-    return y - np.einsum("vji,vj->vi", exact, data["points"])
 
 
 def gc_worst(snrs, gc_bits):
@@ -290,7 +304,7 @@ def gc_worst(snrs, gc_bits):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--snr", type=float, default=max(snr for mod, snr, _ in POINTS if mod == 5),
+    parser.add_argument("--snr", type=float, default=max(point[1] for point in POINTS if point[0] == 5),
                         help="default: the highest 4096-QAM point of the accuracy test")
     parser.add_argument("--vectors", type=int, default=20000)
     parser.add_argument("--tree-vectors", type=int, default=1000)
@@ -331,22 +345,34 @@ def main():
             share, shape_clipped = exact_share(n_rx, args.snr, args.exact_vectors, mods)
             exact = max(exact, share)
             clipped += shape_clipped
+    print()
+
+    # MMSE mode, 8x4 mixed packet
+    mmse_r_top, mmse_word_top, _ = sizes(8, MIXED, args.snr, args.vectors, args.tree_vectors,
+                                         args.workers, mmse=True)
+    word_top = max(word_top, mmse_word_top)
+    mmse_exact, mmse_clipped = exact_share(8, args.snr, args.exact_vectors, MIXED, mmse=True)
+    clipped += mmse_clipped
 
     print()
     headroom = 20 * np.log10(R_LIMIT / mixed_r_top)
     print(f"R largest in the mixed packets {mixed_r_top:.1f} of {R_LIMIT:.0f} ({headroom:.1f} dB headroom)")
+    mmse_headroom = 20 * np.log10(R_LIMIT / mmse_r_top)
+    print(f"R largest in the 8x4 MMSE mixed packet {mmse_r_top:.1f} of {R_LIMIT:.0f} "
+          f"({mmse_headroom:.1f} dB headroom)")
     word_headroom = 20 * np.log10(LIMITS["y~ (sat22)"] / word_top)
     print(f"y~ and residuals largest {word_top:.1f} of {LIMITS['y~ (sat22)']:.0f} "
           f"({word_headroom:.1f} dB headroom)")
     for name, bound in bounds.items():
         print(f"{name}: rounding share at {FRACTION} fraction bits up to {100 * bound:.3f}% "
               f"of the noise variance (the rest at its largest plus gc at its worst mantissa)")
-    print(f"bit-exact QR and rotation with the chosen gc: {100 * exact:.3f}% in the worst row, "
-          f"{clipped} R or y~ parts clipped")
-    ok = (headroom > 0 and word_headroom > 0 and clipped == 0
-          and max(exact, bounds["gc with 5 more bits at 4096-QAM"]) < SHARE_MAX)
+    print(f"bit-exact QR and rotation with the chosen gc: {100 * exact:.3f}% in the worst row "
+          f"(zero-forcing), {100 * mmse_exact:.3f}% (8x4 MMSE mixed), {clipped} R or y~ parts clipped")
+    ok = (headroom > 0 and mmse_headroom > 0 and word_headroom > 0 and clipped == 0
+          and max(exact, mmse_exact, bounds["gc with 5 more bits at 4096-QAM"]) < SHARE_MAX)
     print(("PASS" if ok else "FAIL") + f" fixed-point: no R, y~ or residual saturation in the mixed "
-          f"packets at {args.snr} dB, rounding below {100 * SHARE_MAX:.0f}% of the noise variance")
+          f"packets at {args.snr} dB in either QR mode, rounding below {100 * SHARE_MAX:.0f}% of "
+          f"the noise variance")
     return 0 if ok else 1
 
 
