@@ -276,13 +276,15 @@ def exact_share(n_rx, snr, vectors, mods, mmse=False):
         (fields["r_off_raw"] < -limit) | (fields["r_off_raw"] >= limit)))
     yt_limit = 1 << (bb_qr_fixed.YT_W - 1)
     yt_clipped = int(np.sum((yt_raw < -yt_limit) | (yt_raw >= yt_limit)))
+    r_top = max(np.abs(fields["r_diag_raw"]).max(), np.abs(fields["r_off_raw"]).max())
     print(f"Bit-exact QR and rotation: {shape_name(n_rx, mods, mmse)}, {snr} dB, {vectors} vectors: "
           f"{100 * power.mean():.3f}% of the noise variance on average, "
           f"{100 * power.max():.3f}% in the worst row (sorted rows "
-          + ", ".join(f"{100 * p:.3f}" for p in power) + f"); R parts clipped by sat21 {clipped}, "
+          + ", ".join(f"{100 * p:.3f}" for p in power) + f"); largest R part {r_top / 2 ** FRACTION:.1f} "
+          f"({20 * np.log10(limit / max(r_top, 1)):.1f} dB headroom), R parts clipped by sat21 {clipped}, "
           f"y~ parts clipped by sat22 {yt_clipped}, largest CORDIC word 2^"
           f"{np.log2(max(fields['cordic_top'], 1)):.2f} of 2^{bb_qr_fixed.WORD_W - 1}")
-    return power.max(), clipped + yt_clipped
+    return power.max(), clipped + yt_clipped, r_top / 2 ** FRACTION
 
 
 def gc_worst(snrs, gc_bits):
@@ -342,7 +344,7 @@ def main():
     clipped = 0
     for n_rx in bb_gen.ANTENNA_COUNTS:
         for mods in (MIXED, QAM4096):
-            share, shape_clipped = exact_share(n_rx, args.snr, args.exact_vectors, mods)
+            share, shape_clipped, _ = exact_share(n_rx, args.snr, args.exact_vectors, mods)
             exact = max(exact, share)
             clipped += shape_clipped
     print()
@@ -351,7 +353,8 @@ def main():
     mmse_r_top, mmse_word_top, _ = sizes(8, MIXED, args.snr, args.vectors, args.tree_vectors,
                                          args.workers, mmse=True)
     word_top = max(word_top, mmse_word_top)
-    mmse_exact, mmse_clipped = exact_share(8, args.snr, args.exact_vectors, MIXED, mmse=True)
+    mmse_exact, mmse_clipped, mmse_exact_r_top = exact_share(8, args.snr, args.exact_vectors, MIXED,
+                                                             mmse=True)
     clipped += mmse_clipped
 
     print()
@@ -359,7 +362,8 @@ def main():
     print(f"R largest in the mixed packets {mixed_r_top:.1f} of {R_LIMIT:.0f} ({headroom:.1f} dB headroom)")
     mmse_headroom = 20 * np.log10(R_LIMIT / mmse_r_top)
     print(f"R largest in the 8x4 MMSE mixed packet {mmse_r_top:.1f} of {R_LIMIT:.0f} "
-          f"({mmse_headroom:.1f} dB headroom)")
+          f"({mmse_headroom:.1f} dB headroom), bit-exact {mmse_exact_r_top:.1f} "
+          f"({20 * np.log10(R_LIMIT / mmse_exact_r_top):.1f} dB headroom)")
     word_headroom = 20 * np.log10(LIMITS["y~ (sat22)"] / word_top)
     print(f"y~ and residuals largest {word_top:.1f} of {LIMITS['y~ (sat22)']:.0f} "
           f"({word_headroom:.1f} dB headroom)")
