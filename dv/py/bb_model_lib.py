@@ -32,12 +32,18 @@ def load():
     lib.bb_c_qr_exp.restype = None
     lib.bb_c_qr_nrx.argtypes = [ints, ctypes.c_int, ctypes.c_int, ints, ctypes.c_int, ctypes.c_int, ints]
     lib.bb_c_qr_nrx.restype = None
+    lib.bb_c_qr_mode.argtypes = [ints, ctypes.c_int, ctypes.c_int, ints, ctypes.c_int, ctypes.c_int,
+                                 ctypes.c_int, ints]
+    lib.bb_c_qr_mode.restype = None
     lib.bb_c_detect_exp.argtypes = [ctypes.c_int, ints, ints, ctypes.c_int, ints, ctypes.c_int,
                                     ctypes.c_int, ctypes.c_uint32, ctypes.c_void_p, bytes_]
     lib.bb_c_detect_exp.restype = None
     lib.bb_c_detect_nrx.argtypes = [ctypes.c_int, ints, ints, ctypes.c_int, ctypes.c_int, ints,
                                     ctypes.c_int, ctypes.c_int, ctypes.c_uint32, ctypes.c_void_p, bytes_]
     lib.bb_c_detect_nrx.restype = None
+    lib.bb_c_detect_mode.argtypes = [ctypes.c_int, ints, ints, ctypes.c_int, ctypes.c_int, ints, ctypes.c_int,
+                                     ctypes.c_int, ctypes.c_int, ctypes.c_uint32, ctypes.c_void_p, bytes_]
+    lib.bb_c_detect_mode.restype = None
     lib.bb_c_slots.restype = ctypes.c_int
     lib.bb_c_antennas.restype = ctypes.c_int
     lib.bb_c_cordic_overflows.restype = ctypes.c_uint64
@@ -72,17 +78,19 @@ def _padded(parts, axis, n_rx, column_axis=None):
     return np.ascontiguousarray(np.pad(parts, width), dtype=np.int32)
 
 
-def qr(h_parts, n_streams, mods, g, g_exp=0, n_rx=None):
+def qr(h_parts, n_streams, mods, g, g_exp=0, n_rx=None, mmse=False):
     """One subcarrier, h_parts[column][antenna][re, im] with 4 or 8 antennas.
 
-    n_rx defaults to the antenna count of h_parts. Returns the row fields as
-    in the channel memory, qh[k][antenna] over the n_rx antennas.
+    n_rx defaults to the antenna count of h_parts, and mmse picks the QR mode.
+    Returns the row fields as in the channel memory, qh[k][antenna] over the
+    n_rx antennas.
     """
     lib = load()
     n_rx = np.shape(h_parts)[1] if n_rx is None else n_rx
     words = 4 + 12 + 4 * antennas() * 2 + 12
     out = np.zeros(words, dtype=np.int32)
-    lib.bb_c_qr_nrx(_padded(h_parts, 1, n_rx, 0).ravel(), n_streams, n_rx, mods_array(mods), g, g_exp, out)
+    lib.bb_c_qr_mode(_padded(h_parts, 1, n_rx, 0).ravel(), n_streams, n_rx, mods_array(mods), g, g_exp,
+                     int(mmse), out)
     qh_end = 16 + 4 * antennas() * 2
     r_off = out[4:16].reshape(6, 2)
     qh = out[16:qh_end].reshape(4, antennas(), 2)[:, :n_rx]
@@ -96,11 +104,13 @@ def qr(h_parts, n_streams, mods, g, g_exp=0, n_rx=None):
     }
 
 
-def detect(h_parts, y_parts, n_streams, mods, g, settings=SETTINGS_RESET, prior=None, g_exp=0, n_rx=None):
+def detect(h_parts, y_parts, n_streams, mods, g, settings=SETTINGS_RESET, prior=None, g_exp=0, n_rx=None,
+           mmse=False):
     """Vectors with their own channels; returns int8 LLRs [count, slots].
 
     h_parts[count][column][antenna][re, im] and y_parts[count][antenna][re, im]
-    with 4 or 8 antennas; n_rx defaults to the antenna count of h_parts.
+    with 4 or 8 antennas; n_rx defaults to the antenna count of h_parts, and
+    mmse picks the QR mode.
     """
     lib = load()
     count = h_parts.shape[0]
@@ -110,8 +120,8 @@ def detect(h_parts, y_parts, n_streams, mods, g, settings=SETTINGS_RESET, prior=
     if prior is not None:
         prior = np.ascontiguousarray(prior, dtype=np.int8)
         prior_ptr = prior.ctypes.data_as(ctypes.c_void_p)
-    lib.bb_c_detect_nrx(count, _padded(h_parts, 2, n_rx, 1).ravel(), _padded(y_parts, 1, n_rx).ravel(), n_streams,
-                        n_rx, mods_array(mods), g, g_exp, settings, prior_ptr, llr)
+    lib.bb_c_detect_mode(count, _padded(h_parts, 2, n_rx, 1).ravel(), _padded(y_parts, 1, n_rx).ravel(),
+                         n_streams, n_rx, mods_array(mods), g, g_exp, int(mmse), settings, prior_ptr, llr)
     return llr
 
 
