@@ -962,7 +962,9 @@ holds it, as a library for its sixteen instances, and cannot be shared
 because it carries the bench's own package. In the product bench
 ``dv/vlt_compile.sh`` compiles it at ``VLT_BLOCK_OPT`` (-O2), the rest of
 the design at ``VLT_OPT`` (-O1) and the bench's processes at
-``VLT_BENCH_OPT`` (-O0), and the bench is verilated without gate
+``VLT_BENCH_OPT`` (-O0), the level of the slow files (constructors and
+set-up), so that they share its precompiled header instead of parsing the
+verilated header text, about 20 s of CPU a file. The bench is verilated without gate
 optimization (``-fno-gate``), which on release 2.0 cut its verilation from
 683 s to 212 s of one thread for a 4,096-vector test about 5% slower. The
 unit benches and the reduced bench run for far less time than they take to

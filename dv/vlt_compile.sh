@@ -12,15 +12,18 @@ cd "$folder"
 # The bench's processes, one coroutine per test, make up most of the C++ and
 # run little, and the compiler needs many minutes for the longest at -O2.
 # Files holding a coroutine of more than 1,000 lines are compiled at the
-# bench's level, everything else at the design's. Such a file is not
-# compiled with the precompiled header, whose options must match the file's.
+# bench's level, everything else at the design's. A precompiled header is
+# only taken with the options it was made with, so such a file takes the
+# header of the slow files when the bench's level is theirs. Parsing the
+# header's text instead costs 20 s of CPU a file in the product bench.
+slow_opt=-O0
 long=$(awk '/^VlCoroutine .*\) \{$/ { start = FNR } /^}$/ && start { if (FNR - start > 1000) print FILENAME; start = 0 }' \
   V"${top}"_*.cpp | grep -v '__Slow\.cpp$' | sort -u || true)
 
 {
   echo "include V${top}.mk"
   echo "OPT_FAST := ${design_opt}"
-  echo "OPT_SLOW := -O0"
+  echo "OPT_SLOW := ${slow_opt}"
   echo "OPT_GLOBAL := -O2"
   # Verilator's own run-time files are the same in every bench, so they go
   # through the compiler cache when one is given. The bench's files differ
@@ -30,7 +33,14 @@ long=$(awk '/^VlCoroutine .*\) \{$/ { start = FNR } /^}$/ && start { if (FNR - s
   fi
   for file in $long; do
     echo "${file%.cpp}.o: OPT_FAST := ${bench_opt}"
-    echo "${file%.cpp}.o: VK_PCH_I_FAST := -include V${top}__pch.h"
+    if [ "$bench_opt" = "$design_opt" ]; then
+      continue
+    elif [ "$bench_opt" = "$slow_opt" ]; then
+      echo "${file%.cpp}.o: VK_PCH_I_FAST := \$(VK_PCH_I_SLOW)"
+      echo "${file%.cpp}.o: \$(VK_PCH_H).slow.gch"
+    else
+      echo "${file%.cpp}.o: VK_PCH_I_FAST := -include V${top}__pch.h"
+    fi
   done
   # hierarchy blocks and the bench's objects side by side, on one job server
   echo ".PHONY: vlt_all vlt_blocks vlt_objects"
