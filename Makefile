@@ -313,20 +313,22 @@ FORMAL_TASKS := bb_mimo:vector bb_qr_bank:qr_prove bb_output:progress4 bb_qr_ban
   bb_output:order2 bb_output:latency4 bb_mimo:queue_prove bb_mimo:bank_prove bb_output:hold4 \
   bb_output:hold2 bb_qr_bank:fill_prove bb_queue:room_reduced
 # The CORDIC stages of the rotation cell and the vectoring unit against the
-# reference iterations take about 10 minutes of CPU, so they run outside CI,
+# reference iterations take about 6 minutes of CPU, so they run outside CI,
 # in formal-cordic. The units' own assertions check the same in every
 # simulation.
 CORDIC_DIR   := $(BUILD)/formal_cordic
 CORDIC_TASKS := bb_cordic:stage2 bb_cordic_vec:stage2 bb_cordic_vec:stage3 bb_cordic_vec:stage1 \
   bb_cordic:stage3 bb_cordic:stage4 bb_cordic:stage5 bb_cordic:stage6 bb_cordic:stage7 \
   bb_cordic:stage8 bb_cordic:stage1 bb_cordic:stage0 bb_cordic_vec:stage4 bb_cordic_vec:stage5 \
-  bb_cordic_vec:stage6 bb_cordic_vec:stage7 bb_cordic_vec:stage0
+  bb_cordic_vec:stage6 bb_cordic_vec:stage7 bb_cordic_vec:stage0 bb_cordic:stage9 \
+  bb_cordic_vec:stage8
 # word bounds of the CORDIC chain, one task per stage or link
 CORDIC_TASKS += bb_cordic_range:gain bb_cordic_range:rot0 bb_cordic_range:rot1 \
   bb_cordic_range:rot2 bb_cordic_range:rot3 bb_cordic_range:rot4 bb_cordic_range:rot5 \
   bb_cordic_range:rot6 bb_cordic_range:rot7 bb_cordic_range:rot8 bb_cordic_range:vec0 \
   bb_cordic_range:vec1 bb_cordic_range:vec2 bb_cordic_range:vec3 bb_cordic_range:vec4 \
-  bb_cordic_range:vec5 bb_cordic_range:vec6 bb_cordic_range:vec7 bb_cordic_range:sort
+  bb_cordic_range:vec5 bb_cordic_range:vec6 bb_cordic_range:vec7 bb_cordic_range:sort \
+  bb_cordic_range:rot9 bb_cordic_range:vec8
 # The vector path of the reduced top to depth 141, which a packet whose
 # descriptor is pushed over APB needs, takes about 9 minutes of one core, so
 # it runs outside CI, in formal-vector. CI proves the same path to depth 124.

@@ -11,7 +11,7 @@ module bb_gls_reset_tb;
   localparam int unsigned IDLE_CYCLES = 64;
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_UNMAPPED = 12'hFFC;
-  localparam logic [31:0] ID_VALUE = 32'h424D_0300;
+  localparam logic [31:0] ID_VALUE = 32'h424D_0301;
 
   logic clk = 1'b0;
   logic rst_n;
