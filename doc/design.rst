@@ -475,12 +475,13 @@ loaded from the half that carries it.
 
 Absent rows (at or above P, with P = n_rx, or n_rx + N_s in MMSE mode) must
 come out of every step exactly as they went in, because a CORDIC vectoring
-of (x, 0) is not an identity. Such a row is zero throughout, so a phase
-vectoring of a row that can be absent (row 4 and up) selects zero at its
-output when the row is absent. The first row of a pair is the lower one, so
-it can only be absent together with its second row. The 32 pairs whose
-second row can be absent keep their first row in a delay line of the step's
-length and select it, and zero for the second row, when that row is absent.
+of (x, 0) is not an identity. Such a row is zero throughout, and a phase
+vectoring of zeros gives zeros, so the phase vectorings need no select. A
+pair with an absent second row would rotate its first row, though. The first
+row of a pair is the lower one, so it can only be absent together with its
+second row. The 32 pairs whose second row can be absent keep their first row
+in a delay line of the step's length and select it, and zero for the second
+row, when that row is absent.
 The sort computes the mask of present rows, which travels with the row
 order, the mode and the zero-column flags, and each step uses its copy at
 the step's output. Rows 0 to 3 are always present, and the Q^H entries of

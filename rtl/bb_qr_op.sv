@@ -3,9 +3,9 @@
 // Each operation of the step has its own vectoring unit at its own column,
 // and its rotation cells rotate both half-matrices (lead, then trail) with the
 // directions of the lead cycle. Rows outside the step pass through a delay
-// line of the same length. Absent rows hold zeros, so a row that can be absent
-// comes out as zero, and a first row whose second row is absent takes its
-// input delayed.
+// line of the same length. Absent rows hold zeros, which a phase vectoring
+// leaves as they are. A pair whose second row is absent gives zero for that
+// row and the first row's input, delayed.
 module bb_qr_op
   import bb_qr_pkg::*;
 #(
@@ -114,12 +114,9 @@ module bb_qr_op
         end
       end
 
-      if (r >= QR_MIN_RX) begin : g_absent
-        assign out_data[r] = out_present[r] ? row_out : '0;
-      end else begin : g_present
-        assign out_data[r] = row_out;
-      end
-
+      // An absent row is zero, and the vectoring and rotations of zeros give
+      // zeros, so it needs no select here.
+      assign out_data[r]    = row_out;
       assign partner_row[r] = '0;
 
     end else if (LEAD[r]) begin : g_givens
