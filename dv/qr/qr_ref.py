@@ -46,8 +46,8 @@ QH_COND = 8.0
 PIVOT_MIN = 16.0
 # In MMSE mode every pivot is at least d, so PIVOT_MIN no longer finds the
 # ill-conditioned rows, and rows with rho_k below amax / MMSE_COND_MAX are
-# left to the exact checks too. There Q^H Q and Q^H A are compared with the
-# float QR's over the rows compared.
+# left to the exact checks too. In MMSE mode Q^H Q and Q^H A are compared
+# with those of the float QR, over the rows compared.
 MMSE_COND_MAX = 256.0
 UNITARY_TOL = 5.0e-4
 RECON_ABS = 6.0
@@ -879,7 +879,7 @@ def float_checks(ref, a_sorted, r_f, qh_f, mmse):
             err = abs(qh[k, i] - qh_f[k, i] * 2.0 ** 14)
             worst["qh"] = max(worst["qh"], err / tol_q)
     if mmse:
-        # rows below compared, against the float QR
+        # the rows compared above, against the float QR
         m = compared
         q = qh[:m] / 2.0 ** 14
         q_f = qh_f[:m]
