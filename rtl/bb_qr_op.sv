@@ -60,7 +60,7 @@ module bb_qr_op
   assign out_trail   = trail_q[QR_OP_LAT];
 
   // rows present, at the output
-  // Rows 0 to QR_MIN_RX - 1 are always present and never read this.
+  // Only the pairs whose second row can be absent read this.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [QR_ROWS-1:0] out_present;
   /* verilator lint_on UNUSEDSIGNAL */
