@@ -352,8 +352,8 @@ two operations of a step, a pair whose first row is not the lower one, or,
 with 12 rows and 4 columns, anything but 14 steps, 42 phase vectorings, 38
 pairs and the first three steps of the specification's table.
 
-The D and D2 tables of the specification are constant functions of the
-modulation. D enters the working matrix as it is, because the working words
+The D and D2 tables of the specification are functions of the modulation in
+``bb_qr_pkg`` (``qr_mmse_d`` and ``qr_mmse_d2``). D enters the working matrix as it is, because the working words
 have the 14 fraction bits of the table. Entries other than the D rows, the H
 columns of present antennas and the identity on rows 0 to n_rx - 1 are zero,
 and so are all absent rows.
