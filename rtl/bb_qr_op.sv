@@ -277,7 +277,7 @@ module bb_qr_op
       always_comb begin
         left_zero = 1'b1;
         for (int c = 0; c < QR_COLS; c++) begin
-          if (c < int'(K)) left_zero &= in_data[r][c] == '0;
+          left_zero &= c >= int'(K) || in_data[r][c] == '0;
         end
       end
 
