@@ -208,8 +208,11 @@ $(foreach bench,$(VLT_QUICK),$(eval VLT_OPT_$(bench) ?= $(VLT_QUICK_OPT))$(eval 
 # over (unit_lane: 49 MB of bench and 51 MB of level C++ unrolled, 9 and
 # 6 MB not) for no gain in their short runs, so their loops stay loops. The
 # product bench keeps the unrolling, without which a 4,096-vector test ran
-# 2.4 times as long.
-VLT_QUICK_FLAGS ?= --unroll-count 1
+# 2.4 times as long. At -O0 the compiler spends much of its time on each
+# file's start, loading the precompiled header (200 MB in the reduced bench)
+# and the like, so these benches are written in files of 100,000 statements
+# instead of 20,000 (the reduced bench in 179 files instead of 503).
+VLT_QUICK_FLAGS ?= --unroll-count 1 --output-split 100000
 $(foreach bench,$(VLT_QUICK),$(eval VLT_DEFINES_$(bench) += $(VLT_QUICK_FLAGS)))
 
 # run commands: $(call vlt_run_<test>,build folder,case folder,plusargs)

@@ -969,7 +969,9 @@ optimization (``-fno-gate``), which on release 2.0 cut its verilation from
 683 s to 212 s of one thread for a 4,096-vector test about 5% slower. The
 unit benches and the reduced bench run for far less time than they take to
 build, so they compile at ``VLT_QUICK_OPT`` (-O0) throughout, with their
-loops left as loops (``VLT_QUICK_FLAGS``). The reduced bench holds only the
+loops left as loops and in files of 100,000 statements instead of 20,000
+(``VLT_QUICK_FLAGS``). At -O0 the start of each file, which loads the
+precompiled header of up to 200 MB, weighs about as much as its code. The reduced bench holds only the
 four tests that ``dv/tb/bb_tests.txt`` marks ``reduced``
 (``BB_TB_REDUCED_TESTS``), so a test newly marked ``reduced`` must be added
 to that list in ``run_test`` too. Each top-level test is forked in
