@@ -964,7 +964,10 @@ because it carries the bench's own package. In the product bench
 the design at ``VLT_OPT`` (-O1) and the bench's processes at
 ``VLT_BENCH_OPT`` (-O0), the level of the slow files (constructors and
 set-up), so that they share its precompiled header instead of parsing the
-verilated header text, about 20 s of CPU a file. The bench is verilated without gate
+verilated header text, about 20 s of CPU a file. In every bench the other files are
+compiled in groups of about 8 MB of C++ per level, because the compiler
+spends about half a second on each file's start, loading the precompiled
+header. The bench is verilated without gate
 optimization (``-fno-gate``), which on release 2.0 cut its verilation from
 683 s to 212 s of one thread for a 4,096-vector test about 5% slower. The
 unit benches and the reduced bench run for far less time than they take to

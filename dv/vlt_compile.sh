@@ -20,6 +20,46 @@ slow_opt=-O0
 long=$(awk '/^VlCoroutine .*\) \{$/ { start = FNR } /^}$/ && start { if (FNR - start > 1000) print FILENAME; start = 0 }' \
   V"${top}"_*.cpp | grep -v '__Slow\.cpp$' | sort -u || true)
 
+# Each file costs the compiler about half a second of CPU before its code, for
+# the precompiled header alone, and the product bench has some 550 of them.
+# So the files of each level are compiled in groups of about 8 MB of C++, a
+# file that includes them, and the long coroutines stay in files of their own.
+group_bytes=8000000
+classes=V"${top}"_classes.mk
+lists='VM_CLASSES_FAST|VM_SUPPORT_FAST|VM_CLASSES_SLOW|VM_SUPPORT_SLOW'
+members() {
+  awk -v lists="^($1) [+]?=" '$0 ~ lists { on = 1; next } on && NF == 0 { on = 0 } on && $1 != "\\" { print $1 }' "$classes"
+}
+group() {
+  local kind=$1 count=0 size=0 name file
+  shift
+  for file in "$@"; do
+    if [ "$size" -eq 0 ]; then
+      name=V${top}__group_${kind}_${count}
+      : > "$name.cpp"
+      echo "$name"
+      count=$((count + 1))
+    fi
+    echo "#include \"$file.cpp\"" >> "$name.cpp"
+    size=$((size + $(stat -c %s "$file.cpp")))
+    [ "$size" -lt "$group_bytes" ] || size=0
+  done
+}
+if grep -q "__group_" "$classes"; then
+  echo "vlt_compile.sh: $classes is grouped already, verilate again" >&2
+  exit 1
+fi
+fast_files=$(members 'VM_CLASSES_FAST|VM_SUPPORT_FAST' | grep -vxF -f <(printf '%s\n' $long | sed 's/\.cpp$//') || true)
+slow_files=$(members 'VM_CLASSES_SLOW|VM_SUPPORT_SLOW')
+fast_groups=$(group fast $fast_files)
+slow_groups=$(group slow $slow_files)
+awk -v lists="^(${lists}) [+]?=" '$0 ~ lists { on = 1; next } on && NF == 0 { on = 0 } !on' "$classes" > "$classes.new"
+{
+  echo "VM_CLASSES_FAST += $(echo $fast_groups $(printf '%s\n' $long | sed 's/\.cpp$//'))"
+  echo "VM_CLASSES_SLOW += $(echo $slow_groups)"
+} >> "$classes.new"
+mv "$classes.new" "$classes"
+
 {
   echo "include V${top}.mk"
   echo "OPT_FAST := ${design_opt}"
