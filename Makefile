@@ -141,10 +141,12 @@ VLT_FLAGS := --cc --exe --timing --assert --hierarchical -Wno-lint -Wno-style \
   --x-assign fast --x-initial unique dv/bb_sim.vlt
 # The coverage counters inside combinational blocks make Verilator see loops
 # through the AXI ready signals, which it reports as UNOPTFLAT.
-COV_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
+# dv/coverage/coverage.vlt leaves the benches and the bound checkers of dv/
+# without line and branch points, which make coverage does not count.
+COV_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT dv/coverage/coverage.vlt
 COV_LINE_MIN   := 90
 COV_BRANCH_MIN := 90
-VLT_SOURCES := dv/bb_sim.vlt dv/vlt_compile.sh $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.h')
+VLT_SOURCES := dv/bb_sim.vlt dv/coverage/coverage.vlt dv/vlt_compile.sh $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.h')
 
 # $(call vlt_build,folder,file lists,top,C++ sources,extra options,bench)
 # The hierarchical build writes its make file before it makes the folder.

@@ -980,7 +980,10 @@ four tests that ``dv/tb/bb_tests.txt`` marks ``reduced``
 to that list in ``run_test`` too. Each top-level test is forked in
 ``run_test``, so Verilator writes it as a coroutine of its own and the bench
 compiles in about twenty files instead of one very long one. Verilator's
-run-time files go through ccache when ``VLT_OBJCACHE`` names it.
+run-time files go through ccache when ``VLT_OBJCACHE`` names it. The
+coverage builds give the benches and the checkers that ``dv/`` binds into
+the design no line or branch points (``dv/coverage/coverage.vlt``), because
+only ``rtl/`` is counted. Their covergroups and cover properties stay.
 ``VLT_OPT_<bench>``, ``VLT_BLOCK_OPT_<bench>`` and ``VLT_DEFINES_<bench>``
 set the levels and options of one bench.
 
