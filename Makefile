@@ -141,10 +141,12 @@ VLT_FLAGS := --cc --exe --timing --assert --hierarchical -Wno-lint -Wno-style \
   --x-assign fast --x-initial unique dv/bb_sim.vlt
 # The coverage counters inside combinational blocks make Verilator see loops
 # through the AXI ready signals, which it reports as UNOPTFLAT.
-COV_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
+# dv/coverage/coverage.vlt leaves the benches and the bound checkers of dv/
+# without line and branch points, which make coverage does not count.
+COV_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT dv/coverage/coverage.vlt
 COV_LINE_MIN   := 90
 COV_BRANCH_MIN := 90
-VLT_SOURCES := dv/bb_sim.vlt dv/vlt_compile.sh $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.h')
+VLT_SOURCES := dv/bb_sim.vlt dv/coverage/coverage.vlt dv/vlt_compile.sh $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.h')
 
 # $(call vlt_build,folder,file lists,top,C++ sources,extra options,bench)
 # The hierarchical build writes its make file before it makes the folder.
@@ -208,8 +210,11 @@ $(foreach bench,$(VLT_QUICK),$(eval VLT_OPT_$(bench) ?= $(VLT_QUICK_OPT))$(eval 
 # over (unit_lane: 49 MB of bench and 51 MB of level C++ unrolled, 9 and
 # 6 MB not) for no gain in their short runs, so their loops stay loops. The
 # product bench keeps the unrolling, without which a 4,096-vector test ran
-# 2.4 times as long.
-VLT_QUICK_FLAGS ?= --unroll-count 1
+# 2.4 times as long. At -O0 the compiler spends much of its time on each
+# file's start, loading the precompiled header (200 MB in the reduced bench)
+# and the like, so these benches are written in files of 100,000 statements
+# instead of 20,000 (the reduced bench in 179 files instead of 503).
+VLT_QUICK_FLAGS ?= --unroll-count 1 --output-split 100000
 $(foreach bench,$(VLT_QUICK),$(eval VLT_DEFINES_$(bench) += $(VLT_QUICK_FLAGS)))
 
 # run commands: $(call vlt_run_<test>,build folder,case folder,plusargs)

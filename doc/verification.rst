@@ -1020,18 +1020,26 @@ because it carries the bench's own package. In the product bench
 the design at ``VLT_OPT`` (-O1) and the bench's processes at
 ``VLT_BENCH_OPT`` (-O0), the level of the slow files (constructors and
 set-up), so that they share its precompiled header instead of parsing the
-verilated header text, about 20 s of CPU a file. The bench is verilated without gate
+verilated header text, about 20 s of CPU a file. In every bench the other files are
+compiled in groups of about 8 MB of C++ per level, because the compiler
+spends about half a second on each file's start, loading the precompiled
+header. The bench is verilated without gate
 optimization (``-fno-gate``), which on release 2.0 cut its verilation from
 683 s to 212 s of one thread for a 4,096-vector test about 5% slower. The
 unit benches and the reduced bench run for far less time than they take to
 build, so they compile at ``VLT_QUICK_OPT`` (-O0) throughout, with their
-loops left as loops (``VLT_QUICK_FLAGS``). The reduced bench holds only the
+loops left as loops and in files of 100,000 statements instead of 20,000
+(``VLT_QUICK_FLAGS``). At -O0 the start of each file, which loads the
+precompiled header of up to 200 MB, weighs about as much as its code. The reduced bench holds only the
 four tests that ``dv/tb/bb_tests.txt`` marks ``reduced``
 (``BB_TB_REDUCED_TESTS``), so a test newly marked ``reduced`` must be added
 to that list in ``run_test`` too. Each top-level test is forked in
 ``run_test``, so Verilator writes it as a coroutine of its own and the bench
 compiles in about twenty files instead of one very long one. Verilator's
-run-time files go through ccache when ``VLT_OBJCACHE`` names it.
+run-time files go through ccache when ``VLT_OBJCACHE`` names it. The
+coverage builds give the benches and the checkers that ``dv/`` binds into
+the design no line or branch points (``dv/coverage/coverage.vlt``), because
+only ``rtl/`` is counted. Their covergroups and cover properties stay.
 ``VLT_OPT_<bench>``, ``VLT_BLOCK_OPT_<bench>`` and ``VLT_DEFINES_<bench>``
 set the levels and options of one bench.
 
