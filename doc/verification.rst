@@ -89,9 +89,10 @@ scales each column by the integer formula, forms its sort key, and requires
 the ``perm`` and ``mods`` that the keys give, a zero diagonal exactly where
 an MMSE column is zero and a positive one elsewhere. The first diagonal is
 the length of the first sorted column of [A; D], so it must lie within
-16 + r / 1024 LSB of the square root of that column's key. Where d moves it
-further than that, the row shows its mode, and ``top_mmse_desc_bit``
-requires this for most of its low-SNR QPSK rows. The MMSE case files
+8 + r / 4096 LSB of the square root of that column's key (3 LSB at most on
+this version). Where d moves it further than that, the row shows its mode,
+and ``top_mmse_desc_bit`` requires this for most of its low-SNR QPSK rows.
+The MMSE case files
 (``dv/tests/cases/corner_mmse_*.txt``) end their packet lines in N_rx and the
 QR mode. ``dv/py/bb_corner_mmse.py`` writes them from the scaling formula
 and the sort key alone, with no QR model, so it can build exact key ties.

@@ -83,7 +83,7 @@ endfunction
 // sort key, the sorted modulations, the zero diagonals, and the first
 // diagonal, which is the length of the first sorted column of [A; D] and so
 // the square root of its key. The CORDIC error of that length stays within
-// a few LSB, so the bound below leaves room and still tells the modes apart
+// about 3 LSB, so the bound below leaves room and still tells the modes apart
 // where d is large against the column.
 longint rule_rows;
 longint rule_mmse_rows;
@@ -106,7 +106,7 @@ function automatic void rule_clear();
 endfunction
 
 function automatic longint first_diag_bound(input real length);
-  return 16 + longint'(length / 1024.0);
+  return 8 + longint'(length / 4096.0);
 endfunction
 
 function automatic void rule_check_row(input string name, input bb_desc_t d,
