@@ -326,7 +326,7 @@ Each operation of a step is a CORDIC vectoring of 16 iterations with rotation
 cells that apply the same directions along the row, followed by a shift-add
 gain correction. A matrix takes ``QR_LATENCY`` cycles from its request to its
 row, 8 for the scaling, 2 for the sort, ``QR_OP_LAT`` for each step and 2 for
-the row. With steps of 11 stages that is 166 cycles, within the 190-cycle
+the row. With steps of 12 stages that is 180 cycles, within the 190-cycle
 limit, and the same in both modes and at every shape.
 
 The schedule overlaps the columns. Row i works on columns 0 to min(i, 3) in
@@ -352,8 +352,8 @@ two operations of a step, a pair whose first row is not the lower one, or,
 with 12 rows and 4 columns, anything but 14 steps, 42 phase vectorings, 38
 pairs and the first three steps of the specification's table.
 
-The D and D2 tables of the specification are constant functions of the
-modulation. D enters the working matrix as it is, because the working words
+The D and D2 tables of the specification are functions of the modulation in
+``bb_qr_pkg`` (``qr_mmse_d`` and ``qr_mmse_d2``). D enters the working matrix as it is, because the working words
 have the 14 fraction bits of the table. Entries other than the D rows, the H
 columns of present antennas and the identity on rows 0 to n_rx - 1 are zero,
 and so are all absent rows.
@@ -475,12 +475,13 @@ loaded from the half that carries it.
 
 Absent rows (at or above P, with P = n_rx, or n_rx + N_s in MMSE mode) must
 come out of every step exactly as they went in, because a CORDIC vectoring
-of (x, 0) is not an identity. Such a row is zero throughout, so a phase
-vectoring of a row that can be absent (row 4 and up) selects zero at its
-output when the row is absent. The first row of a pair is the lower one, so
-it can only be absent together with its second row. The 32 pairs whose
-second row can be absent keep their first row in a delay line of the step's
-length and select it, and zero for the second row, when that row is absent.
+of (x, 0) is not an identity. Such a row is zero throughout, and a phase
+vectoring of zeros gives zeros, so the phase vectorings need no select. A
+pair with an absent second row would rotate its first row, though. The first
+row of a pair is the lower one, so it can only be absent together with its
+second row. The 32 pairs whose second row can be absent keep their first row
+in a delay line of the step's length and select it, and zero for the second
+row, when that row is absent.
 The sort computes the mask of present rows, which travels with the row
 order, the mode and the zero-column flags, and each step uses its copy at
 the step's output. Rows 0 to 3 are always present, and the Q^H entries of
