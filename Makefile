@@ -247,8 +247,8 @@ $(foreach test,$(TOP_TESTS),$(eval vlt_run_top_$(test) = $$(call vlt_bin,$$(1),$
 # benches with the longest builds (the reduced top and the units, largest
 # build first), so that their builds run beside the top-level build, and the
 # many short top-level tests last, where they fill the cores to the end.
-VLT_LONG  := top_prior_wait top_qr_time_8rx top_qr_time top_full_rate_8x4 top_full_rate_4096 \
-  top_full_rate_qam4096 top_stall_tolerance
+VLT_LONG  := top_prior_wait top_qr_time_8rx top_mmse_qr_time top_qr_time top_full_rate_8x4 \
+  top_mmse_full_rate_8x4 top_full_rate_4096 top_full_rate_qam4096 top_stall_tolerance
 VLT_UNITS_BY_BUILD := unit_lane unit_qr_exact unit_kbest_k8_w3 unit_kbest_k8_w5 unit_lane_k2 \
   unit_kbest unit_qr unit_kbest_k4_w3 unit_regs unit_front unit_kbest_k2 unit_lane_units \
   unit_output unit_ram unit_output_props unit_slice
