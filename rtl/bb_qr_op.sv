@@ -3,9 +3,9 @@
 // Each operation of the step has its own vectoring unit at its own column,
 // and its rotation cells rotate both half-matrices (lead, then trail) with the
 // directions of the lead cycle. Rows outside the step pass through a delay
-// line of the same length. Absent rows hold zeros, so a row that can be absent
-// comes out as zero, and a first row whose second row is absent takes its
-// input delayed.
+// line of the same length. Absent rows hold zeros, which a phase vectoring
+// leaves as they are. A pair whose second row is absent gives zero for that
+// row and the first row's input, delayed.
 module bb_qr_op
   import bb_qr_pkg::*;
 #(
@@ -26,23 +26,7 @@ module bb_qr_op
     output qr_side_t out_side
 );
 
-  function automatic logic [QR_ROWS-1:0] second_rows();
-    logic [QR_ROWS-1:0] rows;
-    rows = '0;
-    for (int row = 0; row < QR_ROWS; row++) begin
-      if (LEAD[row]) rows[PARTNER[row]] = 1'b1;
-    end
-    return rows;
-  endfunction
-
-  function automatic int unsigned lead_of(input int unsigned partner);
-    for (int row = 0; row < QR_ROWS; row++) begin
-      if (LEAD[row] && int'(PARTNER[row]) == partner) return row;
-    end
-    return 0;
-  endfunction
-
-  localparam logic [QR_ROWS-1:0] SECOND = second_rows();
+  localparam logic [QR_ROWS-1:0] SECOND = qr_second_rows(LEAD, PARTNER);
 
   if ((PHASE & LEAD) != '0 || ((PHASE | LEAD) & SECOND) != '0) begin : g_shape_check
     $error("bb_qr_op: a row takes part in two operations");
@@ -76,7 +60,7 @@ module bb_qr_op
   assign out_trail   = trail_q[QR_OP_LAT];
 
   // rows present, at the output
-  // Rows 0 to QR_MIN_RX - 1 are always present and never read this.
+  // Only the pairs whose second row can be absent read this.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [QR_ROWS-1:0] out_present;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -130,12 +114,9 @@ module bb_qr_op
         end
       end
 
-      if (r >= QR_MIN_RX) begin : g_absent
-        assign out_data[r] = out_present[r] ? row_out : '0;
-      end else begin : g_present
-        assign out_data[r] = row_out;
-      end
-
+      // An absent row is zero, and the vectoring and rotations of zeros give
+      // zeros, so it needs no select here.
+      assign out_data[r]    = row_out;
       assign partner_row[r] = '0;
 
     end else if (LEAD[r]) begin : g_givens
@@ -229,7 +210,9 @@ module bb_qr_op
       end
 
     end else if (SECOND[r]) begin : g_partner
-      assign out_data[r]    = partner_row[lead_of(r)];
+      localparam int unsigned FIRST = qr_first_row(LEAD, PARTNER, r);
+
+      assign out_data[r]    = partner_row[FIRST];
       assign partner_row[r] = '0;
 
     end else begin : g_idle
