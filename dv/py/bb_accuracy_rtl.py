@@ -83,8 +83,9 @@ def write_stimulus(path, data, snr, packet_sc):
     """Packet lines, then the channel beats of every subcarrier and the vector beats, in hex.
 
     A packet line is "packet n_sc n_s mod0..mod3 g g_exp", followed by n_rx
-    where N_rx is 8 or the QR is MMSE, and then by the QR mode 1 for MMSE. Each column takes N_rx / 4 channel beats, antenna group 0
-    first, and a vector beat holds N_rx entries.
+    where N_rx is 8 or the QR is MMSE, and then by QR mode 1 for MMSE. Each
+    column takes N_rx / 4 channel beats, antenna group 0 first, and a vector
+    beat holds N_rx entries.
     """
     count = data["h"].shape[0]
     n_streams = len(data["mods"])
@@ -220,7 +221,7 @@ def point_name(point):
 
 
 def point_of(text):
-    """One fixed point from CODE:SNR[:N_RX][:mmse], such as 1:25.0, 1:15.5:8 or 3:33.0:4:mmse."""
+    """One fixed point from CODE:SNR[:N_RX][:mmse], such as 1:25.0, 1:15.5:8 or 3:36.5:4:mmse."""
     try:
         fields = text.split(":")
         mmse = fields[-1] == "mmse"
@@ -231,7 +232,7 @@ def point_of(text):
         point = (int(fields[0]), float(fields[1]), int(fields[2]) if len(fields) == 3 else 4, mmse)
     except ValueError:
         raise argparse.ArgumentTypeError(
-            f"{text}: expected CODE:SNR[:N_RX][:mmse], such as 1:15.5:8 or 3:33.0:4:mmse")
+            f"{text}: expected CODE:SNR[:N_RX][:mmse], such as 1:15.5:8 or 3:36.5:4:mmse")
     if point not in POINTS:
         raise argparse.ArgumentTypeError(
             f"{text}: not a fixed point ({', '.join(point_name(p) for p in POINTS)})")
