@@ -243,8 +243,8 @@ def exact_share(n_rx, snr, vectors, mods, mmse=False):
     """Everything the bit-exact QR and rotation add beside the noise, per sorted row.
 
     Also counts the R fields that sat21 clipped and gives the largest CORDIC word.
-    In MMSE mode the float reference is the QR of [A; D], whose R x and Q1^H y
-    differ from y~ by the MMSE term Q1^H A x - R x as well as by the noise.
+    The reference is a float QR of the unrounded columns in the same order and
+    mode, so in MMSE mode the bias Q1^H A x - R x drops out with the noise.
     """
     data = bb_gen.rayleigh("fixed_point", vectors, mods, snr, n_antennas=n_rx, mmse=mmse)
     n = len(mods)
