@@ -10,8 +10,8 @@ import bb_gen
 import bb_kbest_float
 from bb_accuracy_rtl import POINTS
 import bb_qr_fixed
-from bb_gen import NORM, complex_of, noise_scale_value
-from bb_qr_float import D2, NORM_FRACTION, regularization
+from bb_gen import D2, NORM, NORM_FRACTION, complex_of, noise_scale_value
+from bb_qr_float import regularization
 
 # limits of the formats in noise units
 FRACTION = 10

@@ -13,6 +13,12 @@ SEEDS = {
 # round(2^16 / sqrt(Es)) per modulation code
 NORM = [46341, 20724, 10112, 5026, 2510, 1254]
 
+# MMSE regularization d = NORM / 2^16 per modulation code: D at the QR's 14
+# fraction bits, D2 (d^2) at the norm's 20
+D = [11585, 5181, 2528, 1257, 628, 314]
+D2 = [524289, 104855, 24964, 6167, 1538, 384]
+NORM_FRACTION = 20
+
 # fraction bits that gc keeps beyond the others, per modulation code. At
 # 4096-QAM gc would otherwise be only 627 to 1254 and its rounding a gain
 # error of up to 8e-4, over 1% of the noise variance near 45 dB.

@@ -4,7 +4,7 @@ import sys
 
 import numpy as np
 
-from bb_gen import GC_EXTRA, NORM
+from bb_gen import D, D2, GC_EXTRA, NORM
 
 ANTENNAS = 8
 ROWS = 12
@@ -20,10 +20,6 @@ QH_W = 16
 YT_W = 22
 FRACTION = 10
 PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
-
-# MMSE regularization: D at the working word's 14 fraction bits, D2 at the norm's 20
-D = [11585, 5181, 2528, 1257, 628, 314]
-D2 = [524289, 104855, 24964, 6167, 1538, 384]
 
 
 def rnd(x, n):

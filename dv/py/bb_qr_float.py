@@ -1,15 +1,11 @@
 """Floating-point sorted QR, zero-forcing or MMSE, with the detector's scaling and column order."""
 import numpy as np
 
-from bb_gen import NORM, column_gain
+from bb_gen import D2, NORM, NORM_FRACTION, column_gain
 
 # fraction bits of the scaled columns and of R
 COLUMN_FRACTION = 10
 COLUMN_LIMIT = 1 << 19
-
-# d^2 at the norm's 20 fraction bits, round(NORM^2 / 2^12) per modulation code
-D2 = [524289, 104855, 24964, 6167, 1538, 384]
-NORM_FRACTION = 20
 
 
 def regularization(mod):
