@@ -509,37 +509,95 @@ Accuracy
 
 ``make accuracy`` runs the RTL in the simulator on i.i.d. Rayleigh vectors,
 one channel per vector, and compares its hard decisions with those of the
-floating-point K-best. At every point the RTL's bit error rate must be
-within 10% relative of the float model's. The points sit where the float
-K-best reaches about 1e-2 and 1e-3, and 1e-4 as well for 4x4 16-QAM (the
-8x4 SNRs were found with ``make accuracy-sweep MOD=1 NRX=8``). An 8x4
-packet sends each column as two channel beats, antenna group 0 first, and
-vectors of eight entries. On this version all seven points passed with
-20,000 vectors each, in one run of 217 s with three simulators:
+floating-point K-best in the same QR mode. At every point the RTL's bit
+error rate must be within 10% relative of the float model's, and its hard
+decisions must equal the C++ model's. The points sit where the float K-best
+reaches about 1e-2 and 1e-3, and 1e-4 as well for 4x4 zero-forcing 16-QAM.
+They were placed with the float model alone on 20,000 vectors (``make
+accuracy-sweep``, which runs ``dv/py/bb_accuracy_rtl.py --sweep``, with
+``--mmse`` for the MMSE points) and are fixed in the script, each with a
+seed of its own. An 8x4 packet sends each column as two channel beats,
+antenna group 0 first, and vectors of eight entries.
 
-=============  =======  ===========  =======  ============================
-Shape          SNR, dB  Float BER    RTL BER  Difference (95% interval)
-=============  =======  ===========  =======  ============================
-4x4 16-QAM     18.7     1.05e-2      1.05e-2  +0.3% (-0.9% to +1.4%)
-4x4 16-QAM     22.0     9.34e-4      9.25e-4  -1.0% (-4.4% to +2.4%)
-4x4 16-QAM     25.0     7.50e-5      7.50e-5  0.0% (-15.4% to +15.4%)
-4x4 4096-QAM   44.0     1.09e-2      1.10e-2  +1.2% (-0.3% to +2.7%)
-4x4 4096-QAM   50.0     9.02e-4      8.92e-4  -1.2% (-9.2% to +6.9%)
-8x4 16-QAM     12.5     1.09e-2      1.08e-2  -0.1% (-0.9% to +0.6%)
-8x4 16-QAM     15.5     9.31e-4      9.28e-4  -0.3% (-1.9% to +1.2%)
-=============  =======  ===========  =======  ============================
+In MMSE mode the float model decomposes [A; D] with D = diag(NORM[m] / 2^16)
+in sorted order and sorts the columns by norm plus the D2 table, so it takes
+the block's column order, ties included. Its tree keeps the biased metric,
+as the block's does. The last column gives the zero-forcing float K-best on
+the same vectors, for information only. At 16-QAM the biased metric costs
+about 0.3 dB against it, and at 256-QAM the two are level near 1e-2 and
+MMSE is slightly ahead near 1e-3.
+
+On this version all eleven points passed with 20,000 vectors each. The
+zero-forcing points ran in one run of 1,016 s and the MMSE points in one of
+720 s, each with two simulators beside other jobs:
+
+=============  ====  =======  =========  =======  ==========================  ============
+Shape          QR    SNR, dB  Float BER  RTL BER  Difference (95% interval)   ZF float BER
+=============  ====  =======  =========  =======  ==========================  ============
+4x4 16-QAM     ZF    18.7     1.05e-2    1.05e-2  0.0% (-1.2% to +1.2%)
+4x4 16-QAM     ZF    22.0     9.34e-4    9.00e-4  -3.7% (-9.8% to +2.4%)
+4x4 16-QAM     ZF    25.0     7.50e-5    7.50e-5  0.0% (-15.4% to +15.4%)
+4x4 4096-QAM   ZF    44.0     1.09e-2    1.11e-2  +1.8% (+0.3% to +3.2%)
+4x4 4096-QAM   ZF    50.0     9.02e-4    9.22e-4  +2.2% (-5.5% to +9.9%)
+8x4 16-QAM     ZF    12.5     1.09e-2    1.08e-2  -0.5% (-1.1% to +0.2%)
+8x4 16-QAM     ZF    15.5     9.31e-4    9.28e-4  -0.3% (-1.9% to +1.2%)
+4x4 16-QAM     MMSE  19.0     1.05e-2    1.05e-2  +0.4% (-0.5% to +1.4%)      8.61e-3
+4x4 16-QAM     MMSE  22.3     9.81e-4    9.78e-4  -0.3% (-3.8% to +3.2%)      7.16e-4
+4x4 256-QAM    MMSE  32.0     1.07e-2    1.09e-2  +1.1% (-0.1% to +2.3%)      1.09e-2
+4x4 256-QAM    MMSE  36.5     9.59e-4    9.41e-4  -2.0% (-9.1% to +5.2%)      1.06e-3
+=============  ====  =======  =========  =======  ==========================  ============
 
 At 25.0 dB the 20,000 vectors give only 24 errors, so the interval is wide.
 With 200,000 vectors the float model made 235 errors (7.34e-5) and the RTL
-232 (7.25e-5), a difference of -1.3% (-3.8% to +1.3%), on this version
-(``make accuracy ACCURACY_ARGS='--points 1:25.0 --vectors 200000'``).
+232 (7.25e-5), a difference of -1.3% (-3.8% to +1.3%) (``make accuracy
+ACCURACY_ARGS='--points 1:25.0 --vectors 200000'``). That run came before
+the last changes to the QR of this version, which left the decisions of
+the seven zero-forcing points above unchanged.
 
 ``ACCURACY_ARGS`` picks points and counts, as in ``make accuracy
-ACCURACY_ARGS='--points 1:25.0 1:15.5:8 --vectors 200000'``, where a third
-field of 8 names an 8x4 point. A point's vectors always come from its named
-seed, so a larger count is a new draw and not the 20,000 and more. The
-script splits a point into simulator runs of at most 40,000 vectors, three
-at a time, each of about 580 MB.
+ACCURACY_ARGS='--points 1:25.0 1:15.5:8 3:36.5:4:mmse --vectors 200000'``,
+where a third field names the antenna count and a last field of ``mmse``
+an MMSE point. A point's vectors always come from its named seed, so a
+larger count is a new draw and not the 20,000 and more. The script splits a
+point into simulator runs of at most 40,000 vectors, three at a time, each
+of about 580 MB.
+
+Fixed-point study
+-----------------
+
+``make fixed-point`` first holds the NumPy bit-exact QR
+(``dv/py/bb_qr_fixed.py``) against the C++ model and then sizes the formats
+at 50 dB (``dv/py/bb_fixed_point.py``). The NumPy QR is our own reading of
+the specification, which runs over all subcarriers at once. It builds the
+static schedule from the rule in CORDIC QR rather than from the table, and
+refuses to run unless the rule gives 14 steps, 42 phase vectorings and 38
+pairs. On this version its rows equal the model's on all 14,800
+subcarriers: random and full-scale channels on four and eight antennas in
+both QR modes, and in MMSE mode also packets with a zero column and with
+QPSK and 16-QAM columns whose keys tie exactly, either user being the lower
+one.
+
+The table gives R against its limit of 1,024 noise units in packets of two
+QPSK and two 4096-QAM users at 50 dB, the packets that the headroom check
+covers, over 20,000 i.i.d. Rayleigh vectors each. The largest value is that of the float QR, and
+the bit-exact R of the same vectors reached the same value to the first
+decimal. The share is the error power that the bit-exact QR and rotation
+add in the worst tree row, against a float QR of the unrounded columns in
+the same QR mode, as a share of the noise variance.
+
+========  ====  ==========  ========  ===========  =============
+Packet    QR    R largest   Headroom  Share        Parts clipped
+========  ====  ==========  ========  ===========  =============
+4x4       ZF    373.6       8.8 dB    0.48%        0
+8x4       ZF    495.5       6.3 dB    0.58%        0
+8x4       MMSE  495.5       6.3 dB    0.62%        0
+========  ====  ==========  ========  ===========  =============
+
+In MMSE mode d is at most 0.71 noise units (QPSK), against columns of
+hundreds at this SNR, so R and its headroom are those of zero-forcing. The
+study passed: no R or y~ part of the bit-exact QR was clipped in either
+mode, and the rounding stayed below 1% of the noise variance. The y~ and residual words
+keep 1.3 dB of headroom, set by the 8x2 zero-forcing packet.
 
 Formal proofs
 -------------
