@@ -608,6 +608,7 @@ task automatic test_accuracy();
   int g;
   int g_exp;
   int n_rx;
+  int qr_mode;
   int groups;
   int mods[BB_STREAMS];
   logic [BB_ANTENNAS*$bits(bb_cplx_t)-1:0] word;
@@ -647,12 +648,13 @@ task automatic test_accuracy();
     longint t;
     int k;
     if (!stim_line(stim, line)) break;
-    g_exp = 0;
-    n_rx  = 4;
-    count = $sscanf(line, "packet %d %d %d %d %d %d %d %d %d", n_sc, n_s, mods[0], mods[1],
-                    mods[2], mods[3], g, g_exp, n_rx);
+    g_exp   = 0;
+    n_rx    = 4;
+    qr_mode = 0;
+    count = $sscanf(line, "packet %d %d %d %d %d %d %d %d %d %d", n_sc, n_s, mods[0], mods[1],
+                    mods[2], mods[3], g, g_exp, n_rx, qr_mode);
     groups = n_rx / BB_BEAT_ENTRIES;
-    if (count < 7 || (n_rx != 4 && n_rx != 8)) begin
+    if (count < 7 || (n_rx != 4 && n_rx != 8) || (qr_mode != 0 && qr_mode != 1)) begin
       fail($sformatf("accuracy: bad packet line '%s'", line));
       break;
     end
@@ -662,6 +664,7 @@ task automatic test_accuracy();
     d.n_sym     = 1;
     d.n_streams = n_s[2:0];
     d.n_rx      = BB_NRX_W'(n_rx);
+    d.qr_mmse   = qr_mode[0];
     for (int j = 0; j < BB_STREAMS; j++) d.mods[j] = mods[j][BB_MOD_W-1:0];
     d.g        = g[BB_G_W-1:0];
     d.g_exp    = g_exp[BB_G_EXP_W-1:0];
