@@ -599,13 +599,15 @@ accuracy-run: $(MODEL_LIB)
 # to place the accuracy points
 MOD ?= 1
 NRX ?= 4
+MMSE ?= 0
 WORKERS ?= 4
 .PHONY: accuracy-sweep
 accuracy-sweep:
 	$(PYTHON) dv/py/bb_accuracy_rtl.py --build $(BUILD)/accuracy --mod $(MOD) --nrx $(NRX) \
-	  --workers $(WORKERS) --sweep $(SNRS)
+	  $(if $(filter 1,$(MMSE)),--mmse) --workers $(WORKERS) --sweep $(SNRS)
 
-# fixed-point study: word sizes and rounding losses at 4096-QAM, 4 and 8 antennas (outside CI).
+# fixed-point study: word sizes and rounding losses at 4096-QAM, 4 and 8 antennas, zero-forcing
+# and MMSE (outside CI).
 # Its bit-exact QR is first held against the C++ model.
 .PHONY: fixed-point
 fixed-point: $(MODEL_LIB)
