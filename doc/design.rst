@@ -213,8 +213,8 @@ beat every second cycle. Every other shape sends at least two beats a
 matrix, and an 8-antenna channel is never held off. The last beat of a
 subcarrier that passes the port at edge t is issued at t + 1 and taken by
 the QR at t + 2, as in release 2.0. For example, with the QR's constant
-latency of 188 cycles from its acceptance to the row write, the last row of
-an 8x1 packet with N_sc = 1 is written 190 cycles after its last beat, and
+latency of 180 cycles from its acceptance to the row write, the last row of
+an 8x1 packet with N_sc = 1 is written 182 cycles after its last beat, and
 the specification allows 202.
 
 A beat of group 1 never starts a packet. Without that rule, a source that

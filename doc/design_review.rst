@@ -206,7 +206,8 @@ Runs that have not been made are said so in their row.
        eight-row QR.
      - low
      - The QR's constant latency is stated from its acceptance of a matrix:
-       188 cycles at every shape, against a limit of 190, so the last row
+       188 cycles at every shape (180 in both QR modes since the MMSE
+       change), against a limit of 190, so the last row
        of N subcarriers is written within 2N + 200 cycles of the last
        channel beat. A later run of random seeds found that a beat can pass
        the port while its start beat waits in the input slice for a bank,

@@ -1175,7 +1175,7 @@ These checks are missing or weaker than they look:
   can be sure of both banks' states (see Testbench), and otherwise to the
   bank of the packet's first row. The limits of 8 and 100 cycles there are
   the bench's choice, not the specification's, and the second relies on the
-  QR writing a row 188 cycles after it takes the matrix. A packet that
+  QR writing a row 180 cycles after it takes the matrix. A packet that
   writes no row has its bank checked only when bank 0 was clearly free.
 * ``make test-verilator`` has not run the whole suite on this version,
   because ``make coverage`` runs every test in Verilator in each CI run.
