@@ -5,12 +5,12 @@
 # internal and idle rows never read it, so it is no compare point. The outputs
 # and every black-box input still are.
 [gold]
-read_slang -D SYNTHESIS --keep-hierarchy --top bb_qr_op -G PHASE=1 -G COL=0 -G LEAD=8'b11111111 -G PARTNER=24'h000000 rtl/bb_pkg.sv rtl/bb_qr_pkg.sv rtl/bb_cordic_gain.sv rtl/bb_cordic_vec.sv rtl/bb_cordic_rot.sv rtl/bb_qr_delay.sv rtl/bb_qr_op.sv
+read_slang -D SYNTHESIS --keep-hierarchy --top bb_qr_op -G PHASE=12'b111111111111 -G LEAD=12'b000000000000 -G COL=24'h000000 -G PARTNER=48'h000000000000 rtl/bb_pkg.sv rtl/bb_qr_pkg.sv rtl/bb_cordic_gain.sv rtl/bb_cordic_vec.sv rtl/bb_cordic_rot.sv rtl/bb_qr_delay.sv rtl/bb_qr_op.sv
 blackbox bb_cordic* bb_qr_delay*
 prep -top bb_qr_op
 
 [gate]
-read_slang -D SYNTHESIS --keep-hierarchy --top bb_qr_op -G PHASE=1 -G COL=0 -G LEAD=8'b11111111 -G PARTNER=24'h000000 rtl/bb_pkg.sv rtl/bb_qr_pkg.sv rtl/bb_cordic_gain.sv rtl/bb_cordic_vec.sv rtl/bb_cordic_rot.sv rtl/bb_qr_delay.sv build/eqy/M10/rtl/bb_qr_op.sv
+read_slang -D SYNTHESIS --keep-hierarchy --top bb_qr_op -G PHASE=12'b111111111111 -G LEAD=12'b000000000000 -G COL=24'h000000 -G PARTNER=48'h000000000000 rtl/bb_pkg.sv rtl/bb_qr_pkg.sv rtl/bb_cordic_gain.sv rtl/bb_cordic_vec.sv rtl/bb_cordic_rot.sv rtl/bb_qr_delay.sv build/eqy/M10/rtl/bb_qr_op.sv
 blackbox bb_cordic* bb_qr_delay*
 prep -top bb_qr_op
 

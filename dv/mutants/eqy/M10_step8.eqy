@@ -5,12 +5,12 @@
 # internal and idle rows never read it, so it is no compare point. The outputs
 # and every black-box input still are.
 [gold]
-read_slang -D SYNTHESIS --keep-hierarchy --top bb_qr_op -G PHASE=1 -G COL=2 -G LEAD=8'b11111100 -G PARTNER=24'h000000 rtl/bb_pkg.sv rtl/bb_qr_pkg.sv rtl/bb_cordic_gain.sv rtl/bb_cordic_vec.sv rtl/bb_cordic_rot.sv rtl/bb_qr_delay.sv rtl/bb_qr_op.sv
+read_slang -D SYNTHESIS --keep-hierarchy --top bb_qr_op -G PHASE=12'b001100010000 -G LEAD=12'b000001001100 -G COL=24'h0e23e0 -G PARTNER=48'h00000b007500 rtl/bb_pkg.sv rtl/bb_qr_pkg.sv rtl/bb_cordic_gain.sv rtl/bb_cordic_vec.sv rtl/bb_cordic_rot.sv rtl/bb_qr_delay.sv rtl/bb_qr_op.sv
 blackbox bb_cordic* bb_qr_delay*
 prep -top bb_qr_op
 
 [gate]
-read_slang -D SYNTHESIS --keep-hierarchy --top bb_qr_op -G PHASE=1 -G COL=2 -G LEAD=8'b11111100 -G PARTNER=24'h000000 rtl/bb_pkg.sv rtl/bb_qr_pkg.sv rtl/bb_cordic_gain.sv rtl/bb_cordic_vec.sv rtl/bb_cordic_rot.sv rtl/bb_qr_delay.sv build/eqy/M10/rtl/bb_qr_op.sv
+read_slang -D SYNTHESIS --keep-hierarchy --top bb_qr_op -G PHASE=12'b001100010000 -G LEAD=12'b000001001100 -G COL=24'h0e23e0 -G PARTNER=48'h00000b007500 rtl/bb_pkg.sv rtl/bb_qr_pkg.sv rtl/bb_cordic_gain.sv rtl/bb_cordic_vec.sv rtl/bb_cordic_rot.sv rtl/bb_qr_delay.sv build/eqy/M10/rtl/bb_qr_op.sv
 blackbox bb_cordic* bb_qr_delay*
 prep -top bb_qr_op
 
