@@ -2,8 +2,9 @@
 """Draw the RTL lines of the mutation check and write their faults to mutants.tsv.
 
 A draw with --lines is limited to the named files or line ranges, packages
-included, and takes --add rows from each of them. A line that continues a
-statement is drawn like the line that starts it.
+included, and takes --add rows from each of them. Ranges joined with + form
+one pool. A line that continues a statement is drawn like the line that
+starts it.
 """
 import argparse
 import hashlib
@@ -410,21 +411,26 @@ def candidates():
 
 
 def parse_ranges(text):
-    """(file, first, last, test) of every entry of a --lines list.
+    """Pools of a --lines list, each a list of (file, first, last, test).
 
-    An entry is FILE, FILE:LINE or FILE:FIRST-LAST, and =TEST after it names
-    the test of its rows in place of the one of the file's unit."""
+    Pools are separated by commas, and the entries of one pool by +. An entry
+    is FILE, FILE:LINE or FILE:FIRST-LAST, and =TEST after it names the test
+    of its rows in place of the one of the file's unit."""
     tracked = set(subprocess.run(["git", "ls-files", "rtl"], cwd=ROOT, capture_output=True,
                                  text=True, check=True).stdout.split())
-    ranges = []
-    for entry in text.split(","):
-        match = re.fullmatch(r"([^:=]+\.sv)(?::(\d+)(?:-(\d+))?)?(?:=(\w+))?", entry.strip())
-        if not match or match.group(1) not in tracked:
-            sys.exit(f"draw: {entry}: expected a tracked rtl/ file, :FIRST-LAST and =TEST optional")
-        first = int(match.group(2) or 1)
-        last = int(match.group(3) or match.group(2) or 10 ** 9)
-        ranges.append((match.group(1), first, last, match.group(4)))
-    return ranges
+    pools = []
+    for group in text.split(","):
+        entries = []
+        for entry in group.split("+"):
+            match = re.fullmatch(r"([^:=]+\.sv)(?::(\d+)(?:-(\d+))?)?(?:=(\w+))?", entry.strip())
+            if not match or match.group(1) not in tracked:
+                sys.exit(f"draw: {entry}: expected a tracked rtl/ file, :FIRST-LAST and =TEST "
+                         "optional")
+            first = int(match.group(2) or 1)
+            last = int(match.group(3) or match.group(2) or 10 ** 9)
+            entries.append((match.group(1), first, last, match.group(4)))
+        pools.append(entries)
+    return pools
 
 
 def random_source(seed, label, folder):
@@ -511,10 +517,12 @@ def main():
     if ranges:
         # one pool per range, by position so that a range may repeat a file
         pools = {}
-        for index, (path, first, last, test) in enumerate(ranges):
-            pools[("lines", str(index))] = [dict(row, test=test or row["test"])
-                                            for row in file_rows(path)
-                                            if first <= int(row["line"]) <= last]
+        for index, entries in enumerate(ranges):
+            pool = []
+            for path, first, last, test in entries:
+                pool += [dict(row, test=test or row["test"]) for row in file_rows(path)
+                         if first <= int(row["line"]) <= last]
+            pools[("lines", str(index))] = pool
     else:
         pools = candidates()
 
@@ -548,11 +556,12 @@ def main():
 
     if ranges:
         drawn = []
-        for index, (path, first, last, _) in enumerate(ranges):
+        for index, entries in enumerate(ranges):
             picked = {(r["file"], r["line"]) for r in drawn}
             pool = [r for r in pools[("lines", str(index))] if (r["file"], r["line"]) not in picked]
             if len(pool) < args.add:
-                sys.exit(f"draw: {path}:{first}-{last} holds {len(pool)} free lines")
+                names = "+".join(f"{path}:{first}-{last}" for path, first, last, _ in entries)
+                sys.exit(f"draw: {names} holds {len(pool)} free lines")
             drawn += shuffle(pool, args.add, args.seed, f"lines-{index}", folder)
     else:
         units = [u for u, _ in UNITS]
