@@ -352,8 +352,8 @@ two operations of a step, a pair whose first row is not the lower one, or,
 with 12 rows and 4 columns, anything but 14 steps, 42 phase vectorings, 38
 pairs and the first three steps of the specification's table.
 
-The D and D2 tables of the specification are constant functions of the
-modulation. D enters the working matrix as it is, because the working words
+The D and D2 tables of the specification are functions of the modulation in
+``bb_qr_pkg`` (``qr_mmse_d`` and ``qr_mmse_d2``). D enters the working matrix as it is, because the working words
 have the 14 fraction bits of the table. Entries other than the D rows, the H
 columns of present antennas and the identity on rows 0 to n_rx - 1 are zero,
 and so are all absent rows.
@@ -519,12 +519,13 @@ loaded from the half that carries it.
 
 Absent rows (at or above P, with P = n_rx, or n_rx + N_s in MMSE mode) must
 come out of every step exactly as they went in, because a CORDIC vectoring
-of (x, 0) is not an identity. Such a row is zero throughout, so a phase
-vectoring of a row that can be absent (row 4 and up) selects zero at its
-output when the row is absent. The first row of a pair is the lower one, so
-it can only be absent together with its second row. The 32 pairs whose
-second row can be absent keep their first row in a delay line of the step's
-length and select it, and zero for the second row, when that row is absent.
+of (x, 0) is not an identity. Such a row is zero throughout, and a phase
+vectoring of zeros gives zeros, so the phase vectorings need no select. A
+pair with an absent second row would rotate its first row, though. The first
+row of a pair is the lower one, so it can only be absent together with its
+second row. The 32 pairs whose second row can be absent keep their first row
+in a delay line of the step's length and select it, and zero for the second
+row, when that row is absent.
 The sort computes the mask of present rows, which travels with the row
 order, the mode and the zero-column flags, and each step uses its copy at
 the step's output. Rows 0 to 3 are always present, and the Q^H entries of
