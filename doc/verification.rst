@@ -961,23 +961,55 @@ and leaves the markers that ``make mutants`` counts. Each proof must decide
 within 1,200 s of wall time, which under CI includes the time its partitions
 wait for a core. The M24 proof keeps the skid buffer's register-file macros
 as black boxes, as the equivalence of the routed netlists does, and the M20
-proof takes each LLR word as one partition. M10 is proved in sixteen jobs,
-one for each Givens step of the eight-row QR, which
-``dv/mutants/eqy/M10_steps.py`` writes.
+proof takes each LLR word as one partition. M10 is proved in fourteen jobs,
+one for each step of the twelve-row Givens schedule.
+``dv/mutants/eqy/M10_steps.py`` writes them from the schedule that it derives
+as ``qr_plan`` in ``bb_qr_pkg`` does, and it stops unless that schedule has
+the 14 steps, 42 phase vectorings and 38 pairs that the package's own check
+requires.
 
-Of the 36 faults, 32 are killed by their tests, M10, M20 and M24 are proved
-equivalent, and M32 is waived as equivalent on reading. Seven lie in the
-code for eight antennas: M05 (the rotation's sum over eight antennas) and
-M37 to M42, which a draw with the seed ``butterbur-mutants-7``
-(``dv/mutants/draw.py --lines``) placed in the group check, the masking of
-absent antennas, the antenna count check of the descriptor, the QR's hold
-of absent rows, the eight-row Givens table and the rotation's eight-antenna
-sum. M39 is killed by the bench's cycle watchdog, after the refused
-four-antenna descriptors leave their streams undrained. The rule of the
-Givens schedule in ``bb_qr_pkg`` (``qr_rounds`` to ``qr_op_partner``)
-carries no fault, because every fault a draw can make there also changes
-the four-row schedule, which the elaboration check of ``bb_qr`` refuses. The
-eight-row table lies outside that check.
+Of the 39 faults, 34 are killed by their tests, M10, M20 and M24 are proved
+equivalent, and M32 and M48 are waived as equivalent on reading:
+
+======  ====  =======  ======  ======  ======
+Unit    Rows  Control  Killed  Proved  Waived
+======  ====  =======  ======  ======  ======
+front   10    2        9       0       1
+kbest   5     3        4       0       1
+lane    5     2        4       1       0
+output  5     3        4       1       0
+qr      9     3        8       1       0
+top     5     3        5       0       0
+all     39    16       34      3       2
+======  ====  =======  ======  ======  ======
+
+Five lie in the code for eight antennas: M05 (the rotation's sum over eight
+antennas) and M37, M38, M39 and M42, which a draw with the seed
+``butterbur-mutants-7`` (``dv/mutants/draw.py --lines``) placed in the group
+check, the masking of absent antennas, the antenna count check of the
+descriptor and the rotation's eight-antenna sum. M39 is killed by the
+bench's cycle watchdog, after the refused four-antenna descriptors leave
+their streams undrained. M40 and M41 of the same draw, in the QR's hold of
+absent rows and the eight-row Givens table, left the table when the
+twelve-row working matrix replaced both lines.
+
+A draw with the seed ``butterbur-mutants-8`` placed six faults in the MMSE
+and schedule code, one from each of six pools. Ranges joined with ``+`` in
+``--lines`` form one pool, so the QR mode bit of ``bb_regs`` and
+``bb_ingest_chan`` is one pool, and the absent rows of ``bb_qr_op`` and the
+diagonal of ``bb_qr_row`` are another. ``unit_qr`` kills M44 (the present
+rows in MMSE mode), M45 (the zero-column flag), M46 (the D rows of the
+sort) and M47 (the partner row of a pair whose second row can be absent),
+three of them through the design's own assertions. M43 in ``qr_plan`` does
+not build, because every step then counts as busy, so the schedule runs to
+48 steps and fails both the shape check and the latency check of
+``bb_qr``. That is the usual outcome in ``qr_plan``. Of the 23 faults that
+a draw can make there, 20 fail elaboration, and the other three (a busy
+flag left clear) give the same schedule. M48 changes the reset value of the
+QR mode register in ``bb_ingest_chan``. That register is read only inside a
+packet, and the cycle that opens a packet loads it from the descriptor, so
+no test can see the fault. eqy cannot prove it either, because its
+partitions start from any state, and M48 is waived.
 
 Running the suite
 -----------------
