@@ -1,4 +1,4 @@
-// Last step of the QR's Givens schedule (the pair (3,7) at column 3), for layout
+// Last Givens step of the QR (step 13), for layout: at column 3 the pair (3,9)
 module bb_qr_op_last
   import bb_qr_pkg::*;
 (
@@ -14,11 +14,11 @@ module bb_qr_op_last
     output qr_side_t out_side
 );
 
-  localparam int unsigned STEP = QR_OPS - 1;
+  localparam int unsigned STEP = QR_STEPS - 1;
 
   bb_qr_op #(
       .PHASE  (OP_PHASE[STEP]),
-      .COL    (int'(OP_COL[STEP])),
+      .COL    (OP_COL[STEP]),
       .LEAD   (OP_LEAD[STEP]),
       .PARTNER(OP_PARTNER[STEP])
   ) u_op (

@@ -1,4 +1,4 @@
-// Step 0 of the QR's Givens schedule (the phase step of column 0 on all eight rows), for layout
+// Givens step 0 of the QR, for layout: phase vectorings of column 0 on all twelve rows
 module bb_qr_op_step0
   import bb_qr_pkg::*;
 (
@@ -18,7 +18,7 @@ module bb_qr_op_step0
 
   bb_qr_op #(
       .PHASE  (OP_PHASE[STEP]),
-      .COL    (int'(OP_COL[STEP])),
+      .COL    (OP_COL[STEP]),
       .LEAD   (OP_LEAD[STEP]),
       .PARTNER(OP_PARTNER[STEP])
   ) u_op (

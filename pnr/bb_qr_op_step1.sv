@@ -1,4 +1,4 @@
-// Step 1 of the QR's Givens schedule (the pairs (0,1), (2,3), (4,5) and (6,7) at column 0), for layout
+// Givens step 1 of the QR, for layout: at column 0 the pairs (0,1), (2,3), (4,5), (6,7), (8,9), (10,11)
 module bb_qr_op_step1
   import bb_qr_pkg::*;
 (
@@ -18,7 +18,7 @@ module bb_qr_op_step1
 
   bb_qr_op #(
       .PHASE  (OP_PHASE[STEP]),
-      .COL    (int'(OP_COL[STEP])),
+      .COL    (OP_COL[STEP]),
       .LEAD   (OP_LEAD[STEP]),
       .PARTNER(OP_PARTNER[STEP])
   ) u_op (

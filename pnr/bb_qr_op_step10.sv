@@ -1,4 +1,4 @@
-// Step 10 of the QR's Givens schedule (the pair (2,4) at column 2), for layout
+// Givens step 10 of the QR, for layout: at column 2 the pair (2,8), at column 3 the phase of row 6 and the pairs (3,5), (9,11)
 module bb_qr_op_step10
   import bb_qr_pkg::*;
 (
@@ -18,7 +18,7 @@ module bb_qr_op_step10
 
   bb_qr_op #(
       .PHASE  (OP_PHASE[STEP]),
-      .COL    (int'(OP_COL[STEP])),
+      .COL    (OP_COL[STEP]),
       .LEAD   (OP_LEAD[STEP]),
       .PARTNER(OP_PARTNER[STEP])
   ) u_op (

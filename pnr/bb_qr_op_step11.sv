@@ -1,4 +1,4 @@
-// Step 11 of the QR's Givens schedule (the pair (2,6) at column 2), for layout
+// Givens step 11 of the QR, for layout: at column 3 the phase of row 8 and the pair (3,6)
 module bb_qr_op_step11
   import bb_qr_pkg::*;
 (
@@ -18,7 +18,7 @@ module bb_qr_op_step11
 
   bb_qr_op #(
       .PHASE  (OP_PHASE[STEP]),
-      .COL    (int'(OP_COL[STEP])),
+      .COL    (OP_COL[STEP]),
       .LEAD   (OP_LEAD[STEP]),
       .PARTNER(OP_PARTNER[STEP])
   ) u_op (

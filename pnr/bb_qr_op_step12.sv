@@ -1,4 +1,4 @@
-// Step 12 of the QR's Givens schedule (the phase step of column 3 on rows 3 to 7), for layout
+// Givens step 12 of the QR, for layout: at column 3 the pair (3,8)
 module bb_qr_op_step12
   import bb_qr_pkg::*;
 (
@@ -18,7 +18,7 @@ module bb_qr_op_step12
 
   bb_qr_op #(
       .PHASE  (OP_PHASE[STEP]),
-      .COL    (int'(OP_COL[STEP])),
+      .COL    (OP_COL[STEP]),
       .LEAD   (OP_LEAD[STEP]),
       .PARTNER(OP_PARTNER[STEP])
   ) u_op (

@@ -1,4 +1,4 @@
-// Step 3 of the QR's Givens schedule (the pair (0,4) at column 0), for layout
+// Givens step 3 of the QR, for layout: at column 0 the pair (0,4), at column 1 the phases of rows 2, 6, 10 and the pairs (1,3), (5,7), (9,11)
 module bb_qr_op_step3
   import bb_qr_pkg::*;
 (
@@ -18,7 +18,7 @@ module bb_qr_op_step3
 
   bb_qr_op #(
       .PHASE  (OP_PHASE[STEP]),
-      .COL    (int'(OP_COL[STEP])),
+      .COL    (OP_COL[STEP]),
       .LEAD   (OP_LEAD[STEP]),
       .PARTNER(OP_PARTNER[STEP])
   ) u_op (

@@ -1,4 +1,4 @@
-// Step 4 of the QR's Givens schedule (the phase step of column 1 on rows 1 to 7), for layout
+// Givens step 4 of the QR, for layout: at column 0 the pair (0,8), at column 1 the phase of row 4 and the pairs (1,2), (5,6), (9,10), at column 2 the phases of rows 3, 7, 11
 module bb_qr_op_step4
   import bb_qr_pkg::*;
 (
@@ -18,7 +18,7 @@ module bb_qr_op_step4
 
   bb_qr_op #(
       .PHASE  (OP_PHASE[STEP]),
-      .COL    (int'(OP_COL[STEP])),
+      .COL    (OP_COL[STEP]),
       .LEAD   (OP_LEAD[STEP]),
       .PARTNER(OP_PARTNER[STEP])
   ) u_op (

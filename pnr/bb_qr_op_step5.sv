@@ -1,4 +1,4 @@
-// Step 5 of the QR's Givens schedule (the pairs (1,2), (3,4) and (5,6) at column 1), for layout
+// Givens step 5 of the QR, for layout: at column 1 the phase of row 8 and the pairs (1,4), (5,9), at column 2 the phases of rows 2, 6, 10 and the pair (3,7)
 module bb_qr_op_step5
   import bb_qr_pkg::*;
 (
@@ -18,7 +18,7 @@ module bb_qr_op_step5
 
   bb_qr_op #(
       .PHASE  (OP_PHASE[STEP]),
-      .COL    (int'(OP_COL[STEP])),
+      .COL    (OP_COL[STEP]),
       .LEAD   (OP_LEAD[STEP]),
       .PARTNER(OP_PARTNER[STEP])
   ) u_op (

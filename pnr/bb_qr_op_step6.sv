@@ -1,4 +1,4 @@
-// Step 6 of the QR's Givens schedule (the pairs (1,3) and (5,7) at column 1), for layout
+// Givens step 6 of the QR, for layout: at column 1 the pair (1,5), at column 2 the phases of rows 4, 9 and the pairs (2,3), (6,10), at column 3 the phase of row 7
 module bb_qr_op_step6
   import bb_qr_pkg::*;
 (
@@ -18,7 +18,7 @@ module bb_qr_op_step6
 
   bb_qr_op #(
       .PHASE  (OP_PHASE[STEP]),
-      .COL    (int'(OP_COL[STEP])),
+      .COL    (OP_COL[STEP]),
       .LEAD   (OP_LEAD[STEP]),
       .PARTNER(OP_PARTNER[STEP])
   ) u_op (

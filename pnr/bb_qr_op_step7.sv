@@ -1,4 +1,4 @@
-// Step 7 of the QR's Givens schedule (the pair (1,5) at column 1), for layout
+// Givens step 7 of the QR, for layout: at column 1 the pair (1,8), at column 2 the phase of row 5 and the pairs (2,4), (6,9), at column 3 the phases of rows 3, 10
 module bb_qr_op_step7
   import bb_qr_pkg::*;
 (
@@ -18,7 +18,7 @@ module bb_qr_op_step7
 
   bb_qr_op #(
       .PHASE  (OP_PHASE[STEP]),
-      .COL    (int'(OP_COL[STEP])),
+      .COL    (OP_COL[STEP]),
       .LEAD   (OP_LEAD[STEP]),
       .PARTNER(OP_PARTNER[STEP])
   ) u_op (

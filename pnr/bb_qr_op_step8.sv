@@ -1,4 +1,4 @@
-// Step 8 of the QR's Givens schedule (the phase step of column 2 on six rows), for layout
+// Givens step 8 of the QR, for layout: at column 2 the phase of row 8 and the pairs (2,5), (6,11), at column 3 the phases of rows 4, 9 and the pair (3,7)
 module bb_qr_op_step8
   import bb_qr_pkg::*;
 (
@@ -18,7 +18,7 @@ module bb_qr_op_step8
 
   bb_qr_op #(
       .PHASE  (OP_PHASE[STEP]),
-      .COL    (int'(OP_COL[STEP])),
+      .COL    (OP_COL[STEP]),
       .LEAD   (OP_LEAD[STEP]),
       .PARTNER(OP_PARTNER[STEP])
   ) u_op (

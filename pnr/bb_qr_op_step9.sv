@@ -1,4 +1,4 @@
-// Step 9 of the QR's Givens schedule (the pairs (2,3), (4,5) and (6,7) at column 2), for layout
+// Givens step 9 of the QR, for layout: at column 2 the pair (2,6), at column 3 the phases of rows 5, 11 and the pairs (3,4), (9,10)
 module bb_qr_op_step9
   import bb_qr_pkg::*;
 (
@@ -18,7 +18,7 @@ module bb_qr_op_step9
 
   bb_qr_op #(
       .PHASE  (OP_PHASE[STEP]),
-      .COL    (int'(OP_COL[STEP])),
+      .COL    (OP_COL[STEP]),
       .LEAD   (OP_LEAD[STEP]),
       .PARTNER(OP_PARTNER[STEP])
   ) u_op (

@@ -1,2 +1,0 @@
-# hold settings of the last step
-include $(dir $(DESIGN_CONFIG))bb_qr_op_last.mk
