@@ -3,16 +3,20 @@ Butterbur-MIMO implementation
 
 We implement the block on ASAP7 at 480 MHz. The whole block is about
 sixteen million cells, because one K-best level alone synthesizes to about
-812,000, the two lanes hold eight levels each, and the QR of eight rows is
-about three million. No single synthesis or layout run on our 24 GB machines
+812,000, the two lanes hold eight levels each, and the QR of twelve rows is
+about five million. No single synthesis or layout run on our 24 GB machines
 takes that much. Synthesis therefore runs unit by unit, with the top taking
 the K-best levels as black boxes, and layout runs unit by unit, some units
 at the reduced size or by their submodules. The routed netlists are proved
 equal to their RTL, and the netlist of the reduced build is simulated.
 
 None of these targets is part of CI, and ``tools/README.rst`` names the tool
-behind each step. Every figure below is from the RTL of release 3.0 with
-eight receive antennas.
+behind each step. The figures of the sorted QR's units are from this
+version, whose QR has twelve rows (the eight antennas and the four D rows of
+MMSE mode) and a Givens schedule of 14 steps of 12 cycles each. The whole
+QR, the top and every other unit were not run again, and their figures are
+from the RTL of release 3.0 with eight receive antennas, where the QR had
+eight rows and 16 steps.
 
 Constraints
 -----------
@@ -48,7 +52,8 @@ wires, the clock tree and port buffers. Synthesis trades spare time for
 area, so a unit that meets the clock shows only a few picoseconds of slack
 whatever its logic depth. The plain timing report of the same netlists,
 with ideal clocks and no buffers, is negative in most large units (-590 ps
-in the top, -309 ps in the whole QR and -161 ps in the K-best level). Layout
+in the top and -309 ps in the whole QR of release 3.0, -161 ps in the K-best
+level and -390 ps in Givens step 5). Layout
 has to buffer and resize these paths, and only a layout can settle them.
 
 .. list-table::
@@ -60,14 +65,14 @@ has to buffer and resize these paths, and only a layout can settle them.
      - Registers
      - Area (um2)
      - Worst setup slack (ps)
-   * - ``bb_mimo_top``, K-best levels as black boxes with their timing
-       model, each Givens step built once
+   * - ``bb_mimo_top`` of release 3.0, K-best levels as black boxes with
+       their timing model, each Givens step built once
      - ``make synth-top SYNTH_KEEP=bb_qr_op``
      - 3,403,288
      - 656,670
      - 1,002,335
      - -109
-   * - ``bb_qr``, the whole QR
+   * - ``bb_qr`` of release 3.0, the whole QR of eight rows
      - ``make synth-unit-bb_qr``
      - 2,981,293
      - 543,270
@@ -81,28 +86,124 @@ has to buffer and resize these paths, and only a layout can settle them.
      - 39
    * - ``bb_qr_scale``
      - ``make synth-unit-bb_qr_scale``
-     - 134,221
-     - 19,005
-     - 18,568
-     - 3
-   * - ``bb_qr_op``, last step, the pair (3, 7)
+     - 133,643
+     - 19,061
+     - 18,566
+     - 7
+   * - ``bb_qr_op``, step 0
+     - ``make synth-unit-bb_qr_op_step0``
+     - 435,342
+     - 60,144
+     - 62,368
+     - 44
+   * - ``bb_qr_op``, step 1
+     - ``make synth-unit-bb_qr_op_step1``
+     - 429,461
+     - 73,566
+     - 63,239
+     - 25
+   * - ``bb_qr_op``, step 2
+     - ``make synth-unit-bb_qr_op_step2``
+     - 431,735
+     - 66,855
+     - 62,726
+     - 18
+   * - ``bb_qr_op``, step 3
+     - ``make synth-unit-bb_qr_op_step3``
+     - 406,956
+     - 69,511
+     - 59,663
+     - 47
+   * - ``bb_qr_op``, step 4
+     - ``make synth-unit-bb_qr_op_step4``
+     - 436,463
+     - 70,436
+     - 63,705
+     - 55
+   * - ``bb_qr_op``, step 5
+     - ``make synth-unit-bb_qr_op_step5``
+     - 384,270
+     - 69,037
+     - 56,480
+     - 0
+   * - ``bb_qr_op``, step 6
+     - ``make synth-unit-bb_qr_op_step6``
+     - 349,691
+     - 64,080
+     - 51,434
+     - 23
+   * - ``bb_qr_op``, step 7
+     - ``make synth-unit-bb_qr_op_step7``
+     - 354,381
+     - 68,112
+     - 52,528
+     - 0
+   * - ``bb_qr_op``, step 8
+     - ``make synth-unit-bb_qr_op_step8``
+     - 354,856
+     - 68,112
+     - 52,574
+     - 41
+   * - ``bb_qr_op``, step 9
+     - ``make synth-unit-bb_qr_op_step9``
+     - 327,908
+     - 67,187
+     - 48,828
+     - 18
+   * - ``bb_qr_op``, step 10
+     - ``make synth-unit-bb_qr_op_step10``
+     - 297,901
+     - 66,262
+     - 44,840
+     - 35
+   * - ``bb_qr_op``, step 11
+     - ``make synth-unit-bb_qr_op_step11``
+     - 182,974
+     - 55,400
+     - 28,420
+     - 12
+   * - ``bb_qr_op``, step 12
+     - ``make synth-unit-bb_qr_op_step12``
+     - 155,026
+     - 54,475
+     - 24,606
+     - -188
+   * - ``bb_qr_op``, step 13, the last
      - ``make synth-unit-bb_qr_op_last``
-     - 118,632
-     - 35,069
-     - 18,393
-     - 9
+     - 157,103
+     - 54,475
+     - 24,903
+     - -47
    * - ``bb_qr_sort``
      - ``make synth-unit-bb_qr_sort``
-     - 11,889
-     - 2,647
-     - 1,589
-     - 114
+     - 13,832
+     - 2,736
+     - 1,767
+     - 322
    * - ``bb_qr_row``
      - ``make synth-unit-bb_qr_row``
-     - 7,992
+     - 8,023
      - 1,398
-     - 965
-     - 188
+     - 970
+     - 233
+   * - ``bb_cordic_vec``, vectoring unit
+     - ``make synth-unit-bb_cordic_vec``
+     - 5,534
+     - 451
+     - 742
+     - 14
+   * - ``bb_cordic_rot``, rotation cell
+     - ``make synth-unit-bb_cordic_rot``
+     - 4,759
+     - 750
+     - 706
+     - 5
+   * - ``bb_cordic_gain``, gain correction of the rotation cell
+     - ``make synth-unit-bb_cordic_gain``
+     - 514
+     - 88
+     - 76
+     - 1
    * - ``bb_rotation``
      - ``make synth-units``
      - 112,562
@@ -158,9 +259,24 @@ has to buffer and resize these paths, and only a layout can settle them.
      - 49
      - 28
 
-Not run in synthesis: the whole block in one run, which ran out of memory
-on a 24 GB machine, the flat top with the level's timing model (below), hold
-timing and the fast corner.
+Givens steps 12 and 13 miss the clock by the estimate, by 188 ps and
+47 ps. Each holds one Givens pair, and the rest of the step is delay lines.
+In step 12 the worst path runs through the vectoring stage ``g_stage[4]``,
+which adds the iterations of shifts 5 and 6, from ``state_q[4][55]`` to
+``state_q[5][27]`` of ``g_row[3].g_givens.u_vec``. This is the stage on
+which the top of release 3.0 missed (below). Its sign bit drives 30 loads
+through one small inverter with a slew of 359 ps, and the two additions are
+built as ripple-carry chains. In step 13 the worst path runs through a
+rotation stage (``g_row[3].g_givens.g_col[1].u_rot_re``, ``d_q[0]`` of
+stage 9 to ``stage_q[10][27]``). The larger steps hold the same stages and
+meet the estimate, and after layout both steps meet the clock with 110 ps
+and 77 ps at WC (see Layout).
+
+Not run in synthesis on this version: the whole QR and the top, because each
+needs about 10 GB or more and an otherwise idle machine. Their rows above
+are from release 3.0. Not run at all: the whole block in one run, which ran
+out of memory on a 24 GB machine, the flat top with the level's timing model
+(below), hold timing and the fast corner.
 
 The top and the K-best levels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -219,16 +335,18 @@ path is short in both.
 
 The top with the model has not finished as one flat run, which passed
 9.7 GB beside other jobs and was stopped for lack of memory in each of seven
-attempts. With each Givens step of the QR built once (``make synth-top
-SYNTH_KEEP=bb_qr_op``), the top misses 480 MHz by 109 ps by the estimate, on
-a CORDIC vectoring stage of step 13
+attempts. On release 3.0, with each Givens step of the QR built once
+(``make synth-top SYNTH_KEEP=bb_qr_op``), the top missed 480 MHz by 109 ps
+by the estimate, on a CORDIC vectoring stage of step 13 of its 16
 (``g_step[13].u_op/g_row[5].g_givens.u_vec``, ``state_q[3]`` to
-``state_q[4]``). This is the better of the two builds tried, because the
+``state_q[4]``). This was the better of the two builds tried, because the
 rotation cell built once instead (``SYNTH_KEEP=bb_cordic_rot``) missed by
 124 ps. A module built apart is optimized for its own estimate but timed
-with the wires of the whole design. We take this to be the cause, because
-the QR alone meets the clock and so does every Givens step after layout.
-The miss stands until a flat run shows otherwise.
+with the wires of the whole design, and the QR of release 3.0 met the clock
+alone. That stage adds the iterations of shifts 5 and 6. The CORDIC of this
+version gives the iterations of shifts 1 and 2 a stage each, one more stage
+per Givens step, and the stage of shifts 5 and 6 is now ``g_stage[4]`` with
+the same logic. The top has not been synthesized again on this version.
 
 Note that ``make synth`` and ``make synth-top`` run the flat top unless
 ``SYNTH_KEEP`` is given, and ``make synth SYNTH_KEEP=bb_qr_op`` passes it on
@@ -287,20 +405,90 @@ ones are handled as follows:
   (``bb_qr_scale``), the sort (``bb_qr_sort``) and the row assembly
   (``bb_qr_row``) run whole. The scaling front end is over three times the
   usual size, but it has neither submodules nor a width parameter and runs
-  whole at 45% utilization. With eight rows the sort has 4,217 pins and the row
-  assembly 4,130, and either needs a die perimeter of about 400 um for them.
-  The sort therefore runs at 15% utilization and the row assembly at 10%.
-* The Givens schedule of eight rows has 16 steps (``bb_qr_op``), of 118,000
-  to 295,000 cells each in synthesis. Every step is laid out whole through a
+  whole at 45% utilization. With twelve rows the sort has 5,579 pins and the
+  row assembly 5,487, and the pin placement needs a die perimeter of 536 um
+  and 527 um for them. The sort therefore runs at 10% utilization and the
+  row assembly at 5%.
+* The Givens schedule of twelve rows has 14 steps (``bb_qr_op``), of 155,000
+  to 436,000 cells each in synthesis. Every step is laid out whole through a
   wrapper that sets its index (``pnr/bb_qr_op_stepN.sv``, and
-  ``pnr/bb_qr_op_last.sv`` for step 15). The steps are built from the same
-  two CORDIC modules, which have no parameters, and the rotation cell
+  ``pnr/bb_qr_op_last.sv`` for step 13), and the first line of each wrapper
+  names the step's operations. The steps are built from the same two CORDIC
+  modules, which have no parameters, and the rotation cell
   (``bb_cordic_rot``) and the vectoring unit (``bb_cordic_vec``) also run on
   their own.
 * The rotation is laid out by its submodules. Its four sorted streams are
   the same module, so ``bb_rotation_stream`` runs once, and
   ``bb_rotation_side`` carries the lane request beside them.
   ``bb_rotation`` only wires these five instances.
+
+The operations of each Givens step are listed below, a pair as (first row,
+second row). Every row that is in no operation of a step passes through the
+step's delay line, so the steps with few operations are mostly registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Phase vectorings
+     - Givens pairs
+     - Layout unit
+   * - 0
+     - rows 0 to 11 at column 0
+     - none
+     - ``bb_qr_op_step0``
+   * - 1
+     - none
+     - (0,1), (2,3), (4,5), (6,7), (8,9), (10,11) at column 0
+     - ``bb_qr_op_step1``
+   * - 2
+     - rows 1, 3, 5, 7, 9, 11 at column 1
+     - (0,2), (4,6), (8,10) at column 0
+     - ``bb_qr_op_step2``
+   * - 3
+     - rows 2, 6, 10 at column 1
+     - (0,4) at column 0 and (1,3), (5,7), (9,11) at column 1
+     - ``bb_qr_op_step3``
+   * - 4
+     - row 4 at column 1 and rows 3, 7, 11 at column 2
+     - (0,8) at column 0 and (1,2), (5,6), (9,10) at column 1
+     - ``bb_qr_op_step4``
+   * - 5
+     - row 8 at column 1 and rows 2, 6, 10 at column 2
+     - (1,4), (5,9) at column 1 and (3,7) at column 2
+     - ``bb_qr_op_step5``
+   * - 6
+     - rows 4, 9 at column 2 and row 7 at column 3
+     - (1,5) at column 1 and (2,3), (6,10) at column 2
+     - ``bb_qr_op_step6``
+   * - 7
+     - row 5 at column 2 and rows 3, 10 at column 3
+     - (1,8) at column 1 and (2,4), (6,9) at column 2
+     - ``bb_qr_op_step7``
+   * - 8
+     - row 8 at column 2 and rows 4, 9 at column 3
+     - (2,5), (6,11) at column 2 and (3,7) at column 3
+     - ``bb_qr_op_step8``
+   * - 9
+     - rows 5, 11 at column 3
+     - (2,6) at column 2 and (3,4), (9,10) at column 3
+     - ``bb_qr_op_step9``
+   * - 10
+     - row 6 at column 3
+     - (2,8) at column 2 and (3,5), (9,11) at column 3
+     - ``bb_qr_op_step10``
+   * - 11
+     - row 8 at column 3
+     - (3,6) at column 3
+     - ``bb_qr_op_step11``
+   * - 12
+     - none
+     - (3,8) at column 3
+     - ``bb_qr_op_step12``
+   * - 13
+     - none
+     - (3,9) at column 3
+     - ``bb_qr_op_last``
 
 Macros get a 2 um halo, and the platform's power grid straps their M4 rails
 to M5 inside it.
@@ -331,12 +519,13 @@ channel memories run with a placement density of 0.35 and the largest hold
 budget that the repair accepts (100% of the instances), the full one at 50%
 utilization and the reduced one at 40%.
 
-The last Givens step of the QR keeps 10 ps of hold in hand in both hold
-repairs, with the full buffer budget (``pnr/bb_qr_op_last.mk``). Without the
-margin its detailed routes took back up to 3 ps of the hold that the repair
-on global routes had left, on ten ends of the idle rows' delay lines. The
-other steps include the same settings. They were never laid out without
-them, so whether they need them is not known.
+The Givens steps keep 10 ps of hold in hand in both hold repairs, with the
+full buffer budget (``pnr/bb_qr_op_last.mk``, which the other steps'
+settings include). On release 3.0 the detailed routes of the last step took
+back up to 3 ps of the hold that the repair on global routes had left, on
+ten ends of the idle rows' delay lines, when it was laid out without the
+margin. The other steps were never laid out without these settings, so
+whether they need them is not known.
 
 Results
 ~~~~~~~
@@ -431,137 +620,76 @@ passes ``make equivalence``.
      - 6.2
      - ``pnr-bb_survivor_mem_reduced``
    * - ``bb_qr_scale``, at 45%
-     - 181,918
-     - 22,470
-     - 146 / 0
-     - 5.2
+     - 181,348
+     - 22,423
+     - 63.9 / 0
+     - 2.9
      - ``pnr-bb_qr_scale``
-   * - ``bb_qr_sort``, at 15%
-     - 24,107
-     - 2,627
-     - 348 / 0
-     - 6.8
-     - ``pnr-bb_qr_sort``
-   * - ``bb_qr_row``, at 10%
-     - 17,422
-     - 1,781
-     - 392 / 0
-     - 6.1
-     - ``pnr-bb_qr_row``
-   * - ``bb_qr_op``, step 0 of the QR, phase step on eight rows
-     - 353,878
-     - 47,198
-     - 49.6 / 0
+   * - ``bb_qr_sort``, at 10%
+     - 27,412
+     - 2,881
+     - 425.3 / 0
      - 7.8
-     - ``pnr-bb_qr_op_step0``
-   * - ``bb_qr_op``, step 1 of the QR, the pairs (0,1), (2,3), (4,5), (6,7)
-     - 324,787
-     - 43,480
-     - 66.9 / 0
-     - 8.5
-     - ``pnr-bb_qr_op_step1``
-   * - ``bb_qr_op``, step 2 of the QR, the pairs (0,2), (4,6)
-     - 256,002
-     - 33,082
-     - 64.1 / 0
-     - 8.6
-     - ``pnr-bb_qr_op_step2``
-   * - ``bb_qr_op``, step 3 of the QR, the pair (0,4)
-     - 224,540
-     - 28,471
-     - 43.6 / 0
-     - 8.6
-     - ``pnr-bb_qr_op_step3``
-   * - ``bb_qr_op``, step 4 of the QR, phase step on rows 1 to 7
-     - 336,506
-     - 44,369
-     - 74.0 / 0
-     - 7.7
+     - ``pnr-bb_qr_sort``
+   * - ``bb_qr_row``, at 5%
+     - 20,465
+     - 2,054
+     - 329.9 / 0
+     - 7.6
+     - ``pnr-bb_qr_row``
+   * - ``bb_qr_op``, Givens step 4
+     - 573,619
+     - 76,262
+     - 90.2 / 0
+     - 6.1
      - ``pnr-bb_qr_op_step4``
-   * - ``bb_qr_op``, step 5 of the QR, the pairs (1,2), (3,4), (5,6)
-     - 306,573
-     - 40,505
-     - 61.4 / 0
-     - 7.9
-     - ``pnr-bb_qr_op_step5``
-   * - ``bb_qr_op``, step 6 of the QR, the pairs (1,3), (5,7)
-     - 245,474
-     - 31,554
-     - 79.3 / 0
-     - 8.3
-     - ``pnr-bb_qr_op_step6``
-   * - ``bb_qr_op``, step 7 of the QR, the pair (1,5)
-     - 223,397
-     - 28,062
-     - 65.3 / 0
-     - 7.5
-     - ``pnr-bb_qr_op_step7``
-   * - ``bb_qr_op``, step 8 of the QR, phase step of column 2 on six rows
-     - 307,088
-     - 40,549
-     - 62.3 / 0
-     - 6.3
-     - ``pnr-bb_qr_op_step8``
-   * - ``bb_qr_op``, step 9 of the QR, the pairs (2,3), (4,5), (6,7)
-     - 289,328
-     - 38,152
-     - 55.3 / 0
-     - 8.0
-     - ``pnr-bb_qr_op_step9``
-   * - ``bb_qr_op``, step 10 of the QR, the pair (2,4)
-     - 225,242
-     - 28,626
-     - 82.0 / 0
-     - 7.4
+   * - ``bb_qr_op``, Givens step 10
+     - 473,967
+     - 61,290
+     - 114.2 / 0
+     - 4.3
      - ``pnr-bb_qr_op_step10``
-   * - ``bb_qr_op``, step 11 of the QR, the pair (2,6)
-     - 222,882
-     - 28,641
-     - 70.3 / 0
-     - 8.6
+   * - ``bb_qr_op``, Givens step 11
+     - 356,391
+     - 45,192
+     - 69.2 / 0
+     - 8
      - ``pnr-bb_qr_op_step11``
-   * - ``bb_qr_op``, step 12 of the QR, phase step on rows 3 to 7
-     - 284,710
-     - 36,850
-     - 76.9 / 0
-     - 7.4
+   * - ``bb_qr_op``, Givens step 12
+     - 336,305
+     - 41,436
+     - 109.7 / 0
+     - 4.5
      - ``pnr-bb_qr_op_step12``
-   * - ``bb_qr_op``, step 13 of the QR, the pairs (3,4), (5,6)
-     - 264,992
-     - 34,488
-     - 68.8 / 0
-     - 8.6
-     - ``pnr-bb_qr_op_step13``
-   * - ``bb_qr_op``, step 14 of the QR, the pair (3,5)
-     - 223,301
-     - 28,336
-     - 120.1 / 0
-     - 7.5
-     - ``pnr-bb_qr_op_step14``
-   * - ``bb_qr_op``, last step of the QR, the pair (3, 7)
-     - 224,750
-     - 28,323
-     - 105 / 0
+   * - ``bb_qr_op``, Givens step 13, the last
+     - 326,602
+     - 41,208
+     - 77.3 / 0
      - 7.1
      - ``pnr-bb_qr_op_last``
    * - ``bb_cordic_rot``, QR rotation cell
-     - 5,334
-     - 762
-     - 129 / 0
-     - 8.0
+     - 5,350
+     - 770
+     - 127.7 / 0
+     - 9.2
      - ``pnr-bb_cordic_rot``
    * - ``bb_cordic_vec``, QR vectoring unit
-     - 5,986
-     - 802
-     - 107 / 0
-     - 8.9
+     - 5,948
+     - 788
+     - 99.9 / 0
+     - 8.1
      - ``pnr-bb_cordic_vec``
 
 The QR units grow most in layout, and nearly all of the growth is hold
-buffers. The last Givens step nearly doubles from synthesis (118,632 cells),
-because the delay lines of its six idle rows feed one register from the
-next with no logic between, and the 50 ps of clock uncertainty holds at BC
-too.
+buffers, because most of their registers feed the next register with little
+logic between and the 50 ps of clock uncertainty holds at BC too. Givens
+step 4 grows by a third from synthesis (436,463 cells), steps 11 to 13,
+which are mostly delay lines, to about twice their size, and the row
+assembly to two and a half times its size.
+
+Givens steps 0 to 3 and 5 to 9 have not been laid out on this version, and
+the steps of release 3.0 no longer exist, so these nine steps have no layout
+figures. They remain in ``pnr/units.txt`` and ``make pnr`` runs them.
 
 Not run: the K-best level and the survivor memory at K = 16, ``bb_qr`` as a
 whole, the wiring between the QR's submodules and between the rotation's
@@ -642,12 +770,18 @@ other jobs, and are meant for planning a run.
    * - ``make synth-top``, flat
      - over 9.7 GB
      - did not finish
+   * - ``make synth-unit-bb_qr_op_stepN``, one Givens step
+     - 0.6 to 1.4 GB
+     - 15 to 70 s
    * - ``make pnr-bb_qr_op_stepN``, one Givens step
-     - not recorded
-     - 3 to 15 minutes on two cores
+     - 2.8 GB (step 13) to 6.2 GB (step 4)
+     - 8 minutes on one core (step 13) to 23 minutes on two (step 4)
+   * - ``make equivalence-bb_qr_op_stepN``, one Givens step
+     - 2.9 GB (step 13), 6.8 GB (step 10)
+     - 2 minutes (step 13) to 17 minutes (step 4)
    * - ``make pnr-bb_qr_scale``
-     - not recorded
-     - about 15 minutes on one core
+     - 2.4 GB
+     - 8 minutes on two cores
    * - ``make gls``, netlist simulations
      - not recorded
      - 42 s (``gls_qpsk_4x2``), 44 s (``gls_reduced``), 12 s
