@@ -641,8 +641,8 @@ File              Task              Engine               Depth      Wall    CPU
 ``bb_output``     ``hold2``         abc pdr              unbounded  17 s    10 s
 ================  ================  ===================  =========  ======  =====
 
-``vector_apb`` of ``bb_mimo`` (abc bmc3 -g, depth 141) passed in 584 s of
-wall time and 584 s of CPU in ``make formal-vector`` on this version,
+``vector_apb`` of ``bb_mimo`` (abc bmc3 -g, depth 141) passed in 1,457 s of
+wall time and 805 s of CPU in ``make formal-vector`` on this version,
 beside other jobs. Its timeout is two hours, that of the queue tasks 15
 minutes and that of the others 30 minutes. The bounded tasks of
 ``bb_output`` run on CaDiCaL (``-c``), which was about five times faster
