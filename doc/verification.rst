@@ -1168,38 +1168,39 @@ and the vector proof, and ``mutants`` waits for ``mutants-prove``. Each
 target writes its own log (``build/ci_<target>.log``) and runs to its end,
 the logs are printed whole at the end, and the run fails when any target
 fails. It must finish within 120 minutes on two cores, and we keep 90
-minutes as our margin. This version's two-core run (``HOME=$(mktemp -d)
+minutes as our margin. The last two-core run (``HOME=$(mktemp -d)
 taskset -c 0,1 bash .ci/run`` in a clean clone, nothing else on the
-machine) passed in 5,354 s, 46 s inside that margin, with coverage the
-last target to end. A target's wall time includes the time its jobs waited for
-a token, and its CPU is the user and system time of its own jobs.
+machine) was of release 3.0 and passed in 5,354 s with 10,604 s of CPU.
+This version was run on eight cores beside other jobs (proofs and layouts
+outside CI), in a clean clone with an empty HOME, and its CPU alone needs
+about 129 minutes on two cores. It failed only on one coverage exclusion
+whose line had moved, which was then corrected and the coverage check run
+again on the same data (100.0% of lines and branches, every bin hit). A
+target's wall time includes the time its jobs waited for a token, and its
+CPU is the user and system time of its own jobs.
 
 ======================  ========  ========
 Target                  Wall      CPU
 ======================  ========  ========
-``make coverage``       5,354 s   7,778 s
-``make test``           4,981 s   1,058 s
-``make formal``         3,310 s   650 s
-``make mutants``        1,240 s   485 s
-``make mutants-prove``  3,189 s   404 s
-``make lint``           1,821 s   225 s
-``make elab``           1,998 s   4 s
-whole run               5,354 s   10,604 s
+``make coverage``       2,819 s   11,263 s
+``make test``           2,558 s   1,829 s
+``make formal``         709 s     747 s
+``make mutants``        1,090 s   863 s
+``make mutants-prove``  656 s     448 s
+``make lint``           610 s     375 s
+``make elab``           540 s     4 s
+whole run               2,819 s   15,529 s
 ======================  ========  ========
 
 What is run and what is not
 ---------------------------
 
-On this version CI passed as above: all 89 tests in the simulator and again
+On this version CI ran as above: all 100 tests in the simulator and again
 under coverage in Verilator, lint and the whole-design read, all 17 proof
-tasks and the 36 planted faults. Outside CI, ``make formal-vector``,
-``make formal-cordic`` and ``make accuracy`` passed. The random test also
-ran in the simulator on 60 further seeds (``+SEED=101`` to 160, varied as
-the suite's rows are), and the eight-antenna tests on three further seeds
-each. Every shape and modulation bin was hit over them, though no single
-seed hits them all. Seeds 114 and 125 failed on the model's count of the QR
-bound and passed once it was corrected, and the other 58 were not run again
-after that change.
+tasks and the 39 planted faults. Outside CI, ``make formal-vector``,
+``make formal-cordic`` (40 tasks), ``make fixed-point`` and ``make
+accuracy`` passed. The random test was not run on further seeds on this
+version, and ``make gls`` was not run.
 
 These checks are missing or weaker than they look:
 
