@@ -1149,9 +1149,9 @@ sources are written to ``build/coverage/report/annotated``. On this version:
 =====================  ===========  =========================================
 Figure                 Target       Measured
 =====================  ===========  =========================================
-lines of ``rtl/``      90%          100.0% (1,226 of 1,226)
-branches of ``rtl/``   90%          100.0% (534 of 534 arms)
-cover points           every bin    every bin of the 8 cover points hit
+lines of ``rtl/``      90%          100.0% (1,240 of 1,240)
+branches of ``rtl/``   90%          100.0% (536 of 536 arms)
+cover points           every bin    every bin of the 9 cover points hit
 =====================  ===========  =========================================
 
 Continuous integration
