@@ -1192,6 +1192,53 @@ Target                  Wall      CPU
 whole run               2,819 s   15,529 s
 ======================  ========  ========
 
+Memory is shared out beside the tokens. A job that can take more than about
+a gigabyte gives its measured peak in the Makefile, and ``dv/memory.py``
+starts it only once that peak fits beside the peaks of the jobs already
+running. The budget is the machine's memory, or the cgroup's limit when that
+is lower, less 1 GB and 0.5 GB per core for the jobs that give no peak, and
+``BB_MEMORY_GB`` sets it by hand. A job also leaves room for those that
+began waiting before it, so the compiler calls cannot hold off the 5.6 GB
+lint for ever, and a job larger than the whole budget runs alone. Each
+reservation is a file in a folder of the temporary directory, locked by its
+job, so the file of a job that died is removed by the next job that looks. A
+waiting job keeps its token, which on eight cores can leave a core idle for a
+while. With two cores and 24 GB the budget is 21.5 GB, and the two largest
+jobs with the 3.2 GB of ``make mutants-prove``, whose driver holds no token,
+need 14.2 GB, so nothing waits. With eight cores, where the lint of the
+product was once killed for want of memory, the budget is 18.5 GB. The
+mutants' tests reserve through the test command of their own copy.
+
+The peaks below are the largest resident size that ``/usr/bin/time -v``
+reported, one job at a time, in GB of 2^30 bytes. The top-level bench's
+Verilator step is its own 4.9 GB and the 0.4 GB of the Verilator process
+that starts it for the hierarchy. The compiler call is that of the
+top-level bench's largest group (14.5 MB of C++ at -O1, 22 s), above its
+precompiled headers (0.9 GB) and the K-best level at -O2 (0.7 GB). The
+other tasks of ``bb_mimo.sby`` read the same top and are given the peak of
+``vector``, although ``vector_apb`` of ``make formal-vector`` goes deeper
+and was not measured. Jobs that give no peak stay well below 1 GB: a unit
+bench in the simulator (``unit_lane`` 0.4 GB), slang (0.15 GB), the
+synthesis read of ``make elab`` (0.25 GB) and eqy on the output block
+(0.2 GB). The link of a Verilator build, the runs of the verilated benches
+and the Verilator step of the smaller unit benches were not measured.
+
+==================================================  ======
+Job                                                 Peak
+==================================================  ======
+Verilator lint of ``bb_mimo_top``                   5.6 GB
+Verilator lint of ``bb_mimo_top_reduced``           2.7 GB
+Verilator, top-level bench under coverage           5.4 GB
+Verilator, reduced bench under coverage             4.5 GB
+Verilator, ``unit_qr`` under coverage               4.5 GB
+Verilator, ``unit_qr_exact`` under coverage         2.6 GB
+one compiler call of a Verilator build              1.0 GB
+simulator, product bench (``top_full_rate_8x4``)    1.1 GB
+simulator, reduced bench (``top_reduced``)          0.9 GB
+proof task ``bb_mimo:vector``                       1.0 GB
+``make mutants-prove``, two eqy runs of ``M10``     3.2 GB
+==================================================  ======
+
 What is run and what is not
 ---------------------------
 
