@@ -1215,9 +1215,9 @@ Verilator step is its own 4.9 GB and the 0.4 GB of the Verilator process
 that starts it for the hierarchy. The compiler call is that of the
 top-level bench's largest group (14.5 MB of C++ at -O1, 22 s), above its
 precompiled headers (0.9 GB) and the K-best level at -O2 (0.7 GB). The
-other tasks of ``bb_mimo.sby`` read the same top and are given the peak of
-``vector``, although ``vector_apb`` of ``make formal-vector`` goes deeper
-and was not measured. Jobs that give no peak stay well below 1 GB: a unit
+other tasks of ``bb_mimo.sby`` are given the peak of ``vector``, although
+``queue_prove`` and ``bank_prove`` took 0.5 GB and ``vector_apb`` of ``make
+formal-vector``, which goes deeper, was not measured. Jobs that give no peak stay well below 1 GB: a unit
 bench in the simulator (``unit_lane`` 0.4 GB), slang (0.15 GB), the
 synthesis read of ``make elab`` (0.25 GB) and eqy on the output block
 (0.2 GB). The link of a Verilator build, the runs of the verilated benches
