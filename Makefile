@@ -314,9 +314,8 @@ mutants:
 
 # equivalence proofs of the survivors in dv/mutants/proved.txt, which run.py counts
 .PHONY: mutants-prove
-# two eqy runs at once, 1.6 GB each at most
 mutants-prove:
-	$(call memory,3.2) $(PYTHON) dv/mutants/prove.py
+	$(PYTHON) dv/mutants/prove.py
 
 # proofs: the LLR output at skid depths 4 and 2, the reduced top with its
 # datapath cut, the product's descriptor queue alone, and the QR with the

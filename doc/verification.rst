@@ -1204,8 +1204,7 @@ reservation is a file in a folder of the temporary directory, locked by its
 job, so the file of a job that died is removed by the next job that looks. A
 waiting job keeps its token, which on eight cores can leave a core idle for a
 while. With two cores and 24 GB the budget is 21.5 GB, and the two largest
-jobs with the 3.2 GB of ``make mutants-prove``, whose driver holds no token,
-need 14.2 GB, so nothing waits. With eight cores, where the lint of the
+jobs need 11 GB, so nothing waits. With eight cores, where the lint of the
 product was once killed for want of memory, the budget is 18.5 GB. The
 mutants' tests reserve through the test command of their own copy.
 
@@ -1236,7 +1235,7 @@ one compiler call of a Verilator build              1.0 GB
 simulator, product bench (``top_full_rate_8x4``)    1.1 GB
 simulator, reduced bench (``top_reduced``)          0.9 GB
 proof task ``bb_mimo:vector``                       1.0 GB
-``make mutants-prove``, two eqy runs of ``M10``     3.2 GB
+one eqy run of ``make mutants-prove`` (``M10``)     1.6 GB
 ==================================================  ======
 
 What is run and what is not

@@ -12,6 +12,7 @@ from run import HERE, PROVED, ROOT, apply, read_rows, run_group  # noqa: E402
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 from jobserver import Slots, cores  # noqa: E402
+from memory import Reservation  # noqa: E402
 
 WORK = "build/eqy"
 # Wall time of one proof. Under CI its partitions wait for free cores, and on
@@ -110,8 +111,10 @@ def main():
         ident, job = task
         tokens = SLOTS.acquire()
         try:
-            start = time.time()
-            return prove(rows[ident], job, args.eqy_jobs), time.time() - start
+            # one equivalence run, 1.6 GB at most
+            with Reservation(1.6, ident):
+                start = time.time()
+                return prove(rows[ident], job, args.eqy_jobs), time.time() - start
         finally:
             SLOTS.give(tokens)
 
