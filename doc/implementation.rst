@@ -711,12 +711,21 @@ Every flop of the netlist starts at X, with no random start state, and the
 cells have no timing. The testbench takes the netlist in place of the RTL
 when ``BB_NETLIST`` names its top module.
 
-The reduced netlist has 3,855,068 cells and 710,811 registers, most of them
-in the QR of eight rows, which the reduced build keeps at full size. It
-meets 480 MHz with 5 ps to spare by the synthesis estimate of the layout.
+The reduced netlist has 5,528,914 cells and 993,903 registers, most of them
+in the QR of twelve rows, which the reduced build keeps at full size. That
+is 43% more cells than release 3.0's reduced netlist with its QR of eight
+rows. It meets 480 MHz with 0 ps to spare by the synthesis estimate of the
+layout (0.2 ps on the latest path, from Givens step 7's ``lead_q`` into a
+rotation of step 8). The ideal-clock slack of the same run is -334 ps, on a
+K-best level's ``res_pi``.
+
 All five tests pass, the three below on the netlist, and the qpsk and reset
-benches also on the RTL (``gls_rtl_qpsk_4x2``, ``gls_rtl_reset_x``) with the
-same results.
+benches also on the RTL (``gls_rtl_qpsk_4x2``, ``gls_rtl_reset_x``). Note
+that the bench draws its seed from the simulator when ``+SEED`` is not
+given, and the RTL runs get a different one (1876180677) from the netlist
+runs (3615339177), so their stimulus differs. We ran ``qpsk_4x2`` and
+``reduced`` on the RTL once more with ``+SEED=3615339177``, and both gave
+the same cycle counts, events and figures as on the netlist.
 
 .. list-table::
    :header-rows: 1
@@ -729,10 +738,12 @@ same results.
      - ``qpsk_4x2`` on ``bb_tb_reduced`` with N_sc = 16: one 4x2 QPSK packet
        of two symbols, every LLR beat bit-exact against the model at K = 2,
        window 2
-     - passes, 32 of 32 vectors, latency 104 to 106
+     - passes, 32 of 32 vectors, latency 104 to 108 (104 with the buffer
+       empty)
    * - ``gls_reduced``
      - ``top_reduced`` on the netlist
-     - passes
+     - passes, 91 of 100 vectors out, the other 9 dropped with one overrun
+       marker in the test's stall of 10 cycles
    * - ``gls_reset_x``
      - reset from X with every input unknown until reset is released, then
        idle inputs and two APB reads. In reset, TREADY, PREADY, TVALID and
@@ -740,10 +751,12 @@ same results.
        output (TREADYs, PREADY, PSLVERR, IRQ, TVALID, TLAST) and PRDATA must
        be 0 or 1, and TDATA and TUSER of the LLR output whenever TVALID is
        high
-     - passes
+     - passes, 78 cycles after reset
 
 TDATA and TUSER of the LLR output are X after a reset from X until the first
-beat, while TVALID is low, because the output buffer has no reset.
+beat, while TVALID is low, because the output buffer has no reset. The
+netlist has no write port of the QR, so the bench does not check the
+channel-memory rows there.
 
 Not run: the full-size netlist, which needs the whole block in one synthesis
 run, the routed netlist, the simulation with cell timing, and the other
@@ -782,7 +795,17 @@ other jobs, and are meant for planning a run.
    * - ``make pnr-bb_qr_scale``
      - 2.4 GB
      - 8 minutes on two cores
-   * - ``make gls``, netlist simulations
-     - not recorded
-     - 42 s (``gls_qpsk_4x2``), 44 s (``gls_reduced``), 12 s
-       (``gls_reset_x``), after the synthesis
+   * - ``make gls``, synthesis of ``bb_mimo_top_reduced``
+     - 15.1 GB
+     - 11 minutes on two threads (``SYNTH_THREADS=2``), 1,078 s of CPU
+   * - ``make gls``, one netlist simulation alone
+     - 6.8 to 7.7 GB, and 12.9 GB (``gls_qpsk_4x2``) and 13.6 GB
+       (``gls_reduced``) with the simulator's build check running beside it
+     - 42 s (``gls_qpsk_4x2``), 55 s (``gls_reduced``), 22 s
+       (``gls_reset_x``) on two cores
+   * - ``make gls``, one RTL simulation alone
+     - 0.9 GB (``gls_rtl_qpsk_4x2``), 0.4 GB (``gls_rtl_reset_x``)
+     - 8 s, 1 s
+   * - ``make gls`` after the synthesis, five tests two at a time
+     - 16.7 GB for the simulations running together
+     - 142 s on two cores
