@@ -9,7 +9,8 @@
 // rotation stage after it, one or two (qr_rot_count). To keep one
 // carry-propagate add per path, a two-iteration stage forms its second
 // iteration for both second directions as one sum of shifted stage inputs,
-// and the sign of the first iteration only picks one of the two.
+// and the sign of the first iteration only picks one of the two. All of it is
+// formed for either sign of the stage input, which picks last.
 module bb_cordic_vec
   import bb_qr_pkg::*;
 (
@@ -35,9 +36,8 @@ module bb_cordic_vec
   // complement plus one. This equals two calls of qr_iter as long as the
   // first iteration does not wrap, which a_range asserts.
   function automatic qr_pair_t two_iterations(input qr_pair_t pair, input int unsigned shift,
-                                              input logic d_second);
+                                              input logic v_negative, input logic d_second);
     qr_pair_t result;
-    logic     v_negative;
     logic     d_first;
     logic     u_subtract;
     logic     u_low_bit;
@@ -50,7 +50,6 @@ module bb_cordic_vec
     wide_t    v_sum;
 
     // first iteration: u + u_addend + v_negative and v + v_addend + d_first
-    v_negative = pair.v[QR_W-1];
     d_first    = ~v_negative;
     u_addend   = qr_word_t'(pair.v ^ {QR_W{v_negative}}) >>> shift;
     v_addend   = qr_word_t'(pair.u ^ {QR_W{d_first}}) >>> shift;
@@ -74,13 +73,23 @@ module bb_cordic_vec
     return result;
   endfunction
 
-  // sign of v after two_iterations, for the last stage
-  function automatic logic two_iterations_negative(input qr_pair_t pair, input int unsigned shift,
-                                                   input logic d_second);
+  // sign of v after the first iteration, for a given sign of pair.v
+  function automatic logic first_v_negative(input qr_pair_t pair, input int unsigned shift,
+                                            input logic v_negative);
     /* verilator lint_off UNUSEDSIGNAL */  // u has no reader
     qr_pair_t result;
     /* verilator lint_on UNUSEDSIGNAL */
-    result = two_iterations(pair, shift, d_second);
+    result = qr_iter(pair, shift, ~v_negative);
+    return result.v[QR_W-1];
+  endfunction
+
+  // sign of v after two_iterations, for the last stage
+  function automatic logic two_iterations_negative(input qr_pair_t pair, input int unsigned shift,
+                                                   input logic v_negative, input logic d_second);
+    /* verilator lint_off UNUSEDSIGNAL */  // u has no reader
+    qr_pair_t result;
+    /* verilator lint_on UNUSEDSIGNAL */
+    result = two_iterations(pair, shift, v_negative, d_second);
     return result.v[QR_W-1];
   endfunction
 
@@ -135,33 +144,57 @@ module bb_cordic_vec
     qr_pair_t result;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // a two-iteration stage uses only the sign of its first iteration
-    assign first   = qr_iter(state_q[s], SHIFT, ~state_q[s].v[QR_W-1]);
-    assign d_after = ~first.v[QR_W-1];
+    // a two-iteration stage reads this word in its checks only
+    assign first = qr_iter(state_q[s], SHIFT, ~state_q[s].v[QR_W-1]);
 
     if (COUNT == 1) begin : g_one
+      assign d_after       = ~first.v[QR_W-1];
       assign result        = first;
       assign dir_next[s+1] = {1'b0, d_after};
     end else if (HOLD) begin : g_two
+      // Every candidate is formed for both signs of the stage input, so that
+      // sign only picks among finished sums and never drives the adders.
       // Both candidates are kept as wires, because synthesis otherwise shares
       // one adder between them and moves the late choice in front of it.
-      (* keep *) qr_pair_t second_pos;
-      (* keep *) qr_pair_t second_neg;
+      logic                        negative;
+      logic     [1:0]              after;
+      (* keep *) qr_pair_t [1:0]   second_pos;
+      (* keep *) qr_pair_t [1:0]   second_neg;
+      qr_pair_t [1:0]              picked;
 
-      assign second_pos    = two_iterations(state_q[s], SHIFT, 1'b1);
-      assign second_neg    = two_iterations(state_q[s], SHIFT, 1'b0);
-      assign result        = d_after ? second_pos : second_neg;
+      assign negative = state_q[s].v[QR_W-1];
+
+      for (genvar n = 0; n < 2; n++) begin : g_sign
+        assign after[n]      = ~first_v_negative(state_q[s], SHIFT, 1'(n));
+        assign second_pos[n] = two_iterations(state_q[s], SHIFT, 1'(n), 1'b1);
+        assign second_neg[n] = two_iterations(state_q[s], SHIFT, 1'(n), 1'b0);
+        assign picked[n]     = after[n] ? second_pos[n] : second_neg[n];
+      end
+
+      assign d_after       = negative ? after[1] : after[0];
+      assign result        = negative ? picked[1] : picked[0];
       assign dir_next[s+1] = {~result.v[QR_W-1], d_after};
     end else begin : g_two_end
       // Kept words would keep their u adders too, so the last stage keeps
-      // the two signs alone.
-      (* keep *) logic pos_negative;
-      (* keep *) logic neg_negative;
+      // the two signs alone, again for both signs of its input.
+      logic                        negative;
+      logic     [1:0]              after;
+      (* keep *) logic [1:0]       pos_negative;
+      (* keep *) logic [1:0]       neg_negative;
+      logic     [1:0]              picked;
 
-      assign pos_negative  = two_iterations_negative(state_q[s], SHIFT, 1'b1);
-      assign neg_negative  = two_iterations_negative(state_q[s], SHIFT, 1'b0);
+      assign negative = state_q[s].v[QR_W-1];
+
+      for (genvar n = 0; n < 2; n++) begin : g_sign
+        assign after[n]        = ~first_v_negative(state_q[s], SHIFT, 1'(n));
+        assign pos_negative[n] = two_iterations_negative(state_q[s], SHIFT, 1'(n), 1'b1);
+        assign neg_negative[n] = two_iterations_negative(state_q[s], SHIFT, 1'(n), 1'b0);
+        assign picked[n]       = after[n] ? pos_negative[n] : neg_negative[n];
+      end
+
+      assign d_after       = negative ? after[1] : after[0];
       assign result        = '0;
-      assign dir_next[s+1] = {~(d_after ? pos_negative : neg_negative), d_after};
+      assign dir_next[s+1] = {~(negative ? picked[1] : picked[0]), d_after};
     end
 
     if (HOLD) begin : g_hold
