@@ -497,6 +497,16 @@ because synthesis would otherwise share one adder between them and put the
 late choice in front of it. The last stage hands on signs alone, so it keeps
 only the two candidate signs and no words.
 
+The sign of the stage input sets the first direction, and it used to
+complement both addends of every sum, 30 loads or more on one register bit.
+A stage therefore now forms its first-iteration sign and both candidates
+for each value of that sign, with the complements fixed, and the input's
+sign only picks among the finished results at the end of the cycle. For
+example, stage 4 (iterations 5 and 6) has four candidate pairs and two
+first-iteration signs instead of two and one. This costs about 300 um2 per
+unit and is the same arithmetic, so the results and directions of every
+stage are unchanged.
+
 The gain correction multiplies by 39797 / 2^16 with shifts and adds in two
 stages. Its low sum is 36 bits wide with 28-bit words, wider than the 32-bit
 add we otherwise allow in a stage. It is a carry-save sum of four terms that
