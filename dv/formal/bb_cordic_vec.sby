@@ -23,7 +23,7 @@ later: depth 2
 timeout 900
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL --top bb_cordic_vec_formal bb_pkg.sv bb_qr_pkg.sv bb_cordic_vec.sv bb_cordic_vec_props.sv bb_cordic_vec_bind.sv bb_cordic_vec_formal.sv
