@@ -92,88 +92,88 @@ has to buffer and resize these paths, and only a layout can settle them.
      - 7
    * - ``bb_qr_op``, step 0
      - ``make synth-unit-bb_qr_op_step0``
-     - 435,342
+     - 451,021
      - 60,144
-     - 62,368
-     - 44
+     - 65,375
+     - 15
    * - ``bb_qr_op``, step 1
      - ``make synth-unit-bb_qr_op_step1``
-     - 429,461
+     - 439,602
      - 73,566
-     - 63,239
-     - 25
+     - 65,005
+     - 18
    * - ``bb_qr_op``, step 2
      - ``make synth-unit-bb_qr_op_step2``
-     - 431,735
+     - 446,126
      - 66,855
-     - 62,726
-     - 18
+     - 65,195
+     - 16
    * - ``bb_qr_op``, step 3
      - ``make synth-unit-bb_qr_op_step3``
-     - 406,956
+     - 418,753
      - 69,511
-     - 59,663
-     - 47
+     - 61,593
+     - 32
    * - ``bb_qr_op``, step 4
      - ``make synth-unit-bb_qr_op_step4``
-     - 436,463
+     - 448,061
      - 70,436
-     - 63,705
-     - 55
+     - 65,633
+     - 1
    * - ``bb_qr_op``, step 5
      - ``make synth-unit-bb_qr_op_step5``
-     - 384,270
+     - 393,587
      - 69,037
-     - 56,480
-     - 0
+     - 58,259
+     - 4
    * - ``bb_qr_op``, step 6
      - ``make synth-unit-bb_qr_op_step6``
-     - 349,691
+     - 355,008
      - 64,080
-     - 51,434
-     - 23
+     - 52,744
+     - 22
    * - ``bb_qr_op``, step 7
      - ``make synth-unit-bb_qr_op_step7``
-     - 354,381
+     - 364,723
      - 68,112
-     - 52,528
-     - 0
+     - 54,235
+     - 7
    * - ``bb_qr_op``, step 8
      - ``make synth-unit-bb_qr_op_step8``
-     - 354,856
+     - 363,127
      - 68,112
-     - 52,574
-     - 41
+     - 54,167
+     - 14
    * - ``bb_qr_op``, step 9
      - ``make synth-unit-bb_qr_op_step9``
-     - 327,908
+     - 335,533
      - 67,187
-     - 48,828
-     - 18
+     - 50,205
+     - 2
    * - ``bb_qr_op``, step 10
      - ``make synth-unit-bb_qr_op_step10``
-     - 297,901
+     - 305,313
      - 66,262
-     - 44,840
-     - 35
+     - 46,076
+     - 15
    * - ``bb_qr_op``, step 11
      - ``make synth-unit-bb_qr_op_step11``
-     - 182,974
+     - 187,234
      - 55,400
-     - 28,420
-     - 12
+     - 29,073
+     - 9
    * - ``bb_qr_op``, step 12
      - ``make synth-unit-bb_qr_op_step12``
-     - 155,026
+     - 156,510
      - 54,475
-     - 24,606
-     - -188
+     - 24,902
+     - -117
    * - ``bb_qr_op``, step 13, the last
      - ``make synth-unit-bb_qr_op_last``
-     - 157,103
+     - 156,511
      - 54,475
-     - 24,903
-     - -47
+     - 24,917
+     - 17
    * - ``bb_qr_sort``
      - ``make synth-unit-bb_qr_sort``
      - 13,832
@@ -188,10 +188,10 @@ has to buffer and resize these paths, and only a layout can settle them.
      - 233
    * - ``bb_cordic_vec``, vectoring unit
      - ``make synth-unit-bb_cordic_vec``
-     - 5,534
+     - 7,718
      - 451
-     - 742
-     - 14
+     - 1,037
+     - 23
    * - ``bb_cordic_rot``, rotation cell
      - ``make synth-unit-bb_cordic_rot``
      - 4,759
@@ -259,18 +259,31 @@ has to buffer and resize these paths, and only a layout can settle them.
      - 49
      - 28
 
-Givens steps 12 and 13 miss the clock by the estimate, by 188 ps and
-47 ps. Each holds one Givens pair, and the rest of the step is delay lines.
-In step 12 the worst path runs through the vectoring stage ``g_stage[4]``,
-which adds the iterations of shifts 5 and 6, from ``state_q[4][55]`` to
-``state_q[5][27]`` of ``g_row[3].g_givens.u_vec``. This is the stage on
-which the top of release 3.0 missed (below). Its sign bit drives 30 loads
-through one small inverter with a slew of 359 ps, and the two additions are
-built as ripple-carry chains. In step 13 the worst path runs through a
-rotation stage (``g_row[3].g_givens.g_col[1].u_rot_re``, ``d_q[0]`` of
-stage 9 to ``stage_q[10][27]``). The larger steps hold the same stages and
-meet the estimate, and after layout both steps meet the clock with 110 ps
-and 77 ps at WC (see Layout).
+Givens step 13 meets the clock by the estimate with 17 ps
+(``make synth-unit-bb_qr_op_last``), and step 12 misses it by 117 ps
+(``make synth-unit-bb_qr_op_step12``). Each holds one Givens pair, and the
+rest of the step is delay lines. Before the change of the vectoring stages
+(see Sorted QR in ``doc/design.rst``) they missed by 188 and 47 ps. Step
+12's worst path then ran through the vectoring stage ``g_stage[4]``, which
+adds the iterations of shifts 5 and 6, from ``state_q[4][55]`` to
+``state_q[5][27]`` of ``g_row[3].g_givens.u_vec``, the stage on which the
+top of release 3.0 missed (below). Its sign bit drove 30 loads through one
+small inverter with a slew of 359 ps, into adders built as ripple-carry
+chains. Now that the sign only picks among finished sums, no vectoring path
+is among the 20 latest of either step. Step 12's worst path is now the low
+sum of a gain correction (``g_col[0].u_rot_im.u_gain_v``, ``stage_q[10][28]``
+to ``low_q[34]``), one 36-bit add of four terms that synthesis built as a
+ripple-carry chain, and step 13's is a rotation stage
+(``g_col[0].u_rot_im``, ``d_q[0]`` of stage 4 to ``stage_q[5][54]``).
+Synthesis builds nearly every CORDIC add of a step as a ripple-carry chain
+just long enough for its own estimate, so the latest path of a step moves
+between cells from one build to the next. Giving each rotation word its
+own copy of the direction registers was tried as well and left step 12 at
+118 ps short and step 13 at 82 ps short, so it was not kept. The vectoring
+unit alone grew from 742 to 1,037 um2, and steps 0 to 11 still meet the
+estimate (1 to 32 ps) with 1 to 5% more area. Before the change, both steps met
+the clock after layout with 110 ps and 77 ps at WC (see Layout), and they
+have not been laid out again.
 
 Not run in synthesis on this version: the whole QR and the top, because each
 needs about 10 GB or more and an otherwise idle machine. Their rows above
