@@ -1132,19 +1132,32 @@ coverage builds give the benches and the checkers that ``dv/`` binds into
 the design no line or branch points (``dv/coverage/coverage.vlt``), because
 only ``rtl/`` is counted. Their covergroups and cover properties stay.
 ``VLT_OPT_<bench>``, ``VLT_BLOCK_OPT_<bench>`` and ``VLT_DEFINES_<bench>``
-set the levels and options of one bench.
+set the levels and options of one bench. ``make coverage`` makes only the
+builds of benches that still have a test in it, so ``unit_qr``,
+``unit_qr_exact`` and the reduced bench are built there by ``make
+test-verilator`` alone (see Code coverage).
+
+Keeping the CORDIC cells (``bb_cordic_rot``, ``bb_cordic_vec`` and
+``bb_cordic_gain``) out of line in ``dv/bb_sim.vlt`` was measured on the
+coverage builds of this version and not taken. ``unit_qr`` then built in
+713 s of CPU instead of 831 s and the product bench in 2,189 s instead of
+2,324 s, but ``top_rx8_shapes`` ran in 60 s instead of 50 s, which costs
+more than it saves over the product bench's tests. With coverage on,
+Verilator still wrote the cells' code once for each instance.
 
 Code coverage
 ~~~~~~~~~~~~~
 
 ``make coverage`` collects line, branch and covergroup coverage (no toggle
-coverage) over every test of ``make test``, merges the data with
+coverage) over the tests of ``make test`` less those of ``COV_LEAVE_OUT``
+in the ``Makefile`` (see below), merges the data with
 ``verilator_coverage`` and checks the lines and branches of ``rtl/``
 against 90% each and the cover points against the rule of Cover points
 above. Verilator counts procedural statements only, so the line figure
 leaves out every ``assign``. Lines that no test can reach are left out in
 ``dv/coverage/exclusions.txt``, each with its reason, and the annotated
-sources are written to ``build/coverage/report/annotated``. On this version:
+sources are written to ``build/coverage/report/annotated``. On this version,
+with the 82 tests of the shorter list (the run of all 100 gave the same):
 
 =====================  ===========  =========================================
 Figure                 Target       Measured
@@ -1153,6 +1166,51 @@ lines of ``rtl/``      90%          100.0% (1,240 of 1,240)
 branches of ``rtl/``   90%          100.0% (536 of 536 arms)
 cover points           every bin    every bin of the 9 cover points hit
 =====================  ===========  =========================================
+
+The coverage run leaves out 18 of the 100 tests, because they add no line,
+branch arm or bin to what the other 82 hit, and together they cost 61% of
+its CPU. We checked this on the data of a run of all 100 tests, one file a
+test, by merging every subset below and comparing the points, hits and bins
+with the whole. ``make test`` still runs every one of them in the simulator.
+The CPU below is from that run (three jobs at a time beside other work),
+which took 9,962 s of CPU in all:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Left out
+     - CPU
+     - Why
+   * - ``top_prior_wait``, ``top_mmse_qr_time``, ``top_qr_time_8rx``,
+       ``top_qr_time``, ``top_full_rate_8x4``, ``top_mmse_full_rate_8x4``,
+       ``top_full_rate_4096``, ``top_full_rate_qam4096``,
+       ``top_stall_tolerance``
+     - 2,998 s
+     - long runs of vectors or waits through code that the short tests
+       cover. They are there for their latency and rate figures
+   * - ``top_random_s1`` to ``top_random_s3``
+     - 381 s
+     - seeds 4 and 5 hit every point and every COVER bin of the random test
+   * - ``unit_qr``
+     - 934 s
+     - the product bench covers the whole QR. The build is 831 s of it
+   * - ``unit_qr_exact``
+     - 521 s
+     - as ``unit_qr``, with a build of 512 s
+   * - the four tests marked ``reduced``
+     - 1,226 s
+     - the reduced top has no procedural code of its own, and its units
+       run in the product bench. The build is 1,084 s of it
+
+The benches of ``unit_qr``, ``unit_qr_exact`` and the reduced top then have
+no test in ``make coverage``, so their coverage builds are not made. The
+same data show that 12 tests alone would hit every point, but the short
+tests cost about 1,100 s together and a set that small leaves no margin
+for changes of the RTL, so we leave out only the expensive ones.
+A test that gains a point of its own must come off the list, so when the
+figures drop after a change, run the left-out tests under coverage first
+(``make coverage COV_LEAVE_OUT=``).
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1192,6 +1250,15 @@ Target                  Wall      CPU
 whole run               2,819 s   15,529 s
 ======================  ========  ========
 
+That run still had every test under coverage. ``make coverage`` now leaves
+out the tests of Code coverage, which took 6,060 of the 9,962 s of CPU of a
+run of that target alone (three jobs at a time beside other work). The 82
+tests that are left ran in 1,380 s of CPU, about 3,950 s in all with the
+builds they need (2,560 s). Scaled to the run above, we expect about
+4,500 s for coverage and about 8,700 s for the whole run, or 73 minutes on
+two cores. Both figures are estimates, because CI has not run on two cores
+with the shorter coverage list.
+
 What is run and what is not
 ---------------------------
 
@@ -1210,9 +1277,10 @@ These checks are missing or weaker than they look:
   the bench's choice, not the specification's, and the second relies on the
   QR writing a row 180 cycles after it takes the matrix. A packet that
   writes no row has its bank checked only when bank 0 was clearly free.
-* ``make test-verilator`` has not run the whole suite on this version,
-  because ``make coverage`` runs every test in Verilator in each CI run.
-  Its one whole run, of the 49 tests of the time, passed. It came before
+* ``make test-verilator`` has not run the whole suite on this version.
+  ``make coverage`` runs 82 of the 100 tests in Verilator in each CI run,
+  and the 18 of ``COV_LEAVE_OUT`` run in the simulator only (see Code
+  coverage). Its one whole run, of the 49 tests of the time, passed. It came before
   the reduced build's shorter level latency, the queue's list of departed
   descriptors and the 14 top-level tests of ``dv/tb/bb_tb_spec.svh``.
 * In Verilator the unit benches start from zero, and ``top_random_init``
