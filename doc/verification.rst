@@ -875,13 +875,14 @@ The trail check leaves out a lead cycle right after another, which
 k-induction at depth 2, the least at which a sampled assertion can fail,
 proves every stage unbounded. Stage 0 of the vectoring unit runs to depth 4,
 because its trail check needs the reset, a lead cycle and its trail first.
-The rotation tasks run on Bitwuzla and the vectoring tasks on Yices, the
-faster solver for each. On an earlier version, faults planted in a copy of
+Every task runs on Bitwuzla, in which the vectoring stages that form both
+sign outcomes prove in about a minute at most (stage 3 in 62 s), where Yices
+had not finished stage 3 after 12 minutes. On an earlier version, faults planted in a copy of
 the checker (the held d[0] inverted, and one added to stage 1's u word) gave
 counterexamples in ``stage0`` and ``stage1``.
 
-All 40 tasks of ``make formal-cordic`` passed on this version in one run
-on two cores beside other jobs, in 187 s of wall time and 347 s of CPU.
+All 40 tasks of ``make formal-cordic`` passed on this version in 460 s of
+wall time on one core, beside other jobs.
 The rotation stages took 205 s of CPU (stage 4 the longest, 41 s), the
 vectoring stages 69 s and the word-range tasks 74 s, of which ``gain`` took
 47 s and every other task 1 to 3 s. A one-iteration stage proves in under a
