@@ -1314,7 +1314,7 @@ under coverage in Verilator, lint and the whole-design read, all 17 proof
 tasks and the 39 planted faults. Outside CI, ``make formal-vector``,
 ``make formal-cordic`` (40 tasks), ``make fixed-point`` and ``make
 accuracy`` passed. The random test was not run on further seeds on this
-version, and ``make gls`` was not run.
+version, and ``make gls`` passed its five tests.
 
 These checks are missing or weaker than they look:
 
