@@ -687,10 +687,10 @@ passes ``make equivalence``.
      - 9.2
      - ``pnr-bb_cordic_rot``
    * - ``bb_cordic_vec``, QR vectoring unit
-     - 5,948
-     - 788
-     - 99.9 / 0
-     - 8.1
+     - 8,395
+     - 1,104
+     - 120.4 / 0
+     - 8.9
      - ``pnr-bb_cordic_vec``
 
 The QR units grow most in layout, and nearly all of the growth is hold
