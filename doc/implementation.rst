@@ -281,9 +281,10 @@ between cells from one build to the next. Giving each rotation word its
 own copy of the direction registers was tried as well and left step 12 at
 118 ps short and step 13 at 82 ps short, so it was not kept. The vectoring
 unit alone grew from 742 to 1,037 um2, and steps 0 to 11 still meet the
-estimate (1 to 32 ps) with 1 to 5% more area. Before the change, both steps met
-the clock after layout with 110 ps and 77 ps at WC (see Layout), and they
-have not been laid out again.
+estimate (1 to 32 ps) with 1 to 5% more area. After layout both steps meet
+the clock at WC, step 12 with 69 ps (``make pnr-bb_qr_op_step12``) and step
+13 with 87 ps (``make pnr-bb_qr_op_last``), where the layouts of the old
+stages had 110 and 77 ps (see Layout).
 
 Not run in synthesis on this version: the whole QR and the top, because each
 needs about 10 GB or more and an otherwise idle machine. Their rows above
@@ -669,16 +670,16 @@ passes ``make equivalence``.
      - 8
      - ``pnr-bb_qr_op_step11``
    * - ``bb_qr_op``, Givens step 12
-     - 336,305
-     - 41,436
-     - 109.7 / 0
-     - 4.5
+     - 326,787
+     - 41,482
+     - 69.0 / 0
+     - 8.1
      - ``pnr-bb_qr_op_step12``
    * - ``bb_qr_op``, Givens step 13, the last
-     - 326,602
-     - 41,208
-     - 77.3 / 0
-     - 7.1
+     - 339,590
+     - 41,961
+     - 87.3 / 0
+     - 6.2
      - ``pnr-bb_qr_op_last``
    * - ``bb_cordic_rot``, QR rotation cell
      - 5,350
@@ -700,9 +701,19 @@ step 4 grows by a third from synthesis (436,463 cells), steps 11 to 13,
 which are mostly delay lines, to about twice their size, and the row
 assembly to two and a half times its size.
 
-Givens steps 0 to 3 and 5 to 9 have not been laid out on this version, and
-the steps of release 3.0 no longer exist, so these nine steps have no layout
-figures. They remain in ``pnr/units.txt`` and ``make pnr`` runs them.
+The vectoring unit and Givens steps 12 and 13 are laid out from the RTL
+with both-sign vectoring stages, and every other Givens step holds the same
+vectoring unit. The rows of steps 4, 10 and 11 are from this version's RTL
+before that change, so they do not show the larger vectoring stages. The
+vectoring unit grows from 5,948 to 8,395 cells in layout with the change,
+and its slack at WC from 99.9 to 120.4 ps. After layout, step 12's latest
+path at WC is a rotation stage (``g_row[3].g_givens.g_col[1].u_rot_re``,
+``d_q[0]`` of stage 9 to ``stage_q[10][26]``) and step 13's is a gain
+correction (``g_row[3].g_givens.g_col[2].u_rot_im.u_gain_v``, ``high_q[1]``
+to ``result[27]``). Givens steps 0 to 3 and 5 to 9 have not been laid out on
+this version, and the steps of release 3.0 no longer exist, so these nine
+steps have no layout figures. They remain in ``pnr/units.txt`` and ``make
+pnr`` runs them.
 
 Not run: the K-best level and the survivor memory at K = 16, ``bb_qr`` as a
 whole, the wiring between the QR's submodules and between the rotation's
