@@ -65,13 +65,13 @@ has to buffer and resize these paths, and only a layout can settle them.
      - Registers
      - Area (um2)
      - Worst setup slack (ps)
-   * - ``bb_mimo_top`` of release 3.0, K-best levels as black boxes with
-       their timing model, each Givens step built once
+   * - ``bb_mimo_top``, K-best levels as black boxes with their timing
+       model, each Givens step built once
      - ``make synth-top SYNTH_KEEP=bb_qr_op``
-     - 3,403,288
-     - 656,670
-     - 1,002,335
-     - -109
+     - 5,304,243
+     - 1,002,282
+     - 1,290,533
+     - -41
    * - ``bb_qr`` of release 3.0, the whole QR of eight rows
      - ``make synth-unit-bb_qr``
      - 2,981,293
@@ -286,9 +286,9 @@ the clock at WC, step 12 with 69 ps (``make pnr-bb_qr_op_step12``) and step
 13 with 87 ps (``make pnr-bb_qr_op_last``), where the layouts of the old
 stages had 110 and 77 ps (see Layout).
 
-Not run in synthesis on this version: the whole QR and the top, because each
-needs about 10 GB or more and an otherwise idle machine. Their rows above
-are from release 3.0. Not run at all: the whole block in one run, which ran
+The whole QR (``make synth-unit-bb_qr``) was started on this version and
+stopped after six and a half minutes, still in synthesis, when it passed
+13.2 GB, so its row above is from release 3.0. Not run at all: the whole block in one run, which ran
 out of memory on a 24 GB machine, the flat top with the level's timing model
 (below), hold timing and the fast corner.
 
@@ -360,7 +360,16 @@ with the wires of the whole design, and the QR of release 3.0 met the clock
 alone. That stage adds the iterations of shifts 5 and 6. The CORDIC of this
 version gives the iterations of shifts 1 and 2 a stage each, one more stage
 per Givens step, and the stage of shifts 5 and 6 is now ``g_stage[4]`` with
-the same logic. The top has not been synthesized again on this version.
+the same logic.
+
+On this version, with both-sign vectoring stages and each Givens step built
+once, the top misses 480 MHz by 41 ps by the estimate (``make synth-top
+SYNTH_KEEP=bb_qr_op``). Its latest path is now in the rotation unit
+(``u_rotation.g_stream[3].u_stream``, ``prod_ir_q[96]`` to
+``pair_im_q[97]``), which meets the clock alone, and no path of the QR's
+vectoring is the latest. Note that synthesis does not know the slack of a
+path that crosses the border of a module built apart, so this run says
+nothing of the paths between the Givens steps.
 
 Note that ``make synth`` and ``make synth-top`` run the flat top unless
 ``SYNTH_KEEP`` is given, and ``make synth SYNTH_KEEP=bb_qr_op`` passes it on
