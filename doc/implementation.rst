@@ -673,10 +673,10 @@ passes ``make equivalence``.
      - 4.3
      - ``pnr-bb_qr_op_step10``
    * - ``bb_qr_op``, Givens step 11
-     - 356,391
-     - 45,192
-     - 69.2 / 0
-     - 8
+     - 356,850
+     - 45,515
+     - 57.7 / 0
+     - 6.5
      - ``pnr-bb_qr_op_step11``
    * - ``bb_qr_op``, Givens step 12
      - 326,787
@@ -710,16 +710,17 @@ step 4 grows by a third from synthesis (436,463 cells), steps 11 to 13,
 which are mostly delay lines, to about twice their size, and the row
 assembly to two and a half times its size.
 
-The vectoring unit and Givens steps 12 and 13 are laid out from the RTL
-with both-sign vectoring stages, and every other Givens step holds the same
-vectoring unit. The rows of steps 4, 10 and 11 are from this version's RTL
+The vectoring unit and Givens steps 11, 12 and 13 are laid out from the RTL
+with both-sign vectoring stages. Every other Givens step holds the same
+vectoring unit, and the rows of steps 4 and 10 are from this version's RTL
 before that change, so they do not show the larger vectoring stages. The
 vectoring unit grows from 5,948 to 8,395 cells in layout with the change,
 and its slack at WC from 99.9 to 120.4 ps. After layout, step 12's latest
 path at WC is a rotation stage (``g_row[3].g_givens.g_col[1].u_rot_re``,
 ``d_q[0]`` of stage 9 to ``stage_q[10][26]``) and step 13's is a gain
 correction (``g_row[3].g_givens.g_col[2].u_rot_im.u_gain_v``, ``high_q[1]``
-to ``result[27]``). Givens steps 0 to 3 and 5 to 9 have not been laid out on
+to ``result[27]``). Step 11's latest path is the same rotation stage as
+step 12's. Givens steps 0 to 3 and 5 to 9 have not been laid out on
 this version, and the steps of release 3.0 no longer exist, so these nine
 steps have no layout figures. They remain in ``pnr/units.txt`` and ``make
 pnr`` runs them.
