@@ -809,11 +809,11 @@ other jobs, and are meant for planning a run.
      - Peak memory
      - Time
    * - ``make synth-unit-bb_qr``
-     - 8.1 GB
-     - not recorded
+     - 8.1 GB on release 3.0, over 13.2 GB on this version
+     - stopped after 6.5 minutes on two threads (``SYNTH_THREADS=2``)
    * - ``make synth-top SYNTH_KEEP=bb_qr_op``
-     - 2.8 GB
-     - 518 s of CPU
+     - 5.1 GB
+     - 7.9 minutes on two threads (``SYNTH_THREADS=2``), 870 s of CPU
    * - ``make synth-top``, flat
      - over 9.7 GB
      - did not finish
@@ -823,9 +823,22 @@ other jobs, and are meant for planning a run.
    * - ``make pnr-bb_qr_op_stepN``, one Givens step
      - 2.8 GB (step 13) to 6.2 GB (step 4)
      - 8 minutes on one core (step 13) to 23 minutes on two (step 4)
+   * - ``make pnr-bb_qr_op_step12``, ``make pnr-bb_qr_op_last`` and ``make
+       pnr-bb_qr_op_step11``, both-sign vectoring stages
+     - 2.9, 3.1 and 3.2 GB
+     - 4.8, 10.4 and 4.9 minutes on two cores (``NUM_CORES=2``), the first
+       two side by side
    * - ``make equivalence-bb_qr_op_stepN``, one Givens step
      - 2.9 GB (step 13), 6.8 GB (step 10)
      - 2 minutes (step 13) to 17 minutes (step 4)
+   * - ``make equivalence-bb_qr_op_step12``, ``make
+       equivalence-bb_qr_op_last`` and ``make equivalence-bb_qr_op_step11``,
+       both-sign vectoring stages
+     - 3.2, 3.2 and 4.3 GB
+     - 1.3, 1.1 and 4.3 minutes, the last held to two cores
+   * - ``make pnr-bb_cordic_vec``, ``make equivalence-bb_cordic_vec``
+     - 0.4 GB, 0.6 GB
+     - 39 s, 14 s
    * - ``make pnr-bb_qr_scale``
      - 2.4 GB
      - 8 minutes on two cores
