@@ -13,10 +13,10 @@ equal to their RTL, and the netlist of the reduced build is simulated.
 None of these targets is part of CI, and ``tools/README.rst`` names the tool
 behind each step. The figures of the sorted QR's units are from this
 version, whose QR has twelve rows (the eight antennas and the four D rows of
-MMSE mode) and a Givens schedule of 14 steps of 12 cycles each. The whole
-QR, the top and every other unit were not run again, and their figures are
-from the RTL of release 3.0 with eight receive antennas, where the QR had
-eight rows and 16 steps.
+MMSE mode) and a Givens schedule of 14 steps of 12 cycles each, and so is
+the synthesis of the top. The whole QR and every other unit were not run
+again, and their figures are from the RTL of release 3.0 with eight receive
+antennas, where the QR had eight rows and 16 steps.
 
 Constraints
 -----------
@@ -288,9 +288,9 @@ stages had 110 and 77 ps (see Layout).
 
 The whole QR (``make synth-unit-bb_qr``) was started on this version and
 stopped after six and a half minutes, still in synthesis, when it passed
-13.2 GB, so its row above is from release 3.0. Not run at all: the whole block in one run, which ran
-out of memory on a 24 GB machine, the flat top with the level's timing model
-(below), hold timing and the fast corner.
+13.2 GB, so its row above is from release 3.0. Not run at all: the whole
+block in one run, which ran out of memory on a 24 GB machine, the flat top
+with the level's timing model (below), hold timing and the fast corner.
 
 The top and the K-best levels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
