@@ -13,10 +13,10 @@ equal to their RTL, and the netlist of the reduced build is simulated.
 None of these targets is part of CI, and ``tools/README.rst`` names the tool
 behind each step. The figures of the sorted QR's units are from this
 version, whose QR has twelve rows (the eight antennas and the four D rows of
-MMSE mode) and a Givens schedule of 14 steps of 12 cycles each. The whole
-QR, the top and every other unit were not run again, and their figures are
-from the RTL of release 3.0 with eight receive antennas, where the QR had
-eight rows and 16 steps.
+MMSE mode) and a Givens schedule of 14 steps of 12 cycles each, and so is
+the synthesis of the top. The whole QR and every other unit were not run
+again, and their figures are from the RTL of release 3.0 with eight receive
+antennas, where the QR had eight rows and 16 steps.
 
 Constraints
 -----------
@@ -65,13 +65,13 @@ has to buffer and resize these paths, and only a layout can settle them.
      - Registers
      - Area (um2)
      - Worst setup slack (ps)
-   * - ``bb_mimo_top`` of release 3.0, K-best levels as black boxes with
-       their timing model, each Givens step built once
+   * - ``bb_mimo_top``, K-best levels as black boxes with their timing
+       model, each Givens step built once
      - ``make synth-top SYNTH_KEEP=bb_qr_op``
-     - 3,403,288
-     - 656,670
-     - 1,002,335
-     - -109
+     - 5,304,243
+     - 1,002,282
+     - 1,290,533
+     - -41
    * - ``bb_qr`` of release 3.0, the whole QR of eight rows
      - ``make synth-unit-bb_qr``
      - 2,981,293
@@ -281,15 +281,16 @@ between cells from one build to the next. Giving each rotation word its
 own copy of the direction registers was tried as well and left step 12 at
 118 ps short and step 13 at 82 ps short, so it was not kept. The vectoring
 unit alone grew from 742 to 1,037 um2, and steps 0 to 11 still meet the
-estimate (1 to 32 ps) with 1 to 5% more area. Before the change, both steps met
-the clock after layout with 110 ps and 77 ps at WC (see Layout), and they
-have not been laid out again.
+estimate (1 to 32 ps) with 1 to 5% more area. After layout both steps meet
+the clock at WC, step 12 with 69 ps (``make pnr-bb_qr_op_step12``) and step
+13 with 87 ps (``make pnr-bb_qr_op_last``), where the layouts of the old
+stages had 110 and 77 ps (see Layout).
 
-Not run in synthesis on this version: the whole QR and the top, because each
-needs about 10 GB or more and an otherwise idle machine. Their rows above
-are from release 3.0. Not run at all: the whole block in one run, which ran
-out of memory on a 24 GB machine, the flat top with the level's timing model
-(below), hold timing and the fast corner.
+The whole QR (``make synth-unit-bb_qr``) was started on this version and
+stopped after six and a half minutes, still in synthesis, when it passed
+13.2 GB, so its row above is from release 3.0. Not run at all: the whole
+block in one run, which ran out of memory on a 24 GB machine, the flat top
+with the level's timing model (below), hold timing and the fast corner.
 
 The top and the K-best levels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -359,7 +360,16 @@ with the wires of the whole design, and the QR of release 3.0 met the clock
 alone. That stage adds the iterations of shifts 5 and 6. The CORDIC of this
 version gives the iterations of shifts 1 and 2 a stage each, one more stage
 per Givens step, and the stage of shifts 5 and 6 is now ``g_stage[4]`` with
-the same logic. The top has not been synthesized again on this version.
+the same logic.
+
+On this version, with both-sign vectoring stages and each Givens step built
+once, the top misses 480 MHz by 41 ps by the estimate (``make synth-top
+SYNTH_KEEP=bb_qr_op``). Its latest path is now in the rotation unit
+(``u_rotation.g_stream[3].u_stream``, ``prod_ir_q[96]`` to
+``pair_im_q[97]``), which meets the clock alone, and no path of the QR's
+vectoring is the latest. Note that synthesis does not know the slack of a
+path that crosses the border of a module built apart, so this run says
+nothing of the paths between the Givens steps.
 
 Note that ``make synth`` and ``make synth-top`` run the flat top unless
 ``SYNTH_KEEP`` is given, and ``make synth SYNTH_KEEP=bb_qr_op`` passes it on
@@ -663,22 +673,22 @@ passes ``make equivalence``.
      - 4.3
      - ``pnr-bb_qr_op_step10``
    * - ``bb_qr_op``, Givens step 11
-     - 356,391
-     - 45,192
-     - 69.2 / 0
-     - 8
+     - 356,850
+     - 45,515
+     - 57.7 / 0
+     - 6.5
      - ``pnr-bb_qr_op_step11``
    * - ``bb_qr_op``, Givens step 12
-     - 336,305
-     - 41,436
-     - 109.7 / 0
-     - 4.5
+     - 326,787
+     - 41,482
+     - 69.0 / 0
+     - 8.1
      - ``pnr-bb_qr_op_step12``
    * - ``bb_qr_op``, Givens step 13, the last
-     - 326,602
-     - 41,208
-     - 77.3 / 0
-     - 7.1
+     - 339,590
+     - 41,961
+     - 87.3 / 0
+     - 6.2
      - ``pnr-bb_qr_op_last``
    * - ``bb_cordic_rot``, QR rotation cell
      - 5,350
@@ -687,10 +697,10 @@ passes ``make equivalence``.
      - 9.2
      - ``pnr-bb_cordic_rot``
    * - ``bb_cordic_vec``, QR vectoring unit
-     - 5,948
-     - 788
-     - 99.9 / 0
-     - 8.1
+     - 8,395
+     - 1,104
+     - 120.4 / 0
+     - 8.9
      - ``pnr-bb_cordic_vec``
 
 The QR units grow most in layout, and nearly all of the growth is hold
@@ -700,9 +710,20 @@ step 4 grows by a third from synthesis (436,463 cells), steps 11 to 13,
 which are mostly delay lines, to about twice their size, and the row
 assembly to two and a half times its size.
 
-Givens steps 0 to 3 and 5 to 9 have not been laid out on this version, and
-the steps of release 3.0 no longer exist, so these nine steps have no layout
-figures. They remain in ``pnr/units.txt`` and ``make pnr`` runs them.
+The vectoring unit and Givens steps 11, 12 and 13 are laid out from the RTL
+with both-sign vectoring stages. Every other Givens step holds the same
+vectoring unit, and the rows of steps 4 and 10 are from this version's RTL
+before that change, so they do not show the larger vectoring stages. The
+vectoring unit grows from 5,948 to 8,395 cells in layout with the change,
+and its slack at WC from 99.9 to 120.4 ps. After layout, step 12's latest
+path at WC is a rotation stage (``g_row[3].g_givens.g_col[1].u_rot_re``,
+``d_q[0]`` of stage 9 to ``stage_q[10][26]``) and step 13's is a gain
+correction (``g_row[3].g_givens.g_col[2].u_rot_im.u_gain_v``, ``high_q[1]``
+to ``result[27]``). Step 11's latest path is the same rotation stage as
+step 12's. Givens steps 0 to 3 and 5 to 9 have not been laid out on
+this version, and the steps of release 3.0 no longer exist, so these nine
+steps have no layout figures. They remain in ``pnr/units.txt`` and ``make
+pnr`` runs them.
 
 Not run: the K-best level and the survivor memory at K = 16, ``bb_qr`` as a
 whole, the wiring between the QR's submodules and between the rotation's
@@ -788,11 +809,11 @@ other jobs, and are meant for planning a run.
      - Peak memory
      - Time
    * - ``make synth-unit-bb_qr``
-     - 8.1 GB
-     - not recorded
+     - 8.1 GB on release 3.0, over 13.2 GB on this version
+     - stopped after 6.5 minutes on two threads (``SYNTH_THREADS=2``)
    * - ``make synth-top SYNTH_KEEP=bb_qr_op``
-     - 2.8 GB
-     - 518 s of CPU
+     - 5.1 GB
+     - 7.9 minutes on two threads (``SYNTH_THREADS=2``), 870 s of CPU
    * - ``make synth-top``, flat
      - over 9.7 GB
      - did not finish
@@ -802,9 +823,22 @@ other jobs, and are meant for planning a run.
    * - ``make pnr-bb_qr_op_stepN``, one Givens step
      - 2.8 GB (step 13) to 6.2 GB (step 4)
      - 8 minutes on one core (step 13) to 23 minutes on two (step 4)
+   * - ``make pnr-bb_qr_op_step12``, ``make pnr-bb_qr_op_last`` and ``make
+       pnr-bb_qr_op_step11``, both-sign vectoring stages
+     - 2.9, 3.1 and 3.2 GB
+     - 4.8, 10.4 and 4.9 minutes on two cores (``NUM_CORES=2``), the first
+       two side by side
    * - ``make equivalence-bb_qr_op_stepN``, one Givens step
      - 2.9 GB (step 13), 6.8 GB (step 10)
      - 2 minutes (step 13) to 17 minutes (step 4)
+   * - ``make equivalence-bb_qr_op_step12``, ``make
+       equivalence-bb_qr_op_last`` and ``make equivalence-bb_qr_op_step11``,
+       both-sign vectoring stages
+     - 3.2, 3.2 and 4.3 GB
+     - 1.3, 1.1 and 4.3 minutes, the last held to two cores
+   * - ``make pnr-bb_cordic_vec``, ``make equivalence-bb_cordic_vec``
+     - 0.4 GB, 0.6 GB
+     - 39 s, 14 s
    * - ``make pnr-bb_qr_scale``
      - 2.4 GB
      - 8 minutes on two cores
