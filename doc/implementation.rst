@@ -745,8 +745,9 @@ Every flop of the netlist starts at X, with no random start state, and the
 cells have no timing. The testbench takes the netlist in place of the RTL
 when ``BB_NETLIST`` names its top module.
 
-The reduced netlist has 5,528,914 cells and 993,903 registers, most of them
-in the QR of twelve rows, which the reduced build keeps at full size. That
+The figures below are of this version's RTL before the vectoring unit's
+stages were changed to form both sign outcomes. The reduced netlist has
+5,528,914 cells and 993,903 registers, most of them in the QR of twelve rows, which the reduced build keeps at full size. That
 is 43% more cells than release 3.0's reduced netlist with its QR of eight
 rows. It meets 480 MHz with 0 ps to spare by the synthesis estimate of the
 layout (0.2 ps on the latest path, from Givens step 7's ``lead_q`` into a

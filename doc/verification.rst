@@ -1227,38 +1227,24 @@ and the vector proof, and ``mutants`` waits for ``mutants-prove``. Each
 target writes its own log (``build/ci_<target>.log``) and runs to its end,
 the logs are printed whole at the end, and the run fails when any target
 fails. It must finish within 120 minutes on two cores, and we keep 90
-minutes as our margin. The last two-core run (``HOME=$(mktemp -d)
-taskset -c 0,1 bash .ci/run`` in a clean clone, nothing else on the
-machine) was of release 3.0 and passed in 5,354 s with 10,604 s of CPU.
-This version was run on eight cores beside other jobs (proofs and layouts
-outside CI), in a clean clone with an empty HOME, and its CPU alone needs
-about 129 minutes on two cores. It failed only on one coverage exclusion
-whose line had moved, which was then corrected and the coverage check run
-again on the same data (100.0% of lines and branches, every bin hit). A
-target's wall time includes the time its jobs waited for a token, and its
-CPU is the user and system time of its own jobs.
+minutes as our margin. On this version it passed in 3,814 s (64 minutes)
+with 7,598 s of CPU, run as ``HOME=$(mktemp -d) taskset -c 0,1 bash
+.ci/run`` in a clean clone with nothing else on the machine. A target's
+wall time includes the time its jobs waited for a token, and its CPU is the
+user and system time of its own jobs.
 
 ======================  ========  ========
 Target                  Wall      CPU
 ======================  ========  ========
-``make coverage``       2,819 s   11,263 s
-``make test``           2,558 s   1,829 s
-``make formal``         709 s     747 s
-``make mutants``        1,090 s   863 s
-``make mutants-prove``  656 s     448 s
-``make lint``           610 s     375 s
-``make elab``           540 s     4 s
-whole run               2,819 s   15,529 s
+``make coverage``       3,801 s   3,788 s
+``make test``           3,760 s   1,657 s
+``make formal``         1,951 s   596 s
+``make mutants-prove``  1,863 s   420 s
+``make mutants``        1,053 s   829 s
+``make elab``           1,587 s   4 s
+``make lint``           782 s     304 s
+whole run               3,814 s   7,598 s
 ======================  ========  ========
-
-That run still had every test under coverage. ``make coverage`` now leaves
-out the tests of Code coverage, which took 6,060 of the 9,962 s of CPU of a
-run of that target alone (three jobs at a time beside other work). The 82
-tests that are left ran in 1,380 s of CPU, about 3,950 s in all with the
-builds they need (2,560 s). Scaled to the run above, we expect about
-4,500 s for coverage and about 8,700 s for the whole run, or 73 minutes on
-two cores. Both figures are estimates, because CI has not run on two cores
-with the shorter coverage list.
 
 Memory is shared out beside the tokens. A job that can take more than about
 a gigabyte gives its measured peak in the Makefile, and ``dv/memory.py``
@@ -1309,12 +1295,14 @@ one eqy run of ``make mutants-prove`` (``M10``)     1.6 GB
 What is run and what is not
 ---------------------------
 
-On this version CI ran as above: all 100 tests in the simulator and again
-under coverage in Verilator, lint and the whole-design read, all 17 proof
-tasks and the 39 planted faults. Outside CI, ``make formal-vector``,
-``make formal-cordic`` (40 tasks), ``make fixed-point`` and ``make
-accuracy`` passed. The random test was not run on further seeds on this
-version, and ``make gls`` passed its five tests.
+On this version CI ran as above: all 100 tests in the simulator and 82 of
+them again under coverage in Verilator, lint and the whole-design read, all
+17 proof tasks and the 39 planted faults. Outside CI, ``make formal-cordic``
+(40 tasks) passed. ``make gls`` (five tests), ``make formal-vector``,
+``make fixed-point`` and ``make accuracy`` passed on this version before the
+vectoring stages were changed to form both sign outcomes, a change that
+keeps every result bit-exact, and were not run again after it. The random
+test was not run on further seeds on this version.
 
 These checks are missing or weaker than they look:
 
