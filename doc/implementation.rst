@@ -13,8 +13,8 @@ equal to their RTL, and the netlist of the reduced build is simulated.
 None of these targets is part of CI, and ``tools/README.rst`` names the tool
 behind each step. The figures of the sorted QR's units are from this
 version, whose QR has twelve rows (the eight antennas and the four D rows of
-MMSE mode) and a Givens schedule of 14 steps of 12 cycles each, and so is
-the synthesis of the top. The whole QR and every other unit were not run
+MMSE mode) and a Givens schedule of 14 steps of 12 cycles each, and so are
+the synthesis of the whole QR and of the top. Every other unit was not run
 again, and their figures are from the RTL of release 3.0 with eight receive
 antennas, where the QR had eight rows and 16 steps.
 
@@ -52,7 +52,7 @@ wires, the clock tree and port buffers. Synthesis trades spare time for
 area, so a unit that meets the clock shows only a few picoseconds of slack
 whatever its logic depth. The plain timing report of the same netlists,
 with ideal clocks and no buffers, is negative in most large units (-590 ps
-in the top and -309 ps in the whole QR of release 3.0, -161 ps in the K-best
+in the top and -340 ps in the whole QR, -161 ps in the K-best
 level and -390 ps in Givens step 5). Layout
 has to buffer and resize these paths, and only a layout can settle them.
 
@@ -72,12 +72,12 @@ has to buffer and resize these paths, and only a layout can settle them.
      - 1,002,282
      - 1,290,533
      - -41
-   * - ``bb_qr`` of release 3.0, the whole QR of eight rows
+   * - ``bb_qr``, the whole QR of twelve rows
      - ``make synth-unit-bb_qr``
-     - 2,981,293
-     - 543,270
-     - 444,381
-     - 28
+     - 4,646,175
+     - 793,189
+     - 691,029
+     - 7
    * - ``bb_kbest_level``, one of sixteen
      - ``make synth-level``
      - 809,118
@@ -286,9 +286,11 @@ the clock at WC, step 12 with 69 ps (``make pnr-bb_qr_op_step12``) and step
 13 with 87 ps (``make pnr-bb_qr_op_last``), where the layouts of the old
 stages had 110 and 77 ps (see Layout).
 
-The whole QR (``make synth-unit-bb_qr``) was started on this version and
-stopped after six and a half minutes, still in synthesis, when it passed
-13.2 GB, so its row above is from release 3.0. Not run at all: the whole
+The whole QR meets 480 MHz by the estimate with 7 ps (``make
+synth-unit-bb_qr``), although step 12 alone misses. A step built alone is
+timed against the port delays of the constraints, and inside the QR against
+the registers of its neighbours, so the two runs need not agree. Its plain timing report with ideal clocks is -340 ps, on a
+product of the scaling front end (``u_scale.prod_hi3_q``). Not run at all: the whole
 block in one run, which ran out of memory on a 24 GB machine, the flat top
 with the level's timing model (below), hold timing and the fast corner.
 
@@ -810,8 +812,9 @@ other jobs, and are meant for planning a run.
      - Peak memory
      - Time
    * - ``make synth-unit-bb_qr``
-     - 8.1 GB on release 3.0, over 13.2 GB on this version
-     - stopped after 6.5 minutes on two threads (``SYNTH_THREADS=2``)
+     - 14.9 GB
+     - 4.7 minutes on eight threads (``SYNTH_THREADS=8``), 1,098 s of CPU,
+       the machine otherwise idle
    * - ``make synth-top SYNTH_KEEP=bb_qr_op``
      - 5.1 GB
      - 7.9 minutes on two threads (``SYNTH_THREADS=2``), 870 s of CPU
