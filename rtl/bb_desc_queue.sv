@@ -55,6 +55,10 @@ module bb_desc_queue #(
     input  logic              data_release,
     input  logic  [TAG_W-1:0] data_release_tag,
 
+    // a-priori side
+    input  logic [PKT_W-1:0] prior_probe_id,
+    output logic             prior_ahead_hit,
+
     // channel memory
     input  logic [1:0] bank_ready,
     input  logic [1:0] bank_release,
@@ -202,6 +206,16 @@ module bb_desc_queue #(
   assign data_open_has_bank = open_any && entry_q[open_idx].has_bank;
   assign data_open_bank = entry_q[open_idx].bank;
   assign data_open_tag = entry_q[open_idx].tag;
+
+  // a-priori beat of a packet the data side has not reached
+  always_comb begin
+    prior_ahead_hit = 1'b0;
+    for (int s = 0; s < DEPTH; s++) begin
+      if (data_cand[s] && (entry_q[s].desc.pkt_id == prior_probe_id)) begin
+        prior_ahead_hit = 1'b1;
+      end
+    end
+  end
 
   // banks whose data side is done
   always_comb begin

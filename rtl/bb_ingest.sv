@@ -193,6 +193,7 @@ module bb_ingest #(
   logic              data_not_ready;
   logic              data_index_error;
   logic  [PKT_W-1:0] data_vector_pkt;
+  logic              prior_ahead_hit;
   logic              queue_deadline_miss;
   logic  [PKT_W-1:0] queue_deadline_pkt;
   logic              queue_packet_skipped;
@@ -233,6 +234,8 @@ module bb_ingest #(
       .data_finish       (data_finish),
       .data_release      (data_release),
       .data_release_tag  (data_release_tag),
+      .prior_probe_id    (prior_head.user.pkt_id),
+      .prior_ahead_hit   (prior_ahead_hit),
       .bank_ready        (bank_ready),
       .bank_release      (bank_release),
       .bank_data_done    (bank_data_done),

@@ -206,6 +206,7 @@ package bb_pkg;
   } bb_rx_user_t;
 
   typedef struct packed {
+    logic [BB_PKT_W-1:0] pkt_id;
     logic [BB_SYM_W-1:0] symbol;
     logic [BB_SC_W-1:0]  subcarrier;
   } bb_prior_user_t;
