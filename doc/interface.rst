@@ -286,7 +286,8 @@ channel side has not yet reached, in queue order:
   skipped by the channel side (PACKET_SKIPPED each): their channel never
   arrives, so their vectors will be not ready.
 * If the taken descriptor's data is already finished, the channel is dropped
-  to TLAST without claiming a bank (CHANNEL_DROP).
+  to TLAST without claiming a bank (CHANNEL_DROP). Its beats raise no
+  FRAMING_DROP.
 * Otherwise the packet claims a FREE bank, and the shadowed settings are copied
   into the bank's packet context in that cycle. Bank 0 is claimed if it is
   FREE, bank 1 otherwise. If no bank is FREE, the start beat waits with
@@ -301,27 +302,32 @@ that does not start one is dropped and counted (FRAMING_DROP). Within an open pa
 and the subcarrier and column fields of beats after the first are not checked.
 The antenna group of every beat is checked against its count.
 
-The sorted QR accepts one matrix every second cycle, at every antenna count,
-so with N_rx = 4 and N_s = 1 the channel input is held off to one beat every
-second cycle. An 8-antenna packet sends at least two beats a matrix and is
-never held off by the QR. The input slice and a one-beat buffer in front of
+The sorted QR accepts one matrix every second cycle, at every antenna count.
+The beat that completes a subcarrier (its last beat of column N_s - 1) leaves
+the input slice at least two edges after the previous such beat, and the QR
+takes the matrix at the next edge. No other beat waits for the QR. With
+N_rx = 4 and N_s = 1 the channel input is therefore held off to one beat
+every second cycle, and an 8-antenna packet, which sends at least two beats a
+matrix, is never held off by the QR. The input slice and a one-beat buffer in front of
 the QR let the first three beats of a burst pass the port in consecutive
-cycles. The QR writes a subcarrier's row a constant 190 cycles or fewer after
-it accepts the subcarrier's matrix (the exact figure is QR latency in the
-design description). The last QR row of a packet is written within
-2 N_sc + 200 cycles of its last channel beat, and then the bank is READY.
-A beat that passes the port while the packet's start beat still waits for a
-bank stays in the input slice, and its time counts from the cycle before it
-leaves the slice. For example, both beats of an 8x1 packet of one
-subcarrier can pass the port while both banks are held, and the bound then
-starts when the packet has claimed its bank.
+cycles.
+
+The QR writes a subcarrier's row 180 cycles after it takes the matrix, which
+is two edges after the port transfer of the matrix's last beat when that beat
+is not held. If the QR took the packet's last kept matrix at edge a, the bank
+is READY from cycle a + 182, both for the check at the join and for
+DEADLINE_MISS. The last QR row of a packet is written within 2 N_sc + 200
+cycles of its last channel beat. A beat that passes the port while the
+packet's start beat still waits for a bank stays in the input slice, and its
+time counts from the cycle before it leaves the slice. For example, both
+beats of an 8x1 packet of one subcarrier can pass the port while both banks
+are held, and the bound then starts when the packet has claimed its bank.
 
 Length errors raise CHANNEL_LENGTH. With N = N_s x N_sc x N_rx / 4, the
 last beat of a packet is beat N - 1, counting from 0 as above:
 
 * TLAST before beat N - 1: the partial subcarrier is discarded, the complete
   subcarriers are kept, and vectors of the missing subcarriers are not ready.
-  The bank becomes READY when the kept rows are written.
 * No TLAST on beat N - 1: the bank becomes READY as usual, and the following
   beats are dropped up to and including TLAST.
 * A beat whose antenna group differs from the one its count gives (for
@@ -329,12 +335,13 @@ last beat of a packet is beat N - 1, counting from 0 as above:
   the early-TLAST outcome at that beat. The beat and the partial subcarrier
   it belongs to are discarded, the complete subcarriers are kept, vectors of
   the missing subcarriers are not ready, and the beats after it are dropped
-  up to and including TLAST (the beat itself, if it carries TLAST). The bank
-  becomes READY when the kept rows are written. A mismatch raises
-  CHANNEL_LENGTH once, also on beat N - 1 without TLAST.
+  up to and including TLAST (the beat itself, if it carries TLAST). A
+  mismatch raises CHANNEL_LENGTH once, also on beat N - 1 without TLAST.
 
-Beats dropped after a length error or a group mismatch raise no
-FRAMING_DROP.
+After an early TLAST or a group mismatch at edge e (the edge at which that
+beat leaves the slice), the bank is READY from the later of cycle a + 182 and
+cycle e + 2, or from cycle e + 2 if no subcarrier is kept. Beats dropped after
+a length error or a group mismatch raise no FRAMING_DROP.
 
 For example, an 8x2 packet whose source sends only group-0 beats keeps no
 subcarrier: beat 1 (column 0 of subcarrier 0, expected group 1) carries group
@@ -361,20 +368,29 @@ to the output but not checked after the opening vector.
 Each vector is checked when it is joined:
 
 * subcarrier index not below N_sc: zero LLRs, index error flag, INDEX_ERROR;
-* the packet's channel rows for this subcarrier are not written (bank not
-  READY, channel skipped or dropped, or a row missing after an early TLAST):
-  zero LLRs, not-ready flag, NOT_READY.
+* the packet's bank is not READY (a row written before that does not count),
+  its channel was skipped or dropped, or its row for this subcarrier is
+  missing after an early TLAST: zero LLRs, not-ready flag, NOT_READY.
 
 Both still leave at latency L, in order. The two checks are independent. A
 vector whose index is not below N_sc, in a packet whose bank is not READY,
 carries both flags and raises both INDEX_ERROR and NOT_READY. In a packet
 whose bank is READY it carries the index error alone.
 
-A bank returns to FREE when its QR rows are all written and its packet's data
-is finished. The descriptor then leaves the queue. A descriptor whose channel
-was skipped or dropped leaves the queue at the edge at which its data is
-finished, which is the join of its last vector or the join of the opening
-vector that skips it. If its data was finished first, it leaves at the edge
+A packet's bank returns to FREE, and its descriptor leaves the queue, at the
+latest of these edges: the fourth edge after the join of the packet's last
+vector, the second edge after the join of an opening vector that skips the
+descriptor, and the edge that ends the bank's first cycle as READY (edge
+a + 182, see Channel input). For example, take a full queue and a packet
+whose rows were written long ago and whose last vector is joined at edge J. A
+QUEUE_STATUS read set up in cycle J + 4 still shows four descriptors and one
+set up in cycle J + 5 shows three. A push whose access cycle ends at edge
+J + 4 is refused, and a channel start beat that waits for a bank claims this
+one at edge J + 5.
+
+A descriptor whose channel was skipped or dropped leaves the queue at the
+edge at which its data is finished, which is the join of its last vector or
+the join of the opening vector that skips it. If its data was finished first, it leaves at the edge
 at which the channel side skips it or drops its channel. A DEADLINE_MISS or
 PACKET_SKIPPED of the descriptor that has not yet taken effect does not keep
 it in the queue (see Time base and events).
@@ -402,7 +418,9 @@ While no a-priori beat is at the join, a flagged vector waits, for at most
 PRIOR_WAIT cycles (register 0x00C, W below). The wait is counted in the
 edges at which the vector is at the join and no a-priori beat is, also while
 the vector is held for another reason (an opening vector waiting for its
-descriptor, or enable low). Edges at
+descriptor, or enable low). A count that reaches W while the vector is held
+stays there. When the vector can be joined, a beat at the join is compared
+by the ordering rule, and with none the vector is joined alone. Edges at
 which an older beat is dropped are not counted, and the count starts again
 for every vector. At the edge where the count would exceed W, the vector is
 joined alone with zero a-priori LLRs, the a-priori error flag and
@@ -464,9 +482,11 @@ Latency
 
 A vector whose input cycle is edge t appears on ``m_axis_llr`` with TVALID
 high in the cycle that ends at edge t + L, with L = 136, when the output buffer
-is empty and TREADY is high. For a vector that did not wait at the join, t is
-the edge of its port transfer. This holds for every vector, including
-not-ready and index-error vectors. Vectors leave in input order.
+is empty in that cycle. Otherwise it waits in the buffer, and a beat that
+waits in the buffer is presented in the cycle after the beat ahead of it is
+accepted. For a vector that did not wait at the join, t is the edge of its
+port transfer. This holds for every vector, including not-ready and
+index-error vectors. Vectors leave in input order.
 
 Skid buffer and overrun
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -477,17 +497,24 @@ marker. At the full input rate the buffer drains only when the input has gaps,
 so the 64 cycles of TREADY low that it absorbs are counted since it was last
 empty.
 
-A data beat that finds fewer than two free slots is dropped, and so is every
-later vector of its symbol. The symbol is then affected. At the affected
-symbol's TLAST vector (dropped too) a marker is due:
+The vector of input cycle t is kept or dropped in cycle t + L. Every beat
+held in that cycle counts, the presented one included, less one accepted at
+edge t + L, and the vector is dropped if fewer than two of the 65 slots are
+free. Every later vector of its symbol is dropped too. The symbol is
+then affected. At the affected symbol's TLAST vector (dropped too) a marker
+is due:
 
 * If the newest entry of the buffer is a marker and it is not the beat
-  presented on ``m_axis_llr``, that marker is extended. Its last packet and
-  symbol become this symbol's, and its count grows by this symbol's dropped
-  vectors.
+  presented on ``m_axis_llr`` in that cycle, that marker is extended. Its
+  last packet and symbol become this symbol's, and its count grows by this
+  symbol's dropped vectors.
 * Otherwise a new marker is written into a free slot. There always is one,
   because a data write leaves at least one free, and a marker is only written
   when the newest entry is data or the newest marker is being presented.
+
+A new marker takes its slot in cycle t + L of the TLAST vector that closes it,
+and it is presented at the later of cycle t + L + 1 and the cycle after the
+beat ahead of it is accepted.
 
 A marker beat has TLAST high, the marker flag, subcarrier 0, the last
 affected packet id and symbol in TUSER, TUSER bits 39:33 zero, and as timestamp that of the TLAST
