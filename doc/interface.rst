@@ -17,15 +17,23 @@ Clock and reset
 ---------------
 
 There is one clock, ``clk``, with a target of 480 MHz, and one reset,
-``rst_n``, active low and asynchronous. Assertion takes effect at once.
-Deassertion passes a two-flop synchronizer: if ``rst_n`` is high at rising
-edge E0, the block leaves reset at edge E1. The cycle between E1 and E2 is the
-first cycle after reset. A transfer offered in that cycle is accepted at E2 if
-the port is ready.
+``rst_n``, active low and asynchronous. Assertion takes effect at once and
+lowers every ``TREADY``, ``PREADY``, ``m_axis_llr_tvalid`` and ``irq`` within
+the cycle. Release is asynchronous and passes a two-flop synchronizer: if
+``rst_n`` is high at rising edge E0, the block leaves reset at edge E1. The
+cycle between E1 and E2 is the first cycle after reset. A transfer offered in
+that cycle is accepted at E2 if the port is ready.
 
 While in reset, every ``TREADY`` and ``PREADY`` is low, ``m_axis_llr_tvalid``
 and ``irq`` are low, and no port accepts a transfer. The three stream inputs
 and the APB port are ready in the first cycle after reset.
+
+A neighbour that is not reset with the block (a source, the decoder or the
+APB host) sees those outputs fall in the cycle of the assertion. Whenever one
+runs on, ``rst_n`` must therefore be asserted in step with ``clk``, meeting
+the input delays of the other input ports, so that both sides agree on every
+transfer at the edge. A block whose neighbours are reset with it may assert
+``rst_n`` at any time.
 
 Reset returns every queue, bank, packet context, counter, status bit and
 register to its reset value. The time base restarts at zero. RAM contents are
@@ -100,7 +108,7 @@ Ports
      - in
      - 384
      - a-priori LLRs in the slot layout of the output (see Output), TUSER
-       24 bits, TLAST ignored
+       32 bits, TLAST ignored
    * - ``m_axis_llr_*``
      - out
      - 384
@@ -114,11 +122,12 @@ its TDATA, TUSER or TLAST before the beat is accepted.
 Input slices
 ~~~~~~~~~~~~
 
-Every stream input enters through a register slice of two entries, so no
-combinational path runs from an input port to an output port. ``TREADY`` of
-an input is high whenever its slice holds fewer than two beats. A beat
-accepted at rising edge t can take part in the join (see A-priori input) at
-edge t + 1 at the earliest. The slices keep the order of each input.
+Every stream input enters through a register slice of two entries. No
+combinational path runs from an input port to an output port, except from
+the assertion of ``rst_n`` (see Clock and reset). ``TREADY`` of an input is
+high whenever its slice holds fewer than two beats. A beat accepted at rising
+edge t can take part in the join (see A-priori input) at edge t + 1 at the
+earliest. The slices keep the order of each input.
 
 A vector is *joined* at the edge at which it leaves its slice. Its *input
 cycle* is the edge before that. For a vector that does not wait at the join,
@@ -178,6 +187,9 @@ TUSER fields
    * -
      - 23:12
      - symbol number of that vector
+   * -
+     - 31:24
+     - packet id of that vector
    * - ``m_axis_llr_tuser``
      - 11:0
      - subcarrier index
@@ -224,7 +236,7 @@ staging registers and pushes into a four-entry queue.
      - Meaning
    * - packet id
      - 8
-     - matched against TUSER of both the channel and the data input
+     - matched against TUSER of the channel, data and a-priori inputs
    * - N_sc
      - 13
      - subcarriers, 1 to 4096
@@ -258,13 +270,41 @@ staging registers and pushes into a four-entry queue.
 
 A push with N_sc of 0 or over 4096, N_sym of 0, N_s of 0 or over 4, N_rx
 other than 4 or 8, or a modulation code over 5 for any of the N_s streams is
-ignored and raises DESC_INVALID. A push while the queue holds four descriptors is ignored and
-raises QUEUE_OVERFLOW. A push that is invalid and finds the queue full raises
-both events. A descriptor leaves the queue when both its channel
-side and its data side are done with it (see below).
+ignored and raises DESC_INVALID. A descriptor leaves the queue when both its
+channel side and its data side are done with it (see Data input), or when a
+push evicts it.
 
 Packets are strictly ordered. The channel input and the data input each walk
 the queue in push order, each with its own position.
+
+A valid push that finds four descriptors in the queue evicts the oldest stale
+descriptor, if there is one. A descriptor is *stale* when no bank is held for
+it (its channel has not claimed one, or the bank was released), its data is
+not open, and it can no longer be detected, which is the case when any of
+these holds:
+
+* its data is finished, through its N_sym TLASTs or without data because an
+  opening vector skipped it,
+* its channel was skipped by the channel side or dropped (CHANNEL_DROP), or
+* DEADLINE_MISS was raised for it before its channel started.
+
+The evicted descriptor leaves the queue at the push's edge, and PACKET_SKIPPED
+is raised for it once. Any of its own events not yet raised still follow, as
+for any descriptor that has left the queue. The push is taken and raises no
+QUEUE_OVERFLOW.
+
+Staleness is judged with the channel and data events of the push's own edge
+applied, so a start beat that takes the descriptor at that edge keeps it and
+a finish at that edge counts. With no stale descriptor the push is ignored and
+raises QUEUE_OVERFLOW. An invalid push never evicts, and one that finds the
+queue full raises both DESC_INVALID and QUEUE_OVERFLOW. Beats that come later
+for an evicted descriptor are framed as if it had never been pushed.
+
+For example, the queue holds 4x1 descriptors 0xD0 to 0xD3, whose data has
+come and was detected as not ready and whose channels never came. A push of
+0xDF evicts 0xD0 (PACKET_SKIPPED 0xD0) and queues 0xDF. The start beat of
+channel 0xDF skips 0xD1 to 0xD3 (PACKET_SKIPPED each), which leave because
+their data is finished, and claims a bank, and the data of 0xDF is detected.
 
 Channel input
 ~~~~~~~~~~~~~
@@ -381,27 +421,35 @@ A packet's bank returns to FREE, and its descriptor leaves the queue, at the
 latest of these edges: the fourth edge after the join of the packet's last
 vector, the second edge after the join of an opening vector that skips the
 descriptor, and the edge that ends the bank's first cycle as READY (edge
-a + 182, see Channel input). For example, take a full queue and a packet
-whose rows were written long ago and whose last vector is joined at edge J. A
-QUEUE_STATUS read set up in cycle J + 4 still shows four descriptors and one
-set up in cycle J + 5 shows three. A push whose access cycle ends at edge
-J + 4 is refused, and a channel start beat that waits for a bank claims this
-one at edge J + 5.
+a + 182, see Channel input). For example, take a full queue whose other
+descriptors are not stale and a packet whose rows were written long ago and
+whose last vector is joined at edge J. A QUEUE_STATUS read set up in cycle
+J + 4 still shows four descriptors and one set up in cycle J + 5 shows three.
+A push whose access cycle ends at edge J + 4 is refused, and a channel start
+beat that waits for a bank claims this one at edge J + 5.
 
 A descriptor whose channel was skipped or dropped leaves the queue at the
 edge at which its data is finished, which is the join of its last vector or
-the join of the opening vector that skips it. If its data was finished first, it leaves at the edge
-at which the channel side skips it or drops its channel. A DEADLINE_MISS or
-PACKET_SKIPPED of the descriptor that has not yet taken effect does not keep
-it in the queue (see Time base and events).
+the join of the opening vector that skips it. If its data was finished
+first, it leaves at the edge at which the channel side skips it or drops its
+channel. A stale descriptor leaves earlier if a push evicts it (see Packets
+and descriptors). A DEADLINE_MISS or PACKET_SKIPPED of the descriptor that
+has not yet taken effect does not keep it in the queue (see Time base and
+events).
 
 A-priori input
 ~~~~~~~~~~~~~~
 
 A vector whose a-priori flag is set is joined with one ``s_axis_prior`` beat.
-The beat carries the symbol number and subcarrier index of its vector. The
-join compares the beat with the vector in the order (symbol, subcarrier), with
-the symbol difference taken modulo 4096 as a signed 12-bit number:
+The beat carries the packet id, symbol number and subcarrier index of its
+vector. The join compares the beat at the head of the a-priori input with the
+flagged vector that waits at the join. The vector's packet is the open data
+packet, or for an opening vector the packet id in its own TUSER. A beat of
+the vector's packet is compared in the order (symbol, subcarrier), with the
+symbol difference taken modulo 4096 as a signed 12-bit number. A beat of
+another packet counts as newer than the vector if that packet's descriptor is
+in the queue and not yet reached by the data side (a later packet), and as
+older otherwise (a finished or unknown packet):
 
 * equal: both are accepted in the same cycle, which is the vector's input
   beat, and the vector's a-priori used flag is set;
@@ -412,7 +460,12 @@ the symbol difference taken modulo 4096 as a signed 12-bit number:
   later vector.
 
 A vector without the flag never waits for the a-priori input. Beats on
-``s_axis_prior`` while no data packet is open are held.
+``s_axis_prior`` are held until a flagged vector meets them, also while no
+data packet is open. For example, a late beat of packet A that arrives after
+A has finished is dropped when the first flagged vector of the next packet B
+meets it, and it never joins a vector of B, so the vectors of B are joined
+with the beats of B. The same holds after a reset while the decoder is still
+sending.
 
 While no a-priori beat is at the join, a flagged vector waits, for at most
 PRIOR_WAIT cycles (register 0x00C, W below). The wait is counted in the
@@ -954,7 +1007,7 @@ D, takes effect two edges later and shows to a read set up in cycle D + 3.
      - 1
    * - 8
      - QUEUE_OVERFLOW
-     - descriptor push to a full queue
+     - descriptor push to a full queue that evicts no descriptor
      - that ends the access cycle of the DESC_PUSH write
      - 0
    * - 9
@@ -964,9 +1017,10 @@ D, takes effect two edges later and shows to a read set up in cycle D + 3.
      - 0
    * - 10
      - PACKET_SKIPPED
-     - a descriptor is skipped by the channel or data side
+     - a descriptor is skipped by the channel or data side, or evicted by a
+       push
      - at which the start beat or opening vector that skips it leaves its
-       slice
+       slice, or that ends the access cycle of the evicting DESC_PUSH write
      - 1
 
 DEADLINE_MISS and PACKET_SKIPPED each take effect one at a time, so the
@@ -990,7 +1044,8 @@ LAST_EVENT gives the code of the latest event and a packet id:
 * APRIORI_ERROR: the packet id of the data packet the vector belongs to, also
   for an older a-priori beat dropped alone;
 * every other code: the packet id of the descriptor concerned (pushed,
-  skipped, missed or dropped, or the open channel packet for CHANNEL_LENGTH).
+  skipped, evicted, missed or dropped, or the open channel packet for
+  CHANNEL_LENGTH).
 
 Registers
 ---------
@@ -1143,7 +1198,8 @@ Meeting requests
    * - time base load and increment
      - the load wins
    * - descriptor push and a descriptor leaving a full queue
-     - the push is refused (fullness is taken before the cycle)
+     - the push is refused unless it evicts a stale descriptor (fullness is
+       taken before the cycle)
    * - SETTINGS write and the copy into a packet context
      - the context takes the value before the write
    * - several events taking effect at the same edge
