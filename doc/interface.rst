@@ -17,15 +17,23 @@ Clock and reset
 ---------------
 
 There is one clock, ``clk``, with a target of 480 MHz, and one reset,
-``rst_n``, active low and asynchronous. Assertion takes effect at once.
-Deassertion passes a two-flop synchronizer: if ``rst_n`` is high at rising
-edge E0, the block leaves reset at edge E1. The cycle between E1 and E2 is the
-first cycle after reset. A transfer offered in that cycle is accepted at E2 if
-the port is ready.
+``rst_n``, active low and asynchronous. Assertion takes effect at once and
+lowers every ``TREADY``, ``PREADY``, ``m_axis_llr_tvalid`` and ``irq`` within
+the cycle. Release is asynchronous and passes a two-flop synchronizer: if
+``rst_n`` is high at rising edge E0, the block leaves reset at edge E1. The
+cycle between E1 and E2 is the first cycle after reset. A transfer offered in
+that cycle is accepted at E2 if the port is ready.
 
 While in reset, every ``TREADY`` and ``PREADY`` is low, ``m_axis_llr_tvalid``
 and ``irq`` are low, and no port accepts a transfer. The three stream inputs
 and the APB port are ready in the first cycle after reset.
+
+A neighbour that is not reset with the block (a source, the decoder or the
+APB host) sees those outputs fall in the cycle of the assertion. Whenever one
+runs on, ``rst_n`` must therefore be asserted in step with ``clk``, meeting
+the input delays of the other input ports, so that both sides agree on every
+transfer at the edge. A block whose neighbours are reset with it may assert
+``rst_n`` at any time.
 
 Reset returns every queue, bank, packet context, counter, status bit and
 register to its reset value. The time base restarts at zero. RAM contents are
@@ -100,7 +108,7 @@ Ports
      - in
      - 384
      - a-priori LLRs in the slot layout of the output (see Output), TUSER
-       24 bits, TLAST ignored
+       32 bits, TLAST ignored
    * - ``m_axis_llr_*``
      - out
      - 384
@@ -114,11 +122,12 @@ its TDATA, TUSER or TLAST before the beat is accepted.
 Input slices
 ~~~~~~~~~~~~
 
-Every stream input enters through a register slice of two entries, so no
-combinational path runs from an input port to an output port. ``TREADY`` of
-an input is high whenever its slice holds fewer than two beats. A beat
-accepted at rising edge t can take part in the join (see A-priori input) at
-edge t + 1 at the earliest. The slices keep the order of each input.
+Every stream input enters through a register slice of two entries. No
+combinational path runs from an input port to an output port, except from
+the assertion of ``rst_n`` (see Clock and reset). ``TREADY`` of an input is
+high whenever its slice holds fewer than two beats. A beat accepted at rising
+edge t can take part in the join (see A-priori input) at edge t + 1 at the
+earliest. The slices keep the order of each input.
 
 A vector is *joined* at the edge at which it leaves its slice. Its *input
 cycle* is the edge before that. For a vector that does not wait at the join,
@@ -178,6 +187,9 @@ TUSER fields
    * -
      - 23:12
      - symbol number of that vector
+   * -
+     - 31:24
+     - packet id of that vector
    * - ``m_axis_llr_tuser``
      - 11:0
      - subcarrier index
@@ -224,7 +236,7 @@ staging registers and pushes into a four-entry queue.
      - Meaning
    * - packet id
      - 8
-     - matched against TUSER of both the channel and the data input
+     - matched against TUSER of the channel, data and a-priori inputs
    * - N_sc
      - 13
      - subcarriers, 1 to 4096
@@ -258,13 +270,41 @@ staging registers and pushes into a four-entry queue.
 
 A push with N_sc of 0 or over 4096, N_sym of 0, N_s of 0 or over 4, N_rx
 other than 4 or 8, or a modulation code over 5 for any of the N_s streams is
-ignored and raises DESC_INVALID. A push while the queue holds four descriptors is ignored and
-raises QUEUE_OVERFLOW. A push that is invalid and finds the queue full raises
-both events. A descriptor leaves the queue when both its channel
-side and its data side are done with it (see below).
+ignored and raises DESC_INVALID. A descriptor leaves the queue when both its
+channel side and its data side are done with it (see Data input), or when a
+push evicts it.
 
 Packets are strictly ordered. The channel input and the data input each walk
 the queue in push order, each with its own position.
+
+A valid push that finds four descriptors in the queue evicts the oldest stale
+descriptor, if there is one. A descriptor is *stale* when no bank is held for
+it (its channel has not claimed one, or the bank was released), its data is
+not open, and it can no longer be detected, which is the case when any of
+these holds:
+
+* its data is finished, through its N_sym TLASTs or without data because an
+  opening vector skipped it,
+* its channel was skipped by the channel side or dropped (CHANNEL_DROP), or
+* DEADLINE_MISS was raised for it before its channel started.
+
+The evicted descriptor leaves the queue at the push's edge, and PACKET_SKIPPED
+is raised for it once. Any of its own events not yet raised still follow, as
+for any descriptor that has left the queue. The push is taken and raises no
+QUEUE_OVERFLOW.
+
+Staleness is judged with the channel and data events of the push's own edge
+applied, so a start beat that takes the descriptor at that edge keeps it and
+a finish at that edge counts. With no stale descriptor the push is ignored and
+raises QUEUE_OVERFLOW. An invalid push never evicts, and one that finds the
+queue full raises both DESC_INVALID and QUEUE_OVERFLOW. Beats that come later
+for an evicted descriptor are framed as if it had never been pushed.
+
+For example, the queue holds 4x1 descriptors 0xD0 to 0xD3, whose data has
+come and was detected as not ready and whose channels never came. A push of
+0xDF evicts 0xD0 (PACKET_SKIPPED 0xD0) and queues 0xDF. The start beat of
+channel 0xDF skips 0xD1 to 0xD3 (PACKET_SKIPPED each), which leave because
+their data is finished, and claims a bank, and the data of 0xDF is detected.
 
 Channel input
 ~~~~~~~~~~~~~
@@ -286,7 +326,8 @@ channel side has not yet reached, in queue order:
   skipped by the channel side (PACKET_SKIPPED each): their channel never
   arrives, so their vectors will be not ready.
 * If the taken descriptor's data is already finished, the channel is dropped
-  to TLAST without claiming a bank (CHANNEL_DROP).
+  to TLAST without claiming a bank (CHANNEL_DROP). Its beats raise no
+  FRAMING_DROP.
 * Otherwise the packet claims a FREE bank, and the shadowed settings are copied
   into the bank's packet context in that cycle. Bank 0 is claimed if it is
   FREE, bank 1 otherwise. If no bank is FREE, the start beat waits with
@@ -301,27 +342,32 @@ that does not start one is dropped and counted (FRAMING_DROP). Within an open pa
 and the subcarrier and column fields of beats after the first are not checked.
 The antenna group of every beat is checked against its count.
 
-The sorted QR accepts one matrix every second cycle, at every antenna count,
-so with N_rx = 4 and N_s = 1 the channel input is held off to one beat every
-second cycle. An 8-antenna packet sends at least two beats a matrix and is
-never held off by the QR. The input slice and a one-beat buffer in front of
+The sorted QR accepts one matrix every second cycle, at every antenna count.
+The beat that completes a subcarrier (its last beat of column N_s - 1) leaves
+the input slice at least two edges after the previous such beat, and the QR
+takes the matrix at the next edge. No other beat waits for the QR. With
+N_rx = 4 and N_s = 1 the channel input is therefore held off to one beat
+every second cycle, and an 8-antenna packet, which sends at least two beats a
+matrix, is never held off by the QR. The input slice and a one-beat buffer in front of
 the QR let the first three beats of a burst pass the port in consecutive
-cycles. The QR writes a subcarrier's row a constant 190 cycles or fewer after
-it accepts the subcarrier's matrix (the exact figure is QR latency in the
-design description). The last QR row of a packet is written within
-2 N_sc + 200 cycles of its last channel beat, and then the bank is READY.
-A beat that passes the port while the packet's start beat still waits for a
-bank stays in the input slice, and its time counts from the cycle before it
-leaves the slice. For example, both beats of an 8x1 packet of one
-subcarrier can pass the port while both banks are held, and the bound then
-starts when the packet has claimed its bank.
+cycles.
+
+The QR writes a subcarrier's row 180 cycles after it takes the matrix, which
+is two edges after the port transfer of the matrix's last beat when that beat
+is not held. If the QR took the packet's last kept matrix at edge a, the bank
+is READY from cycle a + 182, both for the check at the join and for
+DEADLINE_MISS. The last QR row of a packet is written within 2 N_sc + 200
+cycles of its last channel beat. A beat that passes the port while the
+packet's start beat still waits for a bank stays in the input slice, and its
+time counts from the cycle before it leaves the slice. For example, both
+beats of an 8x1 packet of one subcarrier can pass the port while both banks
+are held, and the bound then starts when the packet has claimed its bank.
 
 Length errors raise CHANNEL_LENGTH. With N = N_s x N_sc x N_rx / 4, the
 last beat of a packet is beat N - 1, counting from 0 as above:
 
 * TLAST before beat N - 1: the partial subcarrier is discarded, the complete
   subcarriers are kept, and vectors of the missing subcarriers are not ready.
-  The bank becomes READY when the kept rows are written.
 * No TLAST on beat N - 1: the bank becomes READY as usual, and the following
   beats are dropped up to and including TLAST.
 * A beat whose antenna group differs from the one its count gives (for
@@ -329,12 +375,13 @@ last beat of a packet is beat N - 1, counting from 0 as above:
   the early-TLAST outcome at that beat. The beat and the partial subcarrier
   it belongs to are discarded, the complete subcarriers are kept, vectors of
   the missing subcarriers are not ready, and the beats after it are dropped
-  up to and including TLAST (the beat itself, if it carries TLAST). The bank
-  becomes READY when the kept rows are written. A mismatch raises
-  CHANNEL_LENGTH once, also on beat N - 1 without TLAST.
+  up to and including TLAST (the beat itself, if it carries TLAST). A
+  mismatch raises CHANNEL_LENGTH once, also on beat N - 1 without TLAST.
 
-Beats dropped after a length error or a group mismatch raise no
-FRAMING_DROP.
+After an early TLAST or a group mismatch at edge e (the edge at which that
+beat leaves the slice), the bank is READY from the later of cycle a + 182 and
+cycle e + 2, or from cycle e + 2 if no subcarrier is kept. Beats dropped after
+a length error or a group mismatch raise no FRAMING_DROP.
 
 For example, an 8x2 packet whose source sends only group-0 beats keeps no
 subcarrier: beat 1 (column 0 of subcarrier 0, expected group 1) carries group
@@ -361,31 +408,48 @@ to the output but not checked after the opening vector.
 Each vector is checked when it is joined:
 
 * subcarrier index not below N_sc: zero LLRs, index error flag, INDEX_ERROR;
-* the packet's channel rows for this subcarrier are not written (bank not
-  READY, channel skipped or dropped, or a row missing after an early TLAST):
-  zero LLRs, not-ready flag, NOT_READY.
+* the packet's bank is not READY (a row written before that does not count),
+  its channel was skipped or dropped, or its row for this subcarrier is
+  missing after an early TLAST: zero LLRs, not-ready flag, NOT_READY.
 
 Both still leave at latency L, in order. The two checks are independent. A
 vector whose index is not below N_sc, in a packet whose bank is not READY,
 carries both flags and raises both INDEX_ERROR and NOT_READY. In a packet
 whose bank is READY it carries the index error alone.
 
-A bank returns to FREE when its QR rows are all written and its packet's data
-is finished. The descriptor then leaves the queue. A descriptor whose channel
-was skipped or dropped leaves the queue at the edge at which its data is
-finished, which is the join of its last vector or the join of the opening
-vector that skips it. If its data was finished first, it leaves at the edge
-at which the channel side skips it or drops its channel. A DEADLINE_MISS or
-PACKET_SKIPPED of the descriptor that has not yet taken effect does not keep
-it in the queue (see Time base and events).
+A packet's bank returns to FREE, and its descriptor leaves the queue, at the
+latest of these edges: the fourth edge after the join of the packet's last
+vector, the second edge after the join of an opening vector that skips the
+descriptor, and the edge that ends the bank's first cycle as READY (edge
+a + 182, see Channel input). For example, take a full queue whose other
+descriptors are not stale and a packet whose rows were written long ago and
+whose last vector is joined at edge J. A QUEUE_STATUS read set up in cycle
+J + 4 still shows four descriptors and one set up in cycle J + 5 shows three.
+A push whose access cycle ends at edge J + 4 is refused, and a channel start
+beat that waits for a bank claims this one at edge J + 5.
+
+A descriptor whose channel was skipped or dropped leaves the queue at the
+edge at which its data is finished, which is the join of its last vector or
+the join of the opening vector that skips it. If its data was finished
+first, it leaves at the edge at which the channel side skips it or drops its
+channel. A stale descriptor leaves earlier if a push evicts it (see Packets
+and descriptors). A DEADLINE_MISS or PACKET_SKIPPED of the descriptor that
+has not yet taken effect does not keep it in the queue (see Time base and
+events).
 
 A-priori input
 ~~~~~~~~~~~~~~
 
 A vector whose a-priori flag is set is joined with one ``s_axis_prior`` beat.
-The beat carries the symbol number and subcarrier index of its vector. The
-join compares the beat with the vector in the order (symbol, subcarrier), with
-the symbol difference taken modulo 4096 as a signed 12-bit number:
+The beat carries the packet id, symbol number and subcarrier index of its
+vector. The join compares the beat at the head of the a-priori input with the
+flagged vector that waits at the join. The vector's packet is the open data
+packet, or for an opening vector the packet id in its own TUSER. A beat of
+the vector's packet is compared in the order (symbol, subcarrier), with the
+symbol difference taken modulo 4096 as a signed 12-bit number. A beat of
+another packet counts as newer than the vector if that packet's descriptor is
+in the queue and not yet reached by the data side (a later packet), and as
+older otherwise (a finished or unknown packet):
 
 * equal: both are accepted in the same cycle, which is the vector's input
   beat, and the vector's a-priori used flag is set;
@@ -396,13 +460,20 @@ the symbol difference taken modulo 4096 as a signed 12-bit number:
   later vector.
 
 A vector without the flag never waits for the a-priori input. Beats on
-``s_axis_prior`` while no data packet is open are held.
+``s_axis_prior`` are held until a flagged vector meets them, also while no
+data packet is open. For example, a late beat of packet A that arrives after
+A has finished is dropped when the first flagged vector of the next packet B
+meets it, and it never joins a vector of B, so the vectors of B are joined
+with the beats of B. The same holds after a reset while the decoder is still
+sending.
 
 While no a-priori beat is at the join, a flagged vector waits, for at most
 PRIOR_WAIT cycles (register 0x00C, W below). The wait is counted in the
 edges at which the vector is at the join and no a-priori beat is, also while
 the vector is held for another reason (an opening vector waiting for its
-descriptor, or enable low). Edges at
+descriptor, or enable low). A count that reaches W while the vector is held
+stays there. When the vector can be joined, a beat at the join is compared
+by the ordering rule, and with none the vector is joined alone. Edges at
 which an older beat is dropped are not counted, and the count starts again
 for every vector. At the edge where the count would exceed W, the vector is
 joined alone with zero a-priori LLRs, the a-priori error flag and
@@ -464,9 +535,11 @@ Latency
 
 A vector whose input cycle is edge t appears on ``m_axis_llr`` with TVALID
 high in the cycle that ends at edge t + L, with L = 136, when the output buffer
-is empty and TREADY is high. For a vector that did not wait at the join, t is
-the edge of its port transfer. This holds for every vector, including
-not-ready and index-error vectors. Vectors leave in input order.
+is empty in that cycle. Otherwise it waits in the buffer, and a beat that
+waits in the buffer is presented in the cycle after the beat ahead of it is
+accepted. For a vector that did not wait at the join, t is the edge of its
+port transfer. This holds for every vector, including not-ready and
+index-error vectors. Vectors leave in input order.
 
 Skid buffer and overrun
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -477,17 +550,24 @@ marker. At the full input rate the buffer drains only when the input has gaps,
 so the 64 cycles of TREADY low that it absorbs are counted since it was last
 empty.
 
-A data beat that finds fewer than two free slots is dropped, and so is every
-later vector of its symbol. The symbol is then affected. At the affected
-symbol's TLAST vector (dropped too) a marker is due:
+The vector of input cycle t is kept or dropped in cycle t + L. Every beat
+held in that cycle counts, the presented one included, less one accepted at
+edge t + L, and the vector is dropped if fewer than two of the 65 slots are
+free. Every later vector of its symbol is dropped too. The symbol is
+then affected. At the affected symbol's TLAST vector (dropped too) a marker
+is due:
 
 * If the newest entry of the buffer is a marker and it is not the beat
-  presented on ``m_axis_llr``, that marker is extended. Its last packet and
-  symbol become this symbol's, and its count grows by this symbol's dropped
-  vectors.
+  presented on ``m_axis_llr`` in that cycle, that marker is extended. Its
+  last packet and symbol become this symbol's, and its count grows by this
+  symbol's dropped vectors.
 * Otherwise a new marker is written into a free slot. There always is one,
   because a data write leaves at least one free, and a marker is only written
   when the newest entry is data or the newest marker is being presented.
+
+A new marker takes its slot in cycle t + L of the TLAST vector that closes it,
+and it is presented at the later of cycle t + L + 1 and the cycle after the
+beat ahead of it is accepted.
 
 A marker beat has TLAST high, the marker flag, subcarrier 0, the last
 affected packet id and symbol in TUSER, TUSER bits 39:33 zero, and as timestamp that of the TLAST
@@ -927,7 +1007,7 @@ D, takes effect two edges later and shows to a read set up in cycle D + 3.
      - 1
    * - 8
      - QUEUE_OVERFLOW
-     - descriptor push to a full queue
+     - descriptor push to a full queue that evicts no descriptor
      - that ends the access cycle of the DESC_PUSH write
      - 0
    * - 9
@@ -937,9 +1017,10 @@ D, takes effect two edges later and shows to a read set up in cycle D + 3.
      - 0
    * - 10
      - PACKET_SKIPPED
-     - a descriptor is skipped by the channel or data side
+     - a descriptor is skipped by the channel or data side, or evicted by a
+       push
      - at which the start beat or opening vector that skips it leaves its
-       slice
+       slice, or that ends the access cycle of the evicting DESC_PUSH write
      - 1
 
 DEADLINE_MISS and PACKET_SKIPPED each take effect one at a time, so the
@@ -963,7 +1044,8 @@ LAST_EVENT gives the code of the latest event and a packet id:
 * APRIORI_ERROR: the packet id of the data packet the vector belongs to, also
   for an older a-priori beat dropped alone;
 * every other code: the packet id of the descriptor concerned (pushed,
-  skipped, missed or dropped, or the open channel packet for CHANNEL_LENGTH).
+  skipped, evicted, missed or dropped, or the open channel packet for
+  CHANNEL_LENGTH).
 
 Registers
 ---------
@@ -1116,7 +1198,8 @@ Meeting requests
    * - time base load and increment
      - the load wins
    * - descriptor push and a descriptor leaving a full queue
-     - the push is refused (fullness is taken before the cycle)
+     - the push is refused unless it evicts a stale descriptor (fullness is
+       taken before the cycle)
    * - SETTINGS write and the copy into a packet context
      - the context takes the value before the write
    * - several events taking effect at the same edge
