@@ -984,12 +984,15 @@ void Top::reset() {
   skips_pending_ = 0;
   ready_unknown_ = 0;
   queue_at_edge_ = 0;
+  departed_.clear();
+  loads_.clear();
   edges_marked_ = false;
 }
 
 void Top::mark_edge() {
   std::copy(effective_, effective_ + kEvents, edge_base_);
   queue_at_edge_ = queue_.size();
+  departed_.clear();
   edges_marked_ = true;
   if (skips_pending_ > 0) {
     ++effective_[kEvPacketSkipped];
@@ -1047,20 +1050,66 @@ void Top::retire() {
     const Packet& packet = **it;
     bool chan_done = packet.chan == ChanState::kSkipped || packet.chan == ChanState::kDropped ||
                      packet.chan == ChanState::kComplete;
-    if (chan_done && packet.data_finished)
+    if (chan_done && packet.data_finished) {
+      departed_.push_back(*it);
       it = queue_.erase(it);
-    else
+    } else {
       ++it;
+    }
   }
+}
+
+// A descriptor that can no longer be detected and holds no bank. The events
+// of the current edge are already applied.
+bool Top::stale(const Packet& packet) const {
+  bool bank = packet.chan == ChanState::kOpen || packet.chan == ChanState::kComplete;
+  if (bank || data_packet_.get() == &packet) return false;
+  return packet.data_finished || packet.chan == ChanState::kSkipped ||
+         packet.chan == ChanState::kDropped || packet.missed;
+}
+
+void Top::time_load(uint64_t cycle, uint64_t value) { loads_.emplace_back(cycle, value); }
+
+uint64_t Top::time_of(uint64_t cycle) const {
+  for (auto it = loads_.rbegin(); it != loads_.rend(); ++it)
+    if (cycle >= it->first) return it->second + (cycle - it->first);
+  return cycle;
+}
+
+// The miss itself is left to the tests, the model keeps only whether it
+// came before the channel started.
+void Top::deadline_edge(uint64_t cycle) {
+  uint64_t now = time_of(cycle);
+  for (const auto& packet : queue_)
+    if (packet->chan == ChanState::kWaiting && now >= packet->desc.deadline) packet->missed = true;
 }
 
 // Fullness is taken before the cycle, so a descriptor that leaves at the
 // push's own edge still fills its slot. At cycle level that is the queue as
-// the edge began, ahead of this edge's joins and channel beats.
+// the edge began, ahead of this edge's joins and channel beats. A valid push
+// into a full queue evicts the oldest stale descriptor instead. One that
+// left at this edge was stale too, so it is evicted where it is the oldest,
+// which only raises its PACKET_SKIPPED.
 bool Top::push(const Desc& desc) {
   bool valid = desc_valid(desc);
   size_t before = edges_marked_ ? std::max(queue_at_edge_, queue_.size()) : queue_.size();
   bool full = before >= config_.queue_depth;
+  if (valid && full) {
+    std::shared_ptr<Packet> oldest;
+    for (const auto& packet : departed_)
+      if (!oldest || packet->seq < oldest->seq) oldest = packet;
+    for (const auto& packet : queue_)
+      if (stale(*packet) && (!oldest || packet->seq < oldest->seq)) oldest = packet;
+    if (oldest) {
+      auto it = std::find(queue_.begin(), queue_.end(), oldest);
+      if (it != queue_.end()) {
+        queue_.erase(it);
+        departed_.push_back(oldest);
+      }
+      count(kEvPacketSkipped);
+      full = false;
+    }
+  }
   if (!valid) count(kEvDescInvalid);
   if (full) count(kEvQueueOverflow);
   if (!valid || full) return false;
@@ -1343,9 +1392,21 @@ void Top::resolve_pending(const std::shared_ptr<Packet>& packet) {
 void Top::prior_offer(const int8_t llr[kSlots], unsigned user) {
   PriorBeat beat;
   std::copy(llr, llr + kSlots, beat.llr);
-  beat.subcarrier = user & 0xFFFu;
-  beat.symbol = (user >> 12) & 0xFFFu;
+  beat.user = user;
   priors_.push_back(beat);
+}
+
+// A beat of another packet is newer only when that packet's descriptor is
+// still ahead of the data side. A finished or unknown packet's beat is older.
+int Top::prior_join_order(unsigned beat_user, uint64_t vector_user) const {
+  unsigned beat_packet = user_packet(beat_user);
+  unsigned vector_packet = data_packet_ ? data_packet_->desc.pkt_id : user_packet(vector_user);
+  if (beat_packet == vector_packet)
+    return prior_order(user_symbol(beat_user), user_subcarrier(beat_user), user_symbol(vector_user),
+                       user_subcarrier(vector_user));
+  for (const auto& packet : queue_)
+    if (packet->seq >= data_pos_ && packet->desc.pkt_id == beat_packet) return 1;
+  return -1;
 }
 
 void Top::prior_flush() { priors_.clear(); }
@@ -1382,7 +1443,7 @@ void Top::rx_beat(const int re[kAntennas], const int im[kAntennas], uint64_t use
     bool joined = false;
     while (!priors_.empty()) {
       const PriorBeat& beat = priors_.front();
-      int order = prior_order(beat.symbol, beat.subcarrier, user_symbol(user), user_subcarrier(user));
+      int order = prior_join_order(beat.user, user);
       if (order < 0) {
         count(kEvAprioriError);
         priors_.pop_front();
@@ -1677,6 +1738,7 @@ int Front::held(int port) const {
 
 Joined Front::edge(uint64_t cycle) {
   top_.mark_edge();
+  top_.deadline_edge(cycle);
   chan_edge(cycle);
   return data_edge(cycle);
 }
@@ -1727,10 +1789,7 @@ Joined Front::data_edge(uint64_t cycle) {
   if (flagged) {
     if (beat_here) {
       const Beat& beat = prior_.front();
-      unsigned beat_sc = static_cast<unsigned>(beat.user & 0xFFFu);
-      unsigned beat_symbol = static_cast<unsigned>((beat.user >> 12) & 0xFFFu);
-      int order = prior_order(beat_symbol, beat_sc, user_symbol(vector.user),
-                              user_subcarrier(vector.user));
+      int order = top_.prior_join_order(static_cast<unsigned>(beat.user), vector.user);
       if (order < 0) {
         // older beat dropped alone, this edge is not counted
         top_.event(kEvAprioriError);

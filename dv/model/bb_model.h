@@ -370,6 +370,11 @@ class Top {
 
   // transaction level: the vector joins the first offered beat not older than it
   void prior_offer(const int8_t llr[kSlots], unsigned user);
+
+  // Order of an a-priori beat against the flagged vector at the join: -1
+  // older, 0 equal, +1 newer. The vector's packet is the open one, or for an
+  // opening vector the packet in its own TUSER.
+  int prior_join_order(unsigned beat_user, uint64_t vector_user) const;
   void prior_flush();
   void rx_beat(const int re[kAntennas], const int im[kAntennas], uint64_t user, bool last,
                uint64_t cycle);
@@ -380,6 +385,12 @@ class Top {
   void rx_join(const int re[kAntennas], const int im[kAntennas], uint64_t user, bool last,
                uint64_t cycle, PriorJoin prior, const int8_t* llr);
   void event(int code) { count(code); }
+
+  // Time base loads, each from the cycle it takes effect in, and the
+  // deadline check of the cycle that an edge ends. A reset drops the loads.
+  void time_load(uint64_t cycle, uint64_t value);
+  uint64_t time_of(uint64_t cycle) const;
+  void deadline_edge(uint64_t cycle);
 
   // Called as each edge begins. A counter clear at the edge keeps the
   // events that take effect from this edge on, so an event of the same edge
@@ -415,6 +426,7 @@ class Top {
     Desc desc;
     ChanState chan = ChanState::kWaiting;
     bool data_finished = false;
+    bool missed = false;  // deadline passed while the channel had not started
     Settings settings;
     std::vector<ChanRow> rows;
     std::vector<bool> written;
@@ -450,12 +462,12 @@ class Top {
 
   struct PriorBeat {
     int8_t llr[kSlots] = {};
-    unsigned subcarrier = 0;
-    unsigned symbol = 0;
+    unsigned user = 0;
   };
 
   void count(int code, int amount = 1);
   void retire();
+  bool stale(const Packet& packet) const;
   void resolve_pending(const std::shared_ptr<Packet>& packet);
   void chan_place(const int re[kBeatEntries], const int im[kBeatEntries], unsigned group, bool last,
                   uint64_t cycle);
@@ -500,8 +512,11 @@ class Top {
   long long skips_pending_ = 0;
   int ready_unknown_ = 0;
 
-  // queue size as the latest edge began, for the fullness of a push
+  // queue size as the latest edge began, for the fullness of a push, and
+  // the descriptors that left at that edge
   size_t queue_at_edge_ = 0;
+  std::vector<std::shared_ptr<Packet>> departed_;
+  std::vector<std::pair<uint64_t, uint64_t>> loads_;
   bool edges_marked_ = false;
   int anomalies_ = 0;
 };

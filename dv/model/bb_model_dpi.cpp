@@ -24,7 +24,7 @@ constexpr unsigned kChanBeatBits = bb::kBeatEntries * bb::kCplxWidth;
 constexpr unsigned kRxBeatBits = bb::kAntennas * bb::kCplxWidth;
 constexpr unsigned kChanUserBits = 23;
 constexpr unsigned kRxUserBits = 33;
-constexpr unsigned kPriorUserBits = 24;
+constexpr unsigned kPriorUserBits = 32;
 constexpr unsigned kLlrUserBits = bb::kScWidth + bb::kSymWidth + bb::kPktWidth + bb::kFlagsWidth + bb::kTimeWidth;
 
 void read_samples(const svBitVecVal* data, int entries, int* re, int* im) {
@@ -99,6 +99,8 @@ void bb_model_settings(unsigned int value) { g_top.write_settings(value); }
 void bb_model_enable(unsigned int value) { g_front.write_ctrl(value); }
 
 void bb_model_prior_wait(unsigned int value) { g_front.write_prior_wait(value); }
+
+void bb_model_time_load(unsigned long long cycle, unsigned long long value) { g_top.time_load(cycle, value); }
 
 int bb_model_push(const svBitVecVal* desc) {
   return g_top.push(bb::unpack_desc(in_bits(bb::kDescBits, desc))) ? 1 : 0;

@@ -48,6 +48,12 @@ import "DPI-C" function void bb_model_enable(input int unsigned value);
 
 import "DPI-C" function void bb_model_prior_wait(input int unsigned value);
 
+// a time base load that takes effect in the given cycle
+import "DPI-C" function void bb_model_time_load(
+  input longint unsigned cycle,
+  input longint unsigned value
+);
+
 // The descriptor goes in as the block's queue holds it, QR mode in qr_mmse.
 import "DPI-C" function int bb_model_push(
   input bit [$bits(bb_pkg::bb_desc_t)-1:0] desc

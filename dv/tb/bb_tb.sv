@@ -75,7 +75,7 @@ module bb_tb
   logic         prior_tvalid;
   logic         prior_tready;
   logic [BB_LLR_BITS-1:0] prior_tdata;
-  logic [ 23:0] prior_tuser;
+  logic [ 31:0] prior_tuser;
   logic         prior_tlast;
   logic         llr_tvalid;
   logic         llr_tready;
@@ -183,7 +183,7 @@ module bb_tb
 
   bb_tb_source #(
       .DATA_W(BB_LLR_BITS),
-      .USER_W(24)
+      .USER_W(32)
   ) u_prior_src (
       .clk       (clk),
       .next_cycle(next_cycle),
@@ -340,7 +340,11 @@ module bb_tb
       REG_IRQ_ENABLE: irq_enable = data;
       REG_TIME_LOAD_LO: time_staged[31:0] = data;
       REG_TIME_LOAD_HI: time_staged[63:32] = data;
-      REG_TIME_CMD: if (data[0]) sb.time_load(cyc + 1, longint'(time_staged));
+      REG_TIME_CMD:
+      if (data[0]) begin
+        sb.time_load(cyc + 1, longint'(time_staged));
+        bb_model_time_load(64'(cyc + 1), time_staged);
+      end
       default: ;
     endcase
   endfunction

@@ -231,6 +231,7 @@ task automatic corner_load(input string path);
         b.data[8*slot+:8] = 8'(value);
       end
       corner_prior[corner_vector_key(p.desc.pkt_id, sym, sc)] = b.data;
+      u.pkt_id     = p.desc.pkt_id;
       u.symbol     = sym[BB_SYM_W-1:0];
       u.subcarrier = sc[BB_SC_W-1:0];
       b.user       = 33'(u);

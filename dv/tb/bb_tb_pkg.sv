@@ -393,6 +393,7 @@ package bb_tb_pkg;
           b.data[8*(BB_SLOTS_PER_STREAM*j+int'(k))+:8] = 8'(llr);
         end
       end
+      u.pkt_id     = desc.pkt_id;
       u.symbol     = sym[BB_SYM_W-1:0];
       u.subcarrier = sc[BB_SC_W-1:0];
       b.user       = 33'(u);

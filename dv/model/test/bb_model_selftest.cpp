@@ -568,8 +568,8 @@ void top_level() {
 
   // data 2, accepted long after its channel
   cycle += 1000;
-  top.prior_offer(std::vector<int8_t>(bb::kSlots, 20).data(), 0 | (0u << 12));
-  top.prior_offer(std::vector<int8_t>(bb::kSlots, -20).data(), 3 | (0u << 12));
+  top.prior_offer(std::vector<int8_t>(bb::kSlots, 20).data(), 0 | (0u << 12) | (2u << 24));
+  top.prior_offer(std::vector<int8_t>(bb::kSlots, -20).data(), 3 | (0u << 12) | (2u << 24));
   top.rx_beat(re, im, rx_user(0, 0, 2, true), false, cycle++);
   top.rx_beat(re, im, rx_user(1, 0, 2, true), false, cycle++);
   top.rx_beat(re, im, rx_user(5, 0, 2, false), false, cycle++);
@@ -799,8 +799,9 @@ struct Stepper {
     make_samples(static_cast<int>(sc + 1), re, im);
     front.rx_accept(re, im, rx_user(sc, sym, 1, flag), last, cycle);
   }
-  void prior(unsigned sc, unsigned sym) {
-    front.prior_accept(std::vector<int8_t>(bb::kSlots, 9).data(), sc | (sym << 12), cycle);
+  void prior(unsigned sc, unsigned sym, unsigned pkt = 1) {
+    front.prior_accept(std::vector<int8_t>(bb::kSlots, 9).data(), sc | (sym << 12) | (pkt << 24),
+                       cycle);
   }
 };
 
@@ -952,31 +953,103 @@ void event_timing() {
   check_eq(top.events(bb::kEvPacketSkipped), 0, "timing clear after the skips");
 }
 
-// A descriptor that leaves a full queue at an edge does not make room for a
-// push at that edge, only for one at the next.
-void queue_leave_push() {
+// A push into a full queue is refused while no descriptor is stale. Once
+// the channel of 2 skips 1, 1 is stale and the push evicts it, and 1's data
+// then finds no descriptor. A descriptor whose deadline passed before its
+// channel started is stale too.
+void queue_full_push() {
   bb::Top top;
   bb::Desc desc;
   desc.n_sc = 4;
   desc.n_sym = 1;
   desc.n_streams = 1;
+  desc.deadline = ~uint64_t{0};
   for (unsigned id = 1; id <= 4; ++id) {
     desc.pkt_id = id;
-    check(top.push(desc), "leave push");
+    check(top.push(desc), "full push");
   }
   int re[bb::kAntennas], im[bb::kAntennas];
   make_samples(11, re, im);
   uint64_t cycle = 0;
 
   top.mark_edge();
+  desc.pkt_id = 5;
+  check(!top.push(desc), "full push refused with nothing stale");
+  check_eq(top.events(bb::kEvQueueOverflow), 1, "full overflow");
+  top.mark_edge();
   top.chan_beat(re, im, chan_user(0, 0, 2), false, cycle++);
+  check_eq(top.events(bb::kEvPacketSkipped), 1, "full channel skip");
+  top.mark_edge();
+  check(top.push(desc), "full push evicts the skipped descriptor");
+  check_eq(top.events(bb::kEvPacketSkipped), 2, "full eviction skip");
+  check_eq(top.events(bb::kEvQueueOverflow), 1, "full no overflow at the eviction");
+  check_eq(top.queue_size(), 4, "full queue after the eviction");
   top.mark_edge();
   top.rx_beat(re, im, rx_user(0, 0, 1, false), true, cycle++);
-  check_eq(top.queue_size(), 3, "leave skipped descriptor finished");
+  check_eq(top.events(bb::kEvFramingDrop), 1, "full data of the evicted descriptor dropped");
+  desc.pkt_id = 6;
+  check(!top.push(desc), "full push refused again");
+
+  bb::Top late;
+  desc.deadline = 10;
+  for (unsigned id = 1; id <= 4; ++id) {
+    desc.pkt_id = id;
+    check(late.push(desc), "late push");
+  }
   desc.pkt_id = 5;
-  check(!top.push(desc), "leave push at the leaving edge refused");
-  top.mark_edge();
-  check(top.push(desc), "leave push at the next edge taken");
+  desc.deadline = ~uint64_t{0};
+  late.mark_edge();
+  late.deadline_edge(9);
+  check(!late.push(desc), "late push refused before the deadline");
+  late.mark_edge();
+  late.deadline_edge(10);
+  check(late.push(desc), "late push evicts a missed descriptor");
+  check_eq(late.events(bb::kEvPacketSkipped), 1, "late eviction skip");
+}
+
+// The a-priori join compares the packet id first. A beat of a finished or
+// unknown packet is older, one of a packet still ahead of the data side is
+// newer.
+void prior_packets() {
+  Stepper run;
+  bb::Desc desc;
+  desc.n_sc = 2;
+  desc.n_sym = 1;
+  desc.n_streams = 1;
+  desc.g = 1000;
+  desc.pkt_id = 1;
+  run.top.push(desc);
+  desc.pkt_id = 2;
+  run.top.push(desc);
+  run.front.write_prior_wait(20);
+
+  // a beat of packet 2 meets the flagged vector of packet 1
+  run.prior(0, 0, 2);
+  run.vector(0, 0, true);
+  expect_join(run, 1, 0, "packets later packet's beat is newer");
+  check_eq(run.top.events(bb::kEvAprioriError), 1, "packets newer beat error");
+  check_eq(run.front.held(2), 1, "packets newer beat held");
+
+  // beats of packet 7, unknown, and of packet 1 after it finished are older
+  run.vector(1, 0, false, true);
+  run.step();
+  int re[bb::kAntennas], im[bb::kAntennas];
+  make_samples(3, re, im);
+  run.front.rx_accept(re, im, rx_user(0, 0, 2, false), false, run.cycle);
+  run.step();
+  run.prior(1, 0, 7);
+  run.prior(1, 0, 1);
+  run.step();
+  run.front.rx_accept(re, im, rx_user(1, 0, 2, true), true, run.cycle);
+  uint64_t t = run.cycle;
+  run.run_to(t + 1);
+  check_eq(run.top.events(bb::kEvAprioriError), 2, "packets older beat of packet 2's start dropped");
+  run.run_to(t + 3);
+  check_eq(run.top.events(bb::kEvAprioriError), 4, "packets unknown and finished beats dropped");
+  run.prior(1, 0, 2);
+  expect_join(run, t + 4, 1, "packets vector joined with its own beat");
+  check_eq(run.front.held(2), 0, "packets every beat taken");
+  check_eq(run.top.events(bb::kEvAprioriError), 4, "packets no more errors");
 }
 
 // The Givens rounds follow from the row count, and give the table of the
@@ -1366,7 +1439,8 @@ int main() {
   event_timing();
   front_join();
   top_tree();
-  queue_leave_push();
+  queue_full_push();
+  prior_packets();
   qr_schedule_table();
   staging_and_mode();
   build_figures();
