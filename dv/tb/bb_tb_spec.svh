@@ -259,12 +259,16 @@ task automatic test_event_order();
 endtask
 
 // A descriptor A whose channel was skipped by the channel of B leaves the
-// queue when its one vector is joined at J, or with by_skip when the
-// opening vector of B skips it at J. B sends one of its two symbols, so it
-// stays. QUEUE_STATUS is read in J + read_cycle, or, with fill, two more
-// descriptors fill the queue and a push of a fifth has its access cycle at
-// J + read_cycle. A push at J meets the leaving descriptor and is refused,
-// because fullness is taken before the cycle.
+// queue when the last of its two vectors is joined at J, or with by_skip
+// when the opening vector of B skips it at J. B sends one of its two
+// symbols, so it stays. QUEUE_STATUS is read in J + read_cycle, or, with
+// fill, two more descriptors fill the queue and a push of a fifth has its
+// access cycle at J + read_cycle. Fullness is taken before the cycle, but A
+// is stale once it can no longer be detected and its data is not open, and
+// a push into the full queue then evicts it. With its own data open until
+// J, the push at J - 1 finds nothing stale and is refused. At J A is stale
+// with the edge's finish applied, so the push there evicts it although it
+// leaves anyway. With by_skip A is stale from the channel skip on.
 task automatic queue_leave_run(input bit fill, input bit by_skip, input int read_cycle);
   bb_packet a;
   bb_packet b;
@@ -282,7 +286,7 @@ task automatic queue_leave_run(input bit fill, input bit by_skip, input int read
   what = $sformatf("%s in J + %0d, A finished by %s", fill ? "push to the full queue" :
                    "QUEUE_STATUS", read_cycle, by_skip ? "B's opening vector" : "its own vector");
   restart();
-  a = new_packet(1, 1, 1, '{0, 0, 0, 0});
+  a = new_packet(2, 1, 1, '{0, 0, 0, 0});
   b = new_packet(4, 2, 1, '{1, 0, 0, 0});
   push_packet(a);
   push_packet(b);
@@ -299,7 +303,10 @@ task automatic queue_leave_run(input bit fill, input bit by_skip, input int read
   if (by_skip)
     for (int unsigned sc = 0; sc < 4; sc++)
       send_vector(b, 0, sc, 1'b0, sc == 3, (sc == 0) ? join_edge - 1 : -1);
-  else send_vector(a, 0, 0, 1'b0, 1'b1, join_edge - 1);
+  else begin
+    send_vector(a, 0, 0, 1'b0, 1'b0, join_edge - 30);
+    send_vector(a, 0, 1, 1'b0, 1'b1, join_edge - 1);
+  end
 
   if (!fill) begin
     read_at(join_edge + read_cycle, REG_QUEUE_STATUS, value);
@@ -322,7 +329,7 @@ task automatic queue_leave_run(input bit fill, input bit by_skip, input int read
     require(apb_setup_cycle + 1 == join_edge + read_cycle, $sformatf(
             "%s: push access cycle %0d, planned %0d", what, apb_setup_cycle + 1,
             join_edge + read_cycle));
-    refused = (read_cycle <= 0);
+    refused = !by_skip && read_cycle < 0;
     wait_cycles(4);
     apb_read(REG_QUEUE_STATUS, value);
     count_of(BB_EV_QUEUE_OVERFLOW, t);
@@ -337,7 +344,7 @@ task automatic queue_leave_run(input bit fill, input bit by_skip, input int read
   end
   drain();
   check_events();
-  seen = by_skip ? sb.seen_of(b.id(), 0, 0) : sb.seen_of(a.id(), 0, 0);
+  seen = by_skip ? sb.seen_of(b.id(), 0, 0) : sb.seen_of(a.id(), 0, 1);
   require(seen.transfer == join_edge - 1 && seen.stamp == join_edge - 1, $sformatf(
           "%s: the vector that finishes A taken at %0d, input cycle %0d, planned join at %0d",
           what, seen.transfer, seen.stamp, join_edge));

@@ -1260,6 +1260,7 @@ endtask
 `include "bb_tb_8rx.svh"
 `include "bb_tb_length.svh"
 `include "bb_tb_mmse.svh"
+`include "bb_tb_stale.svh"
 
 // Every test runs in a process of its own, so that Verilator writes it as a
 // coroutine of its own. Called directly, all the tests and their tasks are
@@ -1273,6 +1274,7 @@ task automatic run_test(input string name);
     "reduced_reset_mid_packet": fork test_reset_mid_packet(); join
     "coverage_holes_reduced":   fork test_coverage_holes(); join
     "qam4096_reduced":          fork test_qam4096_apriori(); join
+    "queue_stale_data_reduced", "queue_stale_missed_reduced": fork run_stale_test(name); join
     default: $fatal(1, "FAIL: test %s is not built into this bench", name);
   endcase
 `else
@@ -1346,6 +1348,9 @@ task automatic run_test(input string name);
     "event_edges", "prior_wrap", "prior_wait_write",
     "time_wide", "reset_held", "deadline_push",
     "framing_same_edge", "time_wrap", "index_not_ready": fork run_spec_test(name); join
+    "queue_stale_data", "queue_stale_missed", "queue_stale_data_reduced",
+    "queue_stale_missed_reduced", "prior_late_beat", "prior_late_beat_reset",
+    "prior_later_packet": fork run_stale_test(name); join
     // random_<suffix>: one seed of the random test, the seed from +SEED
     default:
     if (name.len() > 7 && name.substr(0, 6) == "random_") fork test_random(); join
