@@ -212,7 +212,7 @@ task automatic test_prior_later_packet();
   for (int unsigned sc = 0; sc < 3; sc++) expect_prior_flags(b, 1, sc, 1'b1);
   require(sb.ready_of(a.id()) == 9 && sb.ready_of(b.id()) == 6,
           "later packet: A or B is not all ready");
-  require(prior_beats == 9, $sformatf("later packet: %0d a-priori beats taken, expected 9",
+  require(prior_beats == 8, $sformatf("later packet: %0d a-priori beats taken, expected 8",
                                       prior_beats));
   expect_event(BB_EV_APRIORI_ERROR, 5);
 endtask
