@@ -9,6 +9,8 @@
 // A push takes the lowest tag that no live entry holds, so tags never repeat.
 // An entry that leaves with a PACKET_SKIPPED or DEADLINE_MISS still to raise
 // hands it to a short list of departed descriptors, whose events go first.
+// A valid push into a full queue evicts the oldest stale entry, one that holds
+// no bank, has no data open and can no longer be detected, and takes its place.
 module bb_desc_queue #(
     parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
     parameter type desc_t = bb_pkg::bb_desc_t,
@@ -117,6 +119,7 @@ module bb_desc_queue #(
   logic desc_bad;
   logic queue_full;
   logic push_ok;
+  logic evict_ok;
 
   always_comb begin
     desc_bad = (desc.n_sc == '0) || (desc.n_sc > BB_NSC_W'(CFG.subcarriers)) ||
@@ -130,9 +133,9 @@ module bb_desc_queue #(
   end
 
   assign queue_full = (count_q == COUNT_W'(DEPTH));
-  assign push_ok = desc_push && !queue_full && !desc_bad;
+  assign push_ok = desc_push && !desc_bad && (!queue_full || evict_ok);
 
-  assign ev_queue_overflow = desc_push && queue_full;
+  assign ev_queue_overflow = desc_push && queue_full && !evict_ok;
   assign ev_desc_invalid = desc_push && desc_bad;
   assign ev_push_pkt = desc.pkt_id;
 
@@ -233,6 +236,7 @@ module bb_desc_queue #(
     logic [PKT_W-1:0] pkt_id;
     logic             skip_chan_pend;
     logic             skip_data_pend;
+    logic             skip_evict_pend;
     logic             miss_pend;
   } gone_t;
 
@@ -274,7 +278,8 @@ module bb_desc_queue #(
         gone_miss_sel[g] = 1'b1;
         ev_deadline_pkt = gone_q[g].pkt_id;
       end
-      if (gone_valid_q[g] && (gone_q[g].skip_chan_pend || gone_q[g].skip_data_pend)) begin
+      if (gone_valid_q[g] &&
+          (gone_q[g].skip_chan_pend || gone_q[g].skip_data_pend || gone_q[g].skip_evict_pend)) begin
         gone_skip_sel = '0;
         gone_skip_sel[g] = 1'b1;
         ev_skipped_pkt = gone_q[g].pkt_id;
@@ -374,12 +379,14 @@ module bb_desc_queue #(
       if (gone_skip_sel[g]) begin
         if (gone_q[g].skip_chan_pend) begin
           gone_upd[g].skip_chan_pend = 1'b0;
-        end else begin
+        end else if (gone_q[g].skip_data_pend) begin
           gone_upd[g].skip_data_pend = 1'b0;
+        end else begin
+          gone_upd[g].skip_evict_pend = 1'b0;
         end
       end
-      gone_keep[g] = gone_valid_q[g] &&
-          (gone_upd[g].skip_chan_pend || gone_upd[g].skip_data_pend || gone_upd[g].miss_pend);
+      gone_keep[g] = gone_valid_q[g] && (gone_upd[g].skip_chan_pend ||
+          gone_upd[g].skip_data_pend || gone_upd[g].skip_evict_pend || gone_upd[g].miss_pend);
     end
   end
 
@@ -389,6 +396,7 @@ module bb_desc_queue #(
   logic [DEPTH-1:0] done;
   logic [DEPTH-1:0] pending;
   logic [DEPTH-1:0] departs;
+  logic             gone_room;
 
   always_comb begin
     int unsigned used;
@@ -398,8 +406,41 @@ module bb_desc_queue #(
       pending[s] = entry_upd[s].skip_chan_pend || entry_upd[s].skip_data_pend ||
           entry_upd[s].miss_pend;
       departs[s] = done[s] && pending[s] && (used < GONE);
-      leave[s] = done[s] && (!pending[s] || departs[s]);
       used = used + int'(departs[s]);
+    end
+    gone_room = (used < GONE);
+  end
+
+  // eviction of the oldest stale entry
+  // Staleness is judged after this edge's channel and data updates, so a start
+  // beat that takes the entry now keeps it, and a finish now counts. An entry
+  // that both sides are done with leaves anyway and is not evicted, so it gets
+  // no extra skip. The evicted entry goes to the departed list with its own
+  // skip, and if the list has no room the push is refused instead. With pushes
+  // two cycles apart that never happens (a_evict_room).
+  logic [DEPTH-1:0] bank_held;
+  logic [DEPTH-1:0] stale;
+  logic [DEPTH-1:0] evict_pick;
+  logic [DEPTH-1:0] evict;
+  logic             evict_want;
+
+  always_comb begin
+    for (int s = 0; s < DEPTH; s++) begin
+      bank_held[s] = entry_upd[s].has_bank && !entry_upd[s].chan_done;
+      stale[s] = valid_q[s] && !done[s] && !bank_held[s] && !entry_upd[s].data_open &&
+          (entry_upd[s].data_done || (entry_upd[s].chan_done && !entry_upd[s].has_bank) ||
+          (entry_upd[s].missed && !entry_upd[s].chan_taken));
+    end
+    evict_pick = stale & ~(stale - 1'b1);
+  end
+
+  assign evict_want = desc_push && queue_full && !desc_bad && (stale != '0);
+  assign evict_ok = evict_want && gone_room;
+  assign evict = evict_ok ? evict_pick : '0;
+
+  always_comb begin
+    for (int s = 0; s < DEPTH; s++) begin
+      leave[s] = (done[s] && (!pending[s] || departs[s])) || evict[s];
     end
   end
 
@@ -416,11 +457,12 @@ module bb_desc_queue #(
       end
     end
     for (int s = 0; s < DEPTH; s++) begin
-      if (departs[s]) begin
+      if (departs[s] || evict[s]) begin
         gone_next[n] = '{
             pkt_id: entry_upd[s].desc.pkt_id,
             skip_chan_pend: entry_upd[s].skip_chan_pend,
             skip_data_pend: entry_upd[s].skip_data_pend,
+            skip_evict_pend: evict[s],
             miss_pend: entry_upd[s].miss_pend
         };
         gone_valid_next[n] = 1'b1;
@@ -504,6 +546,12 @@ module bb_desc_queue #(
   assign queue_count = count_q;
 
 `ifndef SYNTHESIS
+  function automatic logic [DEPTH-1:0] open_flags(input entry_t [DEPTH-1:0] entry);
+    for (int s = 0; s < DEPTH; s++) begin
+      open_flags[s] = entry[s].data_open;
+    end
+  endfunction
+
   function automatic int unsigned open_count(input logic [DEPTH-1:0] valid,
                                              input entry_t [DEPTH-1:0] entry);
     open_count = 0;
@@ -570,7 +618,8 @@ module bb_desc_queue #(
     gone_idle = 1'b0;
     for (int g = 0; g < GONE; g++) begin
       gone_idle = gone_idle ||
-          (valid[g] && !(gone[g].skip_chan_pend || gone[g].skip_data_pend || gone[g].miss_pend));
+          (valid[g] && !(gone[g].skip_chan_pend || gone[g].skip_data_pend ||
+          gone[g].skip_evict_pend || gone[g].miss_pend));
     end
   endfunction
 
@@ -584,6 +633,27 @@ module bb_desc_queue #(
   // list always has room, so no finished entry is held back.
   a_gone_room :
   assert property (@(posedge clk) disable iff (!rst_n) (done & pending & ~departs) == '0);
+
+  // An eviction needs a valid push into a full queue and takes one entry that
+  // holds no bank, has no data open and would not leave anyway.
+  a_evict_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   evict == '0 || (desc_push && queue_full && !desc_bad && push_ok));
+
+  a_evict_single :
+  assert property (@(posedge clk) disable iff (!rst_n) (evict & (evict - 1'b1)) == '0);
+
+  a_evict_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (evict & (bank_held | open_flags(entry_upd) | done)) == '0);
+
+  a_evict_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) (evict & ~stale) == '0 &&
+                   (evict == '0 || (stale & (evict - 1'b1)) == '0));
+
+  // With pushes spaced as for a_gone_room, no eviction is refused for room.
+  a_evict_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !evict_want || gone_room);
 `endif
 
 endmodule
