@@ -42,6 +42,7 @@ bind bb_desc_queue bb_queue_props #(
     .desc          (desc),
     .valid_q       (valid_q),
     .entry_q       (entry_q),
+    .entry_upd     (entry_upd),
     .count_q       (count_q),
     .chan_take     (chan_take),
     .chan_hit      (chan_hit),
@@ -60,5 +61,6 @@ bind bb_desc_queue bb_queue_props #(
     .data_release  (data_release),
     .data_release_tag(data_release_tag),
     .bank_release  (bank_release),
-    .leave         (leave)
+    .leave         (leave),
+    .evict         (evict)
 );

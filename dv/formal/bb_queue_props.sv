@@ -14,6 +14,7 @@ module bb_queue_props #(
     input bb_pkg::bb_desc_t                  desc,
     input logic   [  DEPTH-1:0]              valid_q,
     input logic   [  DEPTH-1:0][ENTRY_W-1:0] entry_q,
+    input logic   [  DEPTH-1:0][ENTRY_W-1:0] entry_upd,
     input logic   [COUNT_W-1:0]              count_q,
     input logic                              chan_take,
     input logic                              chan_hit,
@@ -32,7 +33,8 @@ module bb_queue_props #(
     input logic                              data_release,
     input logic   [  TAG_W-1:0]              data_release_tag,
     input logic   [        1:0]              bank_release,
-    input logic   [  DEPTH-1:0]              leave
+    input logic   [  DEPTH-1:0]              leave,
+    input logic   [  DEPTH-1:0]              evict
 );
 
   import bb_pkg::*;
@@ -45,6 +47,7 @@ module bb_queue_props #(
   localparam int unsigned DATA_RELEASED_BIT = 11;
   localparam int unsigned HAS_BANK_BIT = 10;
   localparam int unsigned BANK_BIT = 9;
+  localparam int unsigned MISSED_BIT = 5;
 
   // The entry is passed as bits, because a bind cannot name the queue's own
   // entry type. A changed entry layout stops the elaboration here.
@@ -67,7 +70,10 @@ module bb_queue_props #(
     end
   end
 
-  assign push_taken = desc_push && (count_q < COUNT_W'(DEPTH)) && desc_valid;
+  logic push_full;
+
+  assign push_full = desc_push && (count_q == COUNT_W'(DEPTH)) && desc_valid;
+  assign push_taken = desc_push && desc_valid && ((count_q < COUNT_W'(DEPTH)) || (evict != '0));
 
   // Our own record of every queued descriptor. It follows the queue's
   // compaction rather than the tags, so it does not rely on them. The finish
@@ -76,6 +82,7 @@ module bb_queue_props #(
     bb_desc_t   desc;
     logic       chan_seen;
     logic       chan_done;
+    logic       chan_lost;
     logic       bank_held;
     logic       bank;
     logic       data_seen;
@@ -95,6 +102,7 @@ module bb_queue_props #(
   logic [DEPTH-1:0] left_early;
   logic [DEPTH-1:0] release_match;
   logic [DEPTH-1:0] release_due;
+  logic [DEPTH-1:0] stale;
 
   always_comb begin
     for (int s = 0; s < DEPTH; s++) begin
@@ -113,6 +121,7 @@ module bb_queue_props #(
       end
       if (chan_take && (chan_skip[s] || (chan_hit_here && chan_take_drop))) begin
         shadow_upd[s].chan_done = 1'b1;
+        shadow_upd[s].chan_lost = 1'b1;
       end
       if (chan_take && chan_hit_here && !chan_take_drop) begin
         shadow_upd[s].bank_held = 1'b1;
@@ -145,8 +154,12 @@ module bb_queue_props #(
 
       reached_twice[s] = shadow_valid_q[s] && ((chan_reach && shadow_q[s].chan_seen)
           || (data_reach && shadow_q[s].data_seen));
-      left_early[s] = shadow_valid_q[s] && leave[s]
+      left_early[s] = shadow_valid_q[s] && leave[s] && !evict[s]
           && !(shadow_upd[s].chan_done && shadow_upd[s].data_done);
+      stale[s] = shadow_valid_q[s] && !(shadow_upd[s].chan_done && shadow_upd[s].data_done)
+          && !shadow_upd[s].bank_held && !shadow_upd[s].data_open
+          && (shadow_upd[s].data_done || shadow_upd[s].chan_lost
+          || (entry_upd[s][MISSED_BIT] && !shadow_upd[s].chan_seen));
       release_match[s] = valid_q[s] && (entry_q[s][FLAG_W+:TAG_W] == data_release_tag)
           && entry_q[s][DATA_DONE_BIT] && !entry_q[s][DATA_RELEASED_BIT];
       release_due[s] = data_release && shadow_valid_q[s] && (shadow_q[s].finish_age == 2'd2);
@@ -190,8 +203,8 @@ module bb_queue_props #(
     end
   end
 
-  // A push into a queue that is not full is taken behind the older entries,
-  // and every entry keeps its descriptor.
+  // A push that is taken goes behind the older entries, and every entry keeps
+  // its descriptor.
   a_entries_follow :
   assert property (@(posedge clk) disable iff (!rst_n) valid_q == shadow_valid_q
                    && desc_differs == '0);
@@ -200,9 +213,43 @@ module bb_queue_props #(
   a_reach_once :
   assert property (@(posedge clk) disable iff (!rst_n) reached_twice == '0);
 
-  // an entry leaves only once both sides are done with it
+  // an entry leaves only once both sides are done with it, or by eviction
   a_leave_when_done :
   assert property (@(posedge clk) disable iff (!rst_n) left_early == '0);
+
+  // A valid push into a full queue evicts the oldest stale entry or none, and
+  // nothing else evicts.
+  logic [DEPTH-1:0] stale_oldest;
+
+  assign stale_oldest = stale & ~(stale - 1'b1);
+
+  a_evict_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   evict == '0 || (push_full && evict == stale_oldest));
+
+  // While every push since reset came at least two cycles after the last, as
+  // APB makes them, a valid push into a full queue with a stale entry is always
+  // taken. With pushes in consecutive cycles the departed list can fill, and
+  // the queue then refuses the push.
+  logic push_1q;
+  logic push_spaced_q;
+  logic push_spaced;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_1q       <= 1'b0;
+      push_spaced_q <= 1'b1;
+    end else begin
+      push_1q       <= desc_push;
+      push_spaced_q <= push_spaced;
+    end
+  end
+
+  assign push_spaced = push_spaced_q && !(push_1q && desc_push);
+
+  a_evict_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !push_spaced || evict == (push_full ? stale_oldest : '0));
 
   // a data release names at most one entry
   a_release_single :
