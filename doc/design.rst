@@ -176,6 +176,50 @@ Pushes come at least two cycles apart, because an APB write takes a setup and
 an access cycle, and with that the list never fills. ``a_gone_room`` states
 it, and task ``room`` of ``dv/formal/bb_queue.sby`` proves it at both sizes.
 
+Both sides need a later descriptor to finish with an entry, so a queue full of
+descriptors whose packets will never come would refuse every push and stay
+full until a reset. We therefore let a valid push into a full queue evict the
+oldest stale entry and take its place. An entry is stale when it holds no bank
+(its channel has not claimed one, or the bank was released), its data is not
+open, and one of these holds:
+
+* its data is finished, with its N_sym TLASTs or skipped by an opening vector,
+* its channel was skipped or dropped,
+* its deadline was missed before its channel started.
+
+The test uses the entry as the channel and data updates of the push's own
+edge leave it. A start beat that takes the entry at that edge keeps it, and a
+finish at that edge makes it stale. An entry that both sides are done with
+leaves at that edge anyway and is never evicted, so the push then evicts the
+oldest other stale entry or is refused as before. The missed flag is set one
+edge after DEADLINE_MISS is raised (the compare is registered), so a push at
+the edge where the miss is raised does not yet see it. With no stale entry,
+or for an invalid push, the push is refused with QUEUE_OVERFLOW. An eviction
+raises no QUEUE_OVERFLOW.
+
+The evicted entry leaves at the push's edge through the departed list, with a
+skip of its own beside any PACKET_SKIPPED or DEADLINE_MISS it still had, so
+PACKET_SKIPPED is raised for it once more than the sides raised. Its record
+takes its place in the list in queue order with the entries that leave at
+that edge. If the list had no room, the queue would refuse the push with
+QUEUE_OVERFLOW and keep the entry. Because an evicted entry is never done,
+it carries at most one skip of a side besides its own, and a descriptor
+still raises at most two skips. With pushes two cycles apart the list then
+always has room. ``a_evict_room`` states it, and tasks ``room`` and ``room_reduced``
+prove it with ``a_gone_room``. Task ``prove`` leaves both out, because with a
+push in every cycle the list can fill. For example, the host pushes four 4x1
+descriptors whose data comes while their channels never do. Each is stale
+once its data has finished, and the push of a fifth evicts the first. The
+fifth's start beat then skips the other three, which leave because their data
+is finished, and its data is detected.
+
+The stale test and the pick of the oldest are four-bit terms on the path
+from the take signals to the compaction, beside the test for leaving. A
+descriptor that holds a bank is never stale, so in the reduced build two
+packets that hold both banks and whose data never comes still fill the
+queue for good. Descriptors without a channel whose deadlines lie far ahead
+are not stale until their deadlines pass.
+
 A push takes the lowest tag that no queued entry holds, so the tags in the
 queue are always distinct. With entries holding tags 0 and 2, for example,
 the next push takes tag 1. The data side releases a finished packet by its
