@@ -319,6 +319,7 @@ module bb_ingest #(
       .finish             (data_finish),
       .release_valid      (data_release),
       .release_tag        (data_release_tag),
+      .prior_ahead_hit    (prior_ahead_hit),
       .bank_ready         (bank_ready),
       .bank_rows          (bank_rows),
       .bank_settings      (bank_settings),

@@ -2,9 +2,11 @@
 //
 // Takes vectors and a-priori beats from the heads of their input slices. It
 // frames the vectors by packet id against the descriptor queue, joins a
-// flagged vector with its a-priori beat in (symbol, subcarrier) order, or
-// alone once it has waited PRIOR_WAIT cycles with no beat, and checks each
+// flagged vector with a beat of its own packet in (symbol, subcarrier) order,
+// or alone once it has waited PRIOR_WAIT cycles with no beat, and checks each
 // joined vector against N_sc and the state of its bank in the join cycle.
+// A beat of another packet counts as newer when the queue holds that packet
+// ahead of the data side, and as older otherwise.
 // Entries of antennas past the packet's N_rx are zeroed at the join.
 // Every joined vector leaves two cycles later as a bb_vec_t, in the lane
 // given by the cycle parity, and its channel-memory read leaves one cycle
@@ -59,6 +61,7 @@ module bb_ingest_data #(
     output logic              finish,
     output logic              release_valid,
     output logic  [TAG_W-1:0] release_tag,
+    input  logic              prior_ahead_hit,
 
     // channel memory status
     input logic                 [1:0]            bank_ready,
@@ -111,16 +114,27 @@ module bb_ingest_data #(
 
   // a-priori order, symbol difference as signed 12 bits
   logic                flagged;
+  logic [   PKT_W-1:0] vector_pkt;
+  logic                same_pkt;
   logic [BB_SYM_W-1:0] symbol_diff;
+  logic                order_equal;
+  logic                order_older;
   logic                prior_equal;
   logic                prior_older;
   logic                vector_go;
 
   assign flagged = rx_user.apriori;
+  assign vector_pkt = open_q ? pkt_q : rx_user.pkt_id;
+  assign same_pkt = (prior_user.pkt_id == vector_pkt);
   assign symbol_diff = prior_user.symbol - rx_user.symbol;
-  assign prior_equal = (symbol_diff == '0) && (prior_user.subcarrier == rx_user.subcarrier);
-  assign prior_older = symbol_diff[BB_SYM_W-1] ||
+  assign order_equal = (symbol_diff == '0) && (prior_user.subcarrier == rx_user.subcarrier);
+  assign order_older = symbol_diff[BB_SYM_W-1] ||
       ((symbol_diff == '0) && (prior_user.subcarrier < rx_user.subcarrier));
+
+  // A beat of another packet is newer if the data side has still to reach
+  // that packet's descriptor. Otherwise its packet is finished or unknown.
+  assign prior_equal = same_pkt && order_equal;
+  assign prior_older = same_pkt ? order_older : !prior_ahead_hit;
 
   // bounded wait for the a-priori beat
   // The count runs at every edge where the flagged vector is at the join and
@@ -376,6 +390,26 @@ module bb_ingest_data #(
   a_read_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
       vec_valid && vec.read_en |-> !vec.meta.flags.not_ready && !vec.meta.flags.index_err);
+
+  // a-priori beats by packet
+  a_join_own_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      joined |-> prior_user.pkt_id == (open_q ? pkt_q : rx_user.pkt_id));
+
+  a_later_packet_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_valid && in_packet && flagged && prior_valid && prior_ahead_hit &&
+      (prior_user.pkt_id != (open_q ? pkt_q : rx_user.pkt_id)) |->
+      accept && !prior_ready && vec_in.meta.flags.apriori_err && ev_apriori_error);
+
+  a_other_packet_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_valid && in_packet && flagged && prior_valid && !prior_ahead_hit &&
+      (prior_user.pkt_id != (open_q ? pkt_q : rx_user.pkt_id)) |->
+      prior_ready && !accept && ev_apriori_error);
+
+  a_held_while_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_packet |-> !prior_ready);
 `endif
 
 endmodule
