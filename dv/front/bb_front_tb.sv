@@ -697,9 +697,10 @@ module bb_front_tb;
     end
   endtask
 
-  task automatic send_prior(int sym, int sc, logic [BB_LLR_BITS-1:0] data);
+  task automatic send_prior(int id, int sym, int sc, logic [BB_LLR_BITS-1:0] data);
     prior_beat_t beat;
     beat.data = data;
+    beat.user.pkt_id = BB_PKT_W'(id);
     beat.user.symbol = BB_SYM_W'(sym);
     beat.user.subcarrier = BB_SC_W'(sc);
     prior_q.push_back(beat);
@@ -894,22 +895,22 @@ module bb_front_tb;
     c = random_prior();
     d = random_prior();
     // equal
-    send_prior(0, 0, a);
+    send_prior(p.id, 0, 0, a);
     send_vec(p, 0, 0, 0, p.n_sc, 1, 1, 0, a);
     // older beats (one from symbol 4095, one same symbol) dropped, then a join
-    send_prior(4095, 5, random_prior());
-    send_prior(0, 0, random_prior());
-    send_prior(0, 1, b);
+    send_prior(p.id, 4095, 5, random_prior());
+    send_prior(p.id, 0, 0, random_prior());
+    send_prior(p.id, 0, 1, b);
     send_vec(p, 0, 1, 0, p.n_sc, 1, 1, 0, b);
     // unflagged vectors never wait
     send_vec(p, 0, 2, 0, p.n_sc);
     // newer beat: vector alone with error, beat held for its own vector
-    send_prior(0, 4, c);
+    send_prior(p.id, 0, 4, c);
     send_vec(p, 0, 3, 0, p.n_sc, 1, 0, 1);
     send_vec(p, 0, 4, 0, p.n_sc, 1, 1, 0, c);
     send_vec(p, 0, 5, 1, p.n_sc);
     // next symbol: a beat from the next symbol is newer
-    send_prior(1, 3, d);
+    send_prior(p.id, 1, 3, d);
     send_vec(p, 1, 0, 0, p.n_sc, 1, 0, 1);
     send_vec(p, 1, 1, 0, p.n_sc);
     send_vec(p, 1, 2, 0, p.n_sc);
@@ -935,14 +936,15 @@ module bb_front_tb;
   endtask
 
   // a-priori beat offered so that the port takes it at the given taken_at
-  task automatic send_prior_at(longint taken_at, int sym, int sc, logic [BB_LLR_BITS-1:0] data);
+  task automatic send_prior_at(longint taken_at, int id, int sym, int sc,
+                               logic [BB_LLR_BITS-1:0] data);
     if (cycle >= taken_at)
       fail($sformatf("a-priori beat due at edge %0d, now %0d", taken_at, cycle));
     while (cycle < taken_at - 1) begin
       @(posedge clk);
       #1;
     end
-    send_prior(sym, sc, data);
+    send_prior(id, sym, sc, data);
   endtask
 
   task automatic wait_joined();
@@ -980,37 +982,37 @@ module bb_front_tb;
     send_vec_alone(p, 0, 0, 0, 1, 0, 1, '0, 0, taken_at);
     wait_joined();
     // W = 0: a beat that comes with the vector is joined
-    send_prior(0, 1, a);
+    send_prior(p.id, 0, 1, a);
     send_vec_alone(p, 0, 1, 0, 1, 1, 0, a, 0, taken_at);
     wait_joined();
     // W = 0: the edge that drops an older beat is no wait, so the vector
     // is joined with its own beat at the next edge
-    send_prior(0, 1, random_prior());
-    send_prior(0, 2, b);
+    send_prior(p.id, 0, 1, random_prior());
+    send_prior(p.id, 0, 2, b);
     send_vec_alone(p, 0, 2, 0, 1, 1, 0, b, 1, taken_at);
     wait_joined();
 
     // W = 3: beat taken one cycle before the limit, then at the limit
     prior_wait = 16'(W);
     send_vec_alone(p, 0, 3, 0, 1, 1, 0, c, W - 1, taken_at);
-    send_prior_at(taken_at + W - 1, 0, 3, c);
+    send_prior_at(taken_at + W - 1, p.id, 0, 3, c);
     wait_joined();
     send_vec_alone(p, 0, 4, 0, 1, 1, 0, d, W, taken_at);
-    send_prior_at(taken_at + W, 0, 4, d);
+    send_prior_at(taken_at + W, p.id, 0, 4, d);
     wait_joined();
     // W = 3: the count has reached W, an older beat then comes and is
     // dropped without ending the wait, and the own beat follows
     send_vec_alone(p, 0, 5, 0, 1, 1, 0, e, W + 1, taken_at);
-    send_prior_at(taken_at + W, 0, 4, random_prior());
-    send_prior(0, 5, e);
+    send_prior_at(taken_at + W, p.id, 0, 4, random_prior());
+    send_prior(p.id, 0, 5, e);
     wait_joined();
     // one cycle past the limit: the vector goes alone, the late beat is
     // older than the next flagged vector and is dropped
     send_vec_alone(p, 0, 6, 0, 1, 0, 1, '0, W, taken_at);
-    send_prior_at(taken_at + W + 1, 0, 6, f);
+    send_prior_at(taken_at + W + 1, p.id, 0, 6, f);
     wait_joined();
     repeat (4) @(posedge clk);
-    send_prior(0, 7, g);
+    send_prior(p.id, 0, 7, g);
     send_vec(p, 0, 7, 0, p.n_sc, 1, 1, 0, g);
     wait_joined();
 
@@ -1023,6 +1025,118 @@ module bb_front_tb;
     prior_wait = BB_PRIOR_WAIT_RESET;
     expect_events("apriori", 5);
     expect_no_other({"apriori"});
+  endtask
+
+  // the beat at the head of the a-priori slice, held there
+  task automatic expect_prior_held(packet_c p, int sym, int sc);
+    bb_prior_user_t user;
+    user = u_ingest.prior_head.user;
+    if (!u_ingest.prior_valid || user.pkt_id != BB_PKT_W'(p.id) ||
+        user.symbol != BB_SYM_W'(sym) || user.subcarrier != BB_SC_W'(sc))
+      fail($sformatf("beat of packet %0d (%0d, %0d) not held at the join", p.id, sym, sc));
+  endtask
+
+  task automatic test_prior_packet();
+    localparam int unsigned W = 4;
+    packet_c a;
+    packet_c b;
+    packet_c c;
+    packet_c d;
+    packet_c e;
+    logic [BB_LLR_BITS-1:0] prior;
+    $display("prior by packet: late beat of a finished packet, beat of a later packet, reset");
+    clear_events();
+    prior_wait = 16'(W);
+    settings.llr_extrinsic = 1'b1;
+
+    // A's beat for (1, 2) comes after A has finished and waits for B
+    a = new(100, 2, 3, 2, '0, 16'h0100, 12);
+    b = new(101, 2, 3, 2, '0, 16'h0100, 12);
+    push(a);
+    push(b);
+    send_chan(a);
+    send_chan(b);
+    drain(2 * b.n_sc + 200);
+    for (int sc = 0; sc < a.n_sc; sc++) send_vec(a, 0, sc, sc == a.n_sc - 1, a.n_sc);
+    for (int sc = 0; sc < 2; sc++) begin
+      prior = random_prior();
+      send_prior(a.id, 1, sc, prior);
+      send_vec(a, 1, sc, 0, a.n_sc, 1, 1, 0, prior);
+    end
+    send_vec(a, 1, 2, 1, a.n_sc, 1, 0, 1, '0, W);
+    wait_joined();
+    repeat (30) @(posedge clk);
+    send_prior(a.id, 1, 2, random_prior());
+    repeat (10) @(posedge clk);
+    expect_prior_held(a, 1, 2);
+    expect_events("apriori", 1);
+
+    // B's first flagged vector drops it as older and joins its own beat
+    for (int sc = 0; sc < b.n_sc; sc++) send_vec(b, 0, sc, sc == b.n_sc - 1, b.n_sc);
+    for (int sc = 0; sc < b.n_sc; sc++) begin
+      prior = random_prior();
+      send_prior(b.id, 1, sc, prior);
+      send_vec(b, 1, sc, sc == b.n_sc - 1, b.n_sc, 1, 1, 0, prior, (sc == 0) ? 1 : -1);
+    end
+    drain();
+    wait_idle_queue();
+    expect_events("apriori", 2);
+
+    // D's beat meets C's last vector, which goes alone, and is held for D
+    c = new(102, 2, 3, 1, '0, 16'h0100, 12);
+    d = new(103, 2, 3, 1, '0, 16'h0100, 12);
+    push(c);
+    push(d);
+    send_chan(c);
+    send_chan(d);
+    drain(2 * d.n_sc + 200);
+    for (int sc = 0; sc < 2; sc++) begin
+      prior = random_prior();
+      send_prior(c.id, 0, sc, prior);
+      send_vec(c, 0, sc, 0, c.n_sc, 1, 1, 0, prior);
+    end
+    send_vec(c, 0, 2, 1, c.n_sc, 1, 0, 1);
+    prior = random_prior();
+    send_prior(d.id, 0, 0, prior);
+    send_vec(d, 0, 0, 0, d.n_sc, 1, 1, 0, prior);
+    send_vec(d, 0, 1, 0, d.n_sc);
+    send_vec(d, 0, 2, 1, d.n_sc);
+    drain();
+    wait_idle_queue();
+    expect_events("apriori", 3);
+    expect_no_other({"apriori"});
+
+    // after a reset the decoder still sends a beat of D, which is newer
+    // than E's opening vector by order, and E's opening vector waits for
+    // the enable with that beat at the join
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    clear_events();
+    e = new(104, 2, 3, 1, '0, 16'h0100, 12);
+    push(e);
+    send_chan(e);
+    drain(2 * e.n_sc + 200);
+    send_prior(d.id, 0, 2, random_prior());
+    repeat (5) @(posedge clk);
+    enable = 1'b0;
+    for (int sc = 0; sc < e.n_sc; sc++) begin
+      prior = random_prior();
+      send_prior(e.id, 0, sc, prior);
+      send_vec(e, 0, sc, sc == e.n_sc - 1, e.n_sc, 1, 1, 0, prior);
+    end
+    repeat (20) @(posedge clk);
+    expect_prior_held(d, 0, 2);
+    if (rx_held.size() == 0) fail("opening vector did not wait for the enable");
+    @(negedge clk);
+    enable = 1'b1;
+    drain();
+    wait_idle_queue();
+    expect_events("apriori", 1);
+    expect_no_other({"apriori"});
+    prior_wait = BB_PRIOR_WAIT_RESET;
+    settings = BB_SETTINGS_RESET;
   endtask
 
   task automatic test_length();
@@ -1465,6 +1579,7 @@ module bb_front_tb;
     settings = BB_SETTINGS_RESET;
     test_apriori();
     test_prior_wait();
+    test_prior_packet();
     test_length();
     test_channel_drop();
     test_early_data();
