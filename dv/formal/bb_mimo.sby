@@ -43,7 +43,7 @@ cutpoint w:u_dut.u_top.u_chan_mem.rdata w:u_dut.u_top.u_rotation.g_stream*.u_str
 
 # The vector path is checked for every answer of the queue and the banks,
 # so the data side may open a packet at any time.
-vector_path: cutpoint w:u_dut.u_top.u_ingest.data_ahead w:u_dut.u_top.u_ingest.data_hit w:u_dut.u_top.u_ingest.data_hit_desc w:u_dut.u_top.u_ingest.data_hit_has_bank w:u_dut.u_top.u_ingest.data_hit_bank w:u_dut.u_top.u_ingest.data_hit_tag w:u_dut.u_top.u_ingest.data_open_has_bank w:u_dut.u_top.u_ingest.data_open_bank w:u_dut.u_top.u_ingest.data_open_tag
+vector_path: cutpoint w:u_dut.u_top.u_ingest.data_ahead w:u_dut.u_top.u_ingest.data_hit w:u_dut.u_top.u_ingest.data_hit_desc w:u_dut.u_top.u_ingest.data_hit_has_bank w:u_dut.u_top.u_ingest.data_hit_bank w:u_dut.u_top.u_ingest.data_hit_tag w:u_dut.u_top.u_ingest.data_open_has_bank w:u_dut.u_top.u_ingest.data_open_bank w:u_dut.u_top.u_ingest.data_open_tag w:u_dut.u_top.u_ingest.prior_ahead_hit
 vector_path: cutpoint w:u_dut.u_top.bank_ready w:u_dut.u_top.bank_rows w:u_dut.u_top.bank_settings
 
 # Banks and queue are checked for every push, setting and time base, so the
