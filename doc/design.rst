@@ -140,18 +140,47 @@ INDEX_ERROR reach the register block in the join cycle, like the framing
 and a-priori events.
 
 The data side joins a flagged vector with the a-priori beat at the head of
-its slice in (symbol, subcarrier) order. An older beat is dropped, and a newer
-one stays for a later vector while this one goes alone. With no beat at the
-head, a 16-bit count runs while the flagged vector sits at the join and stops
-at W (PRIOR_WAIT). At the edge where the count has reached W and there is
-still no beat, the vector is joined alone with zero a-priori LLRs and the
-a-priori error flag. The count starts again with every vector. We compare
-the count with ``>=`` rather than ``==`` so that a write that lowers W below
-a running count ends the wait at the next edge instead of letting the count
-wrap. For example, with W = 3 and both slices empty, a flagged vector taken
-at edge t is joined with a beat taken at t + 3 at edge t + 4, and is joined
-alone at t + 4 if the beat comes at t + 4 or later. That late beat is then
-older than the next flagged vector and is dropped with APRIORI_ERROR.
+its slice. The beat's TUSER names the packet, symbol and subcarrier of the
+vector it belongs to. The vector's packet is the open one, or for an opening
+vector the packet id in its own TUSER. A beat of that packet is compared in
+(symbol, subcarrier) order. An older beat is dropped, and a newer one stays
+for a later vector while this one goes alone. A beat of another packet is
+taken as newer if the queue still holds that packet's descriptor ahead of the
+data side, and as older otherwise. Beats wait at the head while no packet is
+open, and the first flagged vector of the next packet sorts them out. A late
+beat of a finished packet, or one that the decoder sends after a reset, is
+therefore dropped by the next flagged vector and never joins it.
+
+With no beat at the head, a 16-bit count runs while the flagged vector sits
+at the join and stops at W (PRIOR_WAIT). At the edge where the count has
+reached W and there is still no beat, the vector is joined alone with zero
+a-priori LLRs and the a-priori error flag. The count starts again with every
+vector. We compare the count with ``>=`` rather than ``==`` so that a write
+that lowers W below a running count ends the wait at the next edge instead
+of letting the count wrap. For example, with W = 3 and both slices empty, a
+flagged vector taken at edge t is joined with a beat taken at t + 3 at edge
+t + 4, and is joined alone at t + 4 if the beat comes at t + 4 or later.
+That late beat is then older than the next flagged vector and is dropped
+with APRIORI_ERROR.
+
+A longer example shows the packet compare. With W = 4, packet A's last
+vector (1, 2) is taken at edge t and joined alone at t + 5. Its beat comes
+30 cycles later and waits at the head, because no packet is open. Packet B's
+flagged vector (1, 0) meets it, drops it with APRIORI_ERROR (an edge that is
+not counted in the wait) and is joined with B's own beat at the next edge.
+
+The queue tells the data side whether it holds the beat's packet ahead of
+it (``prior_ahead_hit``). It compares the beat's 8-bit packet id with every
+descriptor the data side has not reached, all from flops, while the data
+side compares the same id with its own packet.
+Both compares run beside the 24-bit order compare and meet it in one
+multiplexer, so the join gets no deeper. The queue is seen as it was before
+the edge. A descriptor therefore counts from the cycle after its push, and
+the descriptors that an opening vector skips still count as ahead at its own
+join but not from the next edge. An opening vector that waits for its
+descriptor or the enable with a beat at the head does not count its wait,
+even if that beat will turn out older, because the comparison is only made
+once the vector can open.
 
 Packets and banks
 -----------------
