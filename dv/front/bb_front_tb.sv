@@ -1043,8 +1043,10 @@ module bb_front_tb;
     packet_c c;
     packet_c d;
     packet_c e;
+    packet_c f;
+    packet_c g;
     logic [BB_LLR_BITS-1:0] prior;
-    $display("prior by packet: late beat of a finished packet, beat of a later packet, reset");
+    $display("prior by packet: late beat, beat of a later packet, reset, skipped packet");
     clear_events();
     prior_wait = 16'(W);
     settings.llr_extrinsic = 1'b1;
@@ -1135,8 +1137,31 @@ module bb_front_tb;
     wait_idle_queue();
     expect_events("apriori", 1);
     expect_no_other({"apriori"});
+
+    // G's opening vector skips F, whose beat is still ahead at that join
+    // and sends the vector alone. G's next flagged vector drops it, then
+    // drops G's own beat of (0, 0) as older and joins its own.
+    clear_events();
+    f = new(105, 2, 3, 1, '0, 16'h0100, 12);
+    g = new(106, 2, 3, 1, '0, 16'h0100, 12);
+    push(f);
+    push(g);
+    send_chan(g);
+    drain(2 * g.n_sc + 200);
+    send_prior(f.id, 0, 0, random_prior());
+    send_prior(g.id, 0, 0, random_prior());
+    prior = random_prior();
+    send_prior(g.id, 0, 1, prior);
+    send_vec(g, 0, 0, 0, g.n_sc, 1, 0, 1, '0, 0);
+    send_vec(g, 0, 1, 0, g.n_sc, 1, 1, 0, prior);
+    send_vec(g, 0, 2, 1, g.n_sc);
+    drain();
+    wait_idle_queue();
+    expect_events("apriori", 3);
+    expect_events("skipped", 2);
+    expect_no_other({"apriori", "skipped"});
     prior_wait = BB_PRIOR_WAIT_RESET;
-    settings = BB_SETTINGS_RESET;
+    settings   = BB_SETTINGS_RESET;
   endtask
 
   task automatic test_length();
