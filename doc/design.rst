@@ -140,18 +140,47 @@ INDEX_ERROR reach the register block in the join cycle, like the framing
 and a-priori events.
 
 The data side joins a flagged vector with the a-priori beat at the head of
-its slice in (symbol, subcarrier) order. An older beat is dropped, and a newer
-one stays for a later vector while this one goes alone. With no beat at the
-head, a 16-bit count runs while the flagged vector sits at the join and stops
-at W (PRIOR_WAIT). At the edge where the count has reached W and there is
-still no beat, the vector is joined alone with zero a-priori LLRs and the
-a-priori error flag. The count starts again with every vector. We compare
-the count with ``>=`` rather than ``==`` so that a write that lowers W below
-a running count ends the wait at the next edge instead of letting the count
-wrap. For example, with W = 3 and both slices empty, a flagged vector taken
-at edge t is joined with a beat taken at t + 3 at edge t + 4, and is joined
-alone at t + 4 if the beat comes at t + 4 or later. That late beat is then
-older than the next flagged vector and is dropped with APRIORI_ERROR.
+its slice. The beat's TUSER names the packet, symbol and subcarrier of the
+vector it belongs to. The vector's packet is the open one, or for an opening
+vector the packet id in its own TUSER. A beat of that packet is compared in
+(symbol, subcarrier) order. An older beat is dropped, and a newer one stays
+for a later vector while this one goes alone. A beat of another packet is
+taken as newer if the queue still holds that packet's descriptor ahead of the
+data side, and as older otherwise. Beats wait at the head while no packet is
+open, and the first flagged vector of the next packet sorts them out. A late
+beat of a finished packet, or one that the decoder sends after a reset, is
+therefore dropped by the next flagged vector and never joins it.
+
+With no beat at the head, a 16-bit count runs while the flagged vector sits
+at the join and stops at W (PRIOR_WAIT). At the edge where the count has
+reached W and there is still no beat, the vector is joined alone with zero
+a-priori LLRs and the a-priori error flag. The count starts again with every
+vector. We compare the count with ``>=`` rather than ``==`` so that a write
+that lowers W below a running count ends the wait at the next edge instead
+of letting the count wrap. For example, with W = 3 and both slices empty, a
+flagged vector taken at edge t is joined with a beat taken at t + 3 at edge
+t + 4, and is joined alone at t + 4 if the beat comes at t + 4 or later.
+That late beat is then older than the next flagged vector and is dropped
+with APRIORI_ERROR.
+
+A longer example shows the packet compare. With W = 4, packet A's last
+vector (1, 2) is taken at edge t and joined alone at t + 5. Its beat comes
+30 cycles later and waits at the head, because no packet is open. Packet B's
+flagged vector (1, 0) meets it, drops it with APRIORI_ERROR (an edge that is
+not counted in the wait) and is joined with B's own beat at the next edge.
+
+The queue tells the data side whether it holds the beat's packet ahead of
+it (``prior_ahead_hit``). It compares the beat's 8-bit packet id with every
+descriptor the data side has not reached, all from flops, while the data
+side compares the same id with its own packet.
+Both compares run beside the 24-bit order compare and meet it in one
+multiplexer, so the join gets no deeper. The queue is seen as it was before
+the edge. A descriptor therefore counts from the cycle after its push, and
+the descriptors that an opening vector skips still count as ahead at its own
+join but not from the next edge. An opening vector that waits for its
+descriptor or the enable with a beat at the head does not count its wait,
+even if that beat will turn out older, because the comparison is only made
+once the vector can open.
 
 Packets and banks
 -----------------
@@ -175,6 +204,50 @@ first. A full list would keep the entry in the queue until a record frees.
 Pushes come at least two cycles apart, because an APB write takes a setup and
 an access cycle, and with that the list never fills. ``a_gone_room`` states
 it, and task ``room`` of ``dv/formal/bb_queue.sby`` proves it at both sizes.
+
+Both sides need a later descriptor to finish with an entry, so a queue full of
+descriptors whose packets will never come would refuse every push and stay
+full until a reset. We therefore let a valid push into a full queue evict the
+oldest stale entry and take its place. An entry is stale when it holds no bank
+(its channel has not claimed one, or the bank was released), its data is not
+open, and one of these holds:
+
+* its data is finished, with its N_sym TLASTs or skipped by an opening vector,
+* its channel was skipped or dropped,
+* its deadline was missed before its channel started.
+
+The test uses the entry as the channel and data updates of the push's own
+edge leave it. A start beat that takes the entry at that edge keeps it, and a
+finish at that edge makes it stale. An entry that both sides are done with
+leaves at that edge anyway and is never evicted, so the push then evicts the
+oldest other stale entry or is refused as before. The missed flag is set one
+edge after DEADLINE_MISS is raised (the compare is registered), so a push at
+the edge where the miss is raised does not yet see it. With no stale entry,
+or for an invalid push, the push is refused with QUEUE_OVERFLOW. An eviction
+raises no QUEUE_OVERFLOW.
+
+The evicted entry leaves at the push's edge through the departed list, with a
+skip of its own beside any PACKET_SKIPPED or DEADLINE_MISS it still had, so
+PACKET_SKIPPED is raised for it once more than the sides raised. Its record
+takes its place in the list in queue order with the entries that leave at
+that edge. If the list had no room, the queue would refuse the push with
+QUEUE_OVERFLOW and keep the entry. Because an evicted entry is never done,
+it carries at most one skip of a side besides its own, and a descriptor
+still raises at most two skips. With pushes two cycles apart the list then
+always has room. ``a_evict_room`` states it, and tasks ``room`` and ``room_reduced``
+prove it with ``a_gone_room``. Task ``prove`` leaves both out, because with a
+push in every cycle the list can fill. For example, the host pushes four 4x1
+descriptors whose data comes while their channels never do. Each is stale
+once its data has finished, and the push of a fifth evicts the first. The
+fifth's start beat then skips the other three, which leave because their data
+is finished, and its data is detected.
+
+The stale test and the pick of the oldest are four-bit terms on the path
+from the take signals to the compaction, beside the test for leaving. A
+descriptor that holds a bank is never stale, so in the reduced build two
+packets that hold both banks and whose data never comes still fill the
+queue for good. Descriptors without a channel whose deadlines lie far ahead
+are not stale until their deadlines pass.
 
 A push takes the lowest tag that no queued entry holds, so the tags in the
 queue are always distinct. With entries holding tags 0 and 2, for example,
