@@ -275,7 +275,10 @@ channel side and its data side are done with it (see Data input), or when a
 push evicts it.
 
 Packets are strictly ordered. The channel input and the data input each walk
-the queue in push order, each with its own position.
+the queue in push order, each with its own position. A packet id must not be
+used again while beats of its earlier packet can still arrive on any input,
+also across a reset of the block, because nothing else tells the two packets
+apart.
 
 A valid push that finds four descriptors in the queue evicts the oldest stale
 descriptor, if there is one. A descriptor is *stale* when no bank is held for
@@ -288,15 +291,18 @@ these holds:
 * its channel was skipped by the channel side or dropped (CHANNEL_DROP), or
 * DEADLINE_MISS was raised for it before its channel started.
 
-The evicted descriptor leaves the queue at the push's edge, and PACKET_SKIPPED
-is raised for it once. Any of its own events not yet raised still follow, as
+The evicted descriptor leaves the queue at the push's edge, and the eviction
+raises one PACKET_SKIPPED for it, besides any that a skip of its channel or
+data side raises. Any of its own events not yet raised still follow, as
 for any descriptor that has left the queue. The push is taken and raises no
 QUEUE_OVERFLOW.
 
 Staleness is judged with the channel and data events of the push's own edge
 applied, so a start beat that takes the descriptor at that edge keeps it and
-a finish at that edge counts. With no stale descriptor the push is ignored and
-raises QUEUE_OVERFLOW. An invalid push never evicts, and one that finds the
+a finish at that edge counts. A descriptor that both sides are done with at
+that edge leaves anyway and is not evicted. With no stale descriptor the push
+is ignored and raises QUEUE_OVERFLOW, so a host that finds the queue full for
+long can push the next descriptor to make room. An invalid push never evicts, and one that finds the
 queue full raises both DESC_INVALID and QUEUE_OVERFLOW. Beats that come later
 for an evicted descriptor are framed as if it had never been pushed.
 
@@ -449,7 +455,8 @@ the vector's packet is compared in the order (symbol, subcarrier), with the
 symbol difference taken modulo 4096 as a signed 12-bit number. A beat of
 another packet counts as newer than the vector if that packet's descriptor is
 in the queue and not yet reached by the data side (a later packet), and as
-older otherwise (a finished or unknown packet):
+older otherwise (a finished or unknown packet). The descriptors that an
+opening vector skips count as not yet reached at that vector's join:
 
 * equal: both are accepted in the same cycle, which is the vector's input
   beat, and the vector's a-priori used flag is set;
