@@ -1088,24 +1088,18 @@ void Top::deadline_edge(uint64_t cycle) {
 // push's own edge still fills its slot. At cycle level that is the queue as
 // the edge began, ahead of this edge's joins and channel beats. A valid push
 // into a full queue evicts the oldest stale descriptor instead. One that
-// left at this edge was stale too, so it is evicted where it is the oldest,
-// which only raises its PACKET_SKIPPED.
+// both sides are done with at this edge leaves anyway and is not evicted.
 bool Top::push(const Desc& desc) {
   bool valid = desc_valid(desc);
   size_t before = edges_marked_ ? std::max(queue_at_edge_, queue_.size()) : queue_.size();
   bool full = before >= config_.queue_depth;
   if (valid && full) {
     std::shared_ptr<Packet> oldest;
-    for (const auto& packet : departed_)
-      if (!oldest || packet->seq < oldest->seq) oldest = packet;
     for (const auto& packet : queue_)
       if (stale(*packet) && (!oldest || packet->seq < oldest->seq)) oldest = packet;
     if (oldest) {
-      auto it = std::find(queue_.begin(), queue_.end(), oldest);
-      if (it != queue_.end()) {
-        queue_.erase(it);
-        departed_.push_back(oldest);
-      }
+      queue_.erase(std::find(queue_.begin(), queue_.end(), oldest));
+      departed_.push_back(oldest);
       count(kEvPacketSkipped);
       full = false;
     }

@@ -329,7 +329,10 @@ task automatic queue_leave_run(input bit fill, input bit by_skip, input int read
     require(apb_setup_cycle + 1 == join_edge + read_cycle, $sformatf(
             "%s: push access cycle %0d, planned %0d", what, apb_setup_cycle + 1,
             join_edge + read_cycle));
-    refused = !by_skip && read_cycle < 0;
+    // A descriptor that leaves at the push's own edge is not evicted. Before
+    // that edge A is stale only once its channel is skipped and its data is
+    // not open, which is the case when B's opening vector finishes it.
+    refused = (read_cycle == 0) || (!by_skip && read_cycle < 0);
     wait_cycles(4);
     apb_read(REG_QUEUE_STATUS, value);
     count_of(BB_EV_QUEUE_OVERFLOW, t);
