@@ -233,9 +233,25 @@ opening vector, which must take effect one per edge, head of the queue
 first. ``top_queue_leave`` reads QUEUE_STATUS in J, J + 1 and J + 2 around
 the join J that finishes a descriptor whose channel was skipped, and pushes
 into the full queue at J - 1, J and J + 1. Fullness is taken before the
-cycle, so only the last push is taken, and the model's verdict on each push
-must match the block's. ``top_queue_leave_skip`` does the same with the
-descriptor skipped at J. ``top_index_not_ready`` sends a vector beyond N_sc
+cycle and a descriptor that leaves at the push's edge is not evicted, so the
+push at J is refused, the one at J + 1 is taken, and the one at J - 1 is
+taken only where the descriptor is already stale, and the model's verdict on
+each push must match the block's. ``top_queue_leave_skip`` does the same
+with the descriptor skipped at J.
+
+``top_queue_stale_data`` fills the queue with four descriptors whose data
+comes and whose channels never do, and ``top_queue_stale_missed`` with four
+whose packets never come and whose deadlines pass. A push must then evict
+the oldest with PACKET_SKIPPED and no QUEUE_OVERFLOW, and the pushed
+packet's channel and data must be detected. The ``_reduced`` versions do the
+same with the reduced build's two descriptors. ``top_prior_late_beat`` sends
+the a-priori beat of a packet's last vector after the packet has finished,
+which must be dropped when the next packet's first flagged vector meets it,
+and that packet's vectors must join their own beats.
+``top_prior_late_beat_reset`` puts a reset of the block between the two
+packets while the decoder runs on, and ``top_prior_later_packet`` sends
+beats of the vector's own packet, of a packet not in the queue and of a
+later queued packet. ``top_index_not_ready`` sends a vector beyond N_sc
 in a packet whose channel never came, which must carry both flags and count
 INDEX_ERROR and NOT_READY, and one in a ready packet, which carries the
 index error alone. Two such packets then leave together when the next
@@ -399,6 +415,14 @@ Features against tests
    * - the edge at which a finished descriptor leaves the queue, and a push
        that meets it in a full queue
      - ``top_queue_leave``, ``top_queue_leave_skip``
+   * - a full queue of descriptors whose packets can no longer come, and a
+       push that evicts one
+     - ``top_queue_stale_data``, ``top_queue_stale_missed`` and their
+       ``_reduced`` versions
+   * - a-priori beats of a finished packet, of an unknown packet and of a
+       later packet, also after a reset with the decoder running
+     - ``top_prior_late_beat``, ``top_prior_late_beat_reset``,
+       ``top_prior_later_packet``
    * - a vector beyond N_sc in a packet that is not ready and in one that is,
        two descriptors leaving at one channel skip
      - ``top_index_not_ready``
