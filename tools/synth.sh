@@ -7,7 +7,8 @@
 # BOX_SDC constraints that are read after the SDC, and KEEP_MODULES modules
 # that are built once, apart from the rest. PATHS_FROM and PATHS_TO name
 # ports whose worst paths are reported, with the worst slack of each set in
-# the summary.
+# the summary. PATHS_EACH names ports whose worst path from the PATHS_FROM
+# ports is reported one by one, and a port without one fails the run.
 set -euo pipefail
 top=$1
 filelist=$2
@@ -39,6 +40,7 @@ log=$out/$top.log
 SYNTH_TOP=$top SYNTH_FILES=$filelist SYNTH_SDC=$sdc SYNTH_OUT=$out \
   SYNTH_LIBS="${libs[*]}" SYNTH_BOX_LIBS="${box_models[*]}" SYNTH_BOX_SDC="${BOX_SDC:-}" \
   SYNTH_KEEP="${KEEP_MODULES:-}" SYNTH_PATHS_FROM="${PATHS_FROM:-}" SYNTH_PATHS_TO="${PATHS_TO:-}" \
+  SYNTH_PATHS_EACH="${PATHS_EACH:-}" \
   SYNTH_BLACKBOX="$*" SYNTH_THREADS=${SYNTH_THREADS:-$(nproc)} \
   gatesyn "$(dirname "$0")/synth.tcl" 2>&1 | tee "$log"
 
@@ -73,6 +75,15 @@ named_slack() {
 named=()
 [[ -z ${PATHS_FROM:-} ]] || named+=("slack_from_named $(named_slack from)")
 [[ -z ${PATHS_TO:-} ]] || named+=("slack_to_named $(named_slack to)")
+
+# worst slack from the PATHS_FROM ports to each port of PATHS_EACH
+for port in ${PATHS_EACH:-}; do
+  value=$(awk -v want="path to $port" '$0 == want { inside = 1; next }
+    /^path to |^paths to each end$/ { inside = 0 }
+    inside && /^Endpoint .*, slack / { sub(/.*, slack /, ""); sub(/,.*/, ""); print; exit }' "$log")
+  [[ -n $value ]] || { echo "synth.sh: no timed path from ${PATHS_FROM:-} to $port in $log" >&2; exit 1; }
+  named+=("slack_to $port $value")
+done
 
 paths=$(sed -n 's/^paths \([0-9]*\)$/\1/p' "$out/$top.port_paths")
 [[ -n $paths ]] || { echo "synth.sh: $out/$top.port_paths is cut short" >&2; exit 1; }

@@ -101,6 +101,19 @@ foreach {kind option} {FROM -from TO -to} {
   report_checks $option $ports
 }
 
+# Worst path from the SYNTH_PATHS_FROM ports to each port of SYNTH_PATHS_EACH,
+# one "path to NAME" line before each report, for synth.sh to read.
+if {[info exists env(SYNTH_PATHS_EACH)] && $env(SYNTH_PATHS_EACH) ne ""} {
+  foreach name $env(SYNTH_PATHS_EACH) {
+    if {[llength [get_ports $name]] == 0} {
+      error "no port $name"
+    }
+    puts "path to $name"
+    report_checks -from [get_ports $env(SYNTH_PATHS_FROM)] -to [get_ports $name] -format end
+  }
+  puts "paths to each end"
+}
+
 # latest paths from and to the black boxes' pins
 foreach box $boxes {
   set cells [get_cells -hierarchical -filter "ref_name == $box"]
