@@ -422,14 +422,17 @@ elab: tools-check
 # The whole design is about ten million cells, so every distinct unit is
 # synthesized alone and the top is synthesized with the K-best levels as
 # black boxes. One level stands for all sixteen (synth-level).
-SDC          := syn/bb_mimo_top.sdc
+# The top's constraints time its rst_n port into the reset synchronizer. A
+# unit alone gets the synchronized reset, timed as any other input.
+TOP_SDC      := syn/bb_mimo_top.sdc
+UNIT_SDC     := syn/bb_unit.sdc
 SYNTH_DIR    := $(BUILD)/synth
 SYNTH_UNITS  := bb_qr bb_rotation bb_chan_mem bb_output bb_ingest bb_desc_queue bb_regs \
                 bb_timebase bb_survivor_mem bb_llr_unit
 SYNTH_BOXES  := bb_kbest_level
 PORT_PATHS   := $(SYNTH_DIR)/$(TOP)/$(TOP).port_paths
 
-.PHONY: synth-units synth-boxes synth-top synth-ports synth-table
+.PHONY: synth-units synth-boxes synth-top synth-ports synth-table synth-reset
 # one synthesis at a time, also under make -j
 synth:
 	$(MAKE) synth-units
@@ -439,7 +442,7 @@ synth:
 
 synth-units:
 	for unit in $(SYNTH_UNITS); do \
-	  $(call synth_cmd,$$unit,$(RTL_F),$(SDC),$(SYNTH_DIR)/$$unit) || exit 1; \
+	  $(call synth_cmd,$$unit,$(RTL_F),$(UNIT_SDC),$(SYNTH_DIR)/$$unit) || exit 1; \
 	done
 
 # Every black box gets a Liberty model from syn/NAME.pins: its register pins
@@ -454,7 +457,7 @@ synth-boxes:
 	for box in $(SYNTH_BOXES); do \
 	  $(call ports_cmd,$$box,$(RTL_F),$(BOX_DIR)/$$box.ports.json) && \
 	  $(PYTHON) syn/box_model.py --cell $$box --ports $(BOX_DIR)/$$box.ports.json \
-	    --pins syn/$$box.pins --sdc $(SDC) --register-lib $(BOX_SEQ_LIB) --register $(BOX_REGISTER) \
+	    --pins syn/$$box.pins --sdc $(UNIT_SDC) --register-lib $(BOX_SEQ_LIB) --register $(BOX_REGISTER) \
 	    -o $(BOX_DIR)/$$box.lib --exceptions $(BOX_DIR)/$$box.sdc || exit 1; \
 	done
 
@@ -463,7 +466,7 @@ SYNTH_KEEP ?=
 synth-top: synth-boxes
 	BOX_MODELS="$(SYNTH_BOXES:%=$(BOX_DIR)/%.lib)" BOX_SDC="$(SYNTH_BOXES:%=$(BOX_DIR)/%.sdc)" \
 	  KEEP_MODULES="$(SYNTH_KEEP)" \
-	  $(call synth_cmd,$(TOP),$(RTL_F),$(SDC),$(SYNTH_DIR)/$(TOP),$(SYNTH_BOXES))
+	  $(call synth_cmd,$(TOP),$(RTL_F),$(TOP_SDC),$(SYNTH_DIR)/$(TOP),$(SYNTH_BOXES))
 
 # The row and r that a level hands to the next, reported from the inputs and
 # to the outputs of the level (context bits 766:764 and 656:636).
@@ -471,7 +474,7 @@ LEVEL_CHAIN_BITS := 766 765 764 $(shell seq 656 -1 636)
 
 synth-level:
 	PATHS_FROM="$(LEVEL_CHAIN_BITS:%=in_ctx[%])" PATHS_TO="$(LEVEL_CHAIN_BITS:%=out_ctx[%])" \
-	  $(call synth_cmd,bb_kbest_level,rtl/bb_kbest_level.f,$(SDC),$(BUILD)/synth_level)
+	  $(call synth_cmd,bb_kbest_level,rtl/bb_kbest_level.f,$(UNIT_SDC),$(BUILD)/synth_level)
 
 # One module alone, with its layout wrapper from pnr/units.txt if it has one.
 # UNIT_BOXES keeps some of SYNTH_BOXES as black boxes with their models, as
@@ -483,7 +486,7 @@ synth-unit-%: $(if $(UNIT_BOXES),synth-boxes)
 	for file in $(call pnr_extra,$*); do echo $$file >> $(SYNTH_DIR)/$*/files.f; done
 	$(if $(filter-out $(SYNTH_BOXES),$(UNIT_BOXES)),@echo "synth-unit: $(filter-out $(SYNTH_BOXES),$(UNIT_BOXES)) not in SYNTH_BOXES"; exit 1)
 	$(if $(UNIT_BOXES),BOX_MODELS="$(UNIT_BOXES:%=$(BOX_DIR)/%.lib)" BOX_SDC="$(UNIT_BOXES:%=$(BOX_DIR)/%.sdc)") \
-	  $(call synth_cmd,$(or $(call pnr_field,$*,2),$*),$(SYNTH_DIR)/$*/files.f,$(SDC),$(SYNTH_DIR)/$*,$(UNIT_BOXES))
+	  $(call synth_cmd,$(or $(call pnr_field,$*,2),$*),$(SYNTH_DIR)/$*/files.f,$(UNIT_SDC),$(SYNTH_DIR)/$*,$(UNIT_BOXES))
 
 # figures of every summary found, the level's included if it was run
 synth-table:
@@ -507,12 +510,26 @@ synth-ports:
 	fi; \
 	echo "synth-ports: no path from an input port to an output port"
 
+# Assertion of rst_n lowers these outputs within the cycle, through the reset
+# synchronizer's clear. The top is synthesized with its large units as black
+# boxes, which hold none of these paths, and every output must have a timed
+# path from rst_n that meets the clock.
+RESET_BOXES   := bb_kbest_level bb_qr_op bb_qr_scale bb_rotation_stream bb_survivor_mem
+RESET_OUTPUTS := s_axis_chan_tready s_axis_rx_tready s_axis_prior_tready pready m_axis_llr_tvalid irq
+synth-reset:
+	PATHS_FROM=rst_n PATHS_EACH="$(RESET_OUTPUTS)" \
+	  $(call synth_cmd,$(TOP),$(RTL_F),$(TOP_SDC),$(BUILD)/synth_reset,$(RESET_BOXES))
+	@awk '$$1 == "slack_to" { ends++ } $$1 == "slack_to" && $$3 < 0 { print "synth-reset: " $$2 " misses by " -$$3 " ps"; late = 1 } \
+	  END { if (ends != $(words $(RESET_OUTPUTS))) print "synth-reset: " ends + 0 " of $(words $(RESET_OUTPUTS)) outputs timed"; \
+	        exit late || ends != $(words $(RESET_OUTPUTS)) }' $(BUILD)/synth_reset/$(TOP).summary
+	@echo "synth-reset: rst_n reaches every output that reset lowers within the cycle"
+
 # ingest with its slices and queue, and the register block, each on its own
 synth-ingest:
-	$(call synth_cmd,bb_ingest,rtl/bb_ingest.f,syn/bb_mimo_top.sdc,$(BUILD)/synth_ingest)
+	$(call synth_cmd,bb_ingest,rtl/bb_ingest.f,$(UNIT_SDC),$(BUILD)/synth_ingest)
 
 synth-regs:
-	$(call synth_cmd,bb_regs,rtl/bb_regs.f,syn/bb_mimo_top.sdc,$(BUILD)/synth_regs)
+	$(call synth_cmd,bb_regs,rtl/bb_regs.f,$(UNIT_SDC),$(BUILD)/synth_regs)
 
 # ---------------------------------------------------------------------------
 # gls: the synthesized netlist in the simulator from X, with the kit's cell
@@ -548,8 +565,8 @@ gls-cells:
 	  || { echo "gls: no cell models in '$(GLS_CELL_DIR)', FLOW_HOME must name the flow scripts"; exit 1; }
 
 # one synthesis at the slow corner, redone when the RTL or the constraints change
-$(GLS_NETLIST): $(shell cat $(RTL_F)) $(SDC)
-	$(call synth_cmd,$(GLS_TOP),$(RTL_F),$(SDC),$(GLS_DIR)/synth) || { rm -f $@; exit 1; }
+$(GLS_NETLIST): $(shell cat $(RTL_F)) $(TOP_SDC)
+	$(call synth_cmd,$(GLS_TOP),$(RTL_F),$(TOP_SDC),$(GLS_DIR)/synth) || { rm -f $@; exit 1; }
 
 $(GLS_DIR)/tests.list: FORCE
 	$(shell mkdir -p $(GLS_DIR))
@@ -583,7 +600,7 @@ pnr:
 pnr-%:
 	status=0; \
 	CORE_UTILIZATION=$(call pnr_field,$*,3) NUM_CORES=$(or $(NUM_CORES),4) \
-	  $(call pnr_cmd,$*,$(call pnr_field,$*,2),$(PNR_DIR)/$*,pnr/config.mk,$(SDC),$(call pnr_extra,$*)) || status=1; \
+	  $(call pnr_cmd,$*,$(call pnr_field,$*,2),$(PNR_DIR)/$*,pnr/config.mk,$(UNIT_SDC),$(call pnr_extra,$*)) || status=1; \
 	$(PYTHON) pnr/check_reports.py --build $(PNR_DIR) $* || status=1; \
 	if [ "$(PNR_KEEP)" != 1 ] && { [ $$status = 0 ] || [ "$(PNR_KEEP_FAILED)" != 1 ]; }; then \
 	  $(call pnr_prune,$(PNR_DIR)/$*,$(call pnr_field,$*,2)) || status=1; \

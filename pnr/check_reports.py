@@ -31,6 +31,14 @@ def read_signoff(path):
         elif len(words) == 5 and words[:2] == ["limits", "slew"] and words[3] == "capacitance":
             figures["slew"] = int(words[2])
             figures["capacitance"] = int(words[4])
+        elif words == ["reset", "none"]:
+            figures["reset"] = {}
+        elif len(words) == 13 and words[0] == "reset" and words[3::2] == ["loads", "async", "data", "output", "wns"]:
+            counts = {name: int(value) for name, value in zip(words[3:11:2], words[4:12:2])}
+            counts["wns"] = None if words[12] == "none" else float(words[12])
+            figures.setdefault("reset", {})[(words[1], words[2])] = counts
+        elif len(words) == 5 and words[0] in ("drive", "load") and words[1] in ("inputs", "outputs") and words[3] == "without":
+            figures[words[0]] = (int(words[2]), int(words[4]))
         elif len(words) == 7 and words[0] == "slack" and words[3] == "wns" and words[5] == "tns":
             figures[("wns", words[1], words[2])] = float(words[4])
             figures[("tns", words[1], words[2])] = float(words[6])
@@ -38,7 +46,10 @@ def read_signoff(path):
             raise ValueError(f"{path}: line not understood: {line!r}")
     if not ended:
         raise ValueError(f"{path}: cut short, no end line")
-    needed = ["nets", "unrouted", "cells", "area", "slew", "capacitance"] + [("wns",) + s for s in SLACKS] + [("tns",) + s for s in SLACKS]
+    needed = ["nets", "unrouted", "cells", "area", "slew", "capacitance", "drive", "load"] + [("wns",) + s for s in SLACKS] + [("tns",) + s for s in SLACKS]
+    reset = figures.get("reset")
+    if reset is None or (reset and set(reset) != {("WC", "max"), ("BC", "min")}):
+        needed.append("reset")
     missing = [str(n) for n in needed if n not in figures]
     if missing:
         raise ValueError(f"{path}: missing {', '.join(missing)}")
@@ -59,6 +70,12 @@ def count_drc(path):
         else:
             raise ValueError(f"{path}: line not understood: {line!r}")
     return count
+
+
+# timed ends of rst_n at WC as recovery/data/output, or none without the port
+def reset_ends(figures):
+    counts = figures["reset"].get(("WC", "max"))
+    return "/".join(str(counts[k]) for k in ("async", "data", "output")) if counts else "none"
 
 
 def equivalence_status(path):
@@ -93,7 +110,7 @@ def main():
             failures.append(f"{unit}: {error}")
             if drc not in ("-", 0):
                 failures.append(f"{unit}: {drc} DRC violations")
-            rows.append([unit] + ["-"] * 5 + [drc] + ["-"] * 2)
+            rows.append([unit] + ["-"] * 5 + [drc] + ["-"] * 3)
             continue
 
         problems = []
@@ -104,6 +121,16 @@ def main():
         for limit in ("slew", "capacitance"):
             if figures[limit]:
                 problems.append(f"{figures[limit]} pins over their {limit} limit")
+        # A reset port that drives pins must reach recovery or removal checks
+        # and data pins or outputs at both corners.
+        for (corner, delay), counts in figures["reset"].items():
+            if counts["loads"] and not counts["async"]:
+                problems.append(f"rst_n reaches no timed recovery or removal check at {corner}")
+            if counts["loads"] and not counts["data"] + counts["output"]:
+                problems.append(f"rst_n reaches no timed data pin or output at {corner}")
+        for kind, ports in (("drive", "inputs"), ("load", "outputs")):
+            if figures[kind][1]:
+                problems.append(f"{figures[kind][1]} of {figures[kind][0]} {ports} without a {kind}")
         for corner, delay in SLACKS:
             if figures[("wns", corner, delay)] < 0:
                 kind = "setup" if delay == "max" else "hold"
@@ -124,9 +151,9 @@ def main():
         rows.append([unit, figures["cells"], f"{figures['area']:.0f}",
                      f"{figures[('wns', 'WC', 'max')]:.1f}", f"{figures[('tns', 'WC', 'max')]:.1f}",
                      f"{figures[('wns', 'BC', 'min')]:.1f}", drc,
-                     f"{figures['nets'] - figures['unrouted']}/{figures['nets']}", result])
+                     f"{figures['nets'] - figures['unrouted']}/{figures['nets']}", reset_ends(figures), result])
 
-    header = ["unit", "cells", "area um2", "WNS WC", "TNS WC", "hold BC", "DRC", "routed", "equivalence"]
+    header = ["unit", "cells", "area um2", "WNS WC", "TNS WC", "hold BC", "DRC", "routed", "rst_n WC", "equivalence"]
     widths = [max(len(str(r[i])) for r in rows + [header]) for i in range(len(header))]
     for row in [header] + rows:
         print("  ".join(str(v).rjust(w) if i else str(v).ljust(w) for i, (v, w) in enumerate(zip(row, widths))))

@@ -25,6 +25,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Timing settings that the constraints need at every step. The platform's
+# config, read after this file, sets its own, which timing_setup.tcl sources.
+override export PLATFORM_TCL = $(dir $(DESIGN_CONFIG))timing_setup.tcl
+
 # hold repair
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))repair_hold.tcl
 

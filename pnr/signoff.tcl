@@ -33,6 +33,11 @@ foreach corner {WC BC} {
   }
 }
 read_def $results/6_final.def
+
+# The constraints time reset assertion through the clear arcs, a setting of
+# the timer that the final SDC does not hold (see pnr/timing_setup.tcl).
+set sta_preset_clear_arcs_enabled 1
+
 set_mode WC
 foreach corner {WC BC} {
   read_sdc -mode $corner $results/6_final.sdc
@@ -83,6 +88,68 @@ foreach {corner delay} {WC max BC min} {
   report_checks -corner $corner -path_delay $delay -format full_clock_expanded
   report_checks -corner $corner -path_delay $delay -group_path_count 10 -format end
 }
+# Paths from the reset port by the check at their end: recovery and removal
+# where it clears registers, setup and hold where it is data, and outputs.
+# A unit with rst_n and none of these has its reset untimed.
+set reset [get_ports -quiet rst_n]
+if {[llength $reset] == 0} {
+  puts $report "reset none"
+}
+foreach {corner delay} {WC max BC min} {
+  if {[llength $reset] == 0} {
+    break
+  }
+  set loads [llength [get_pins -quiet -of_objects [get_nets -of_objects $reset]]]
+  set counts [dict create async 0 data 0 output 0]
+  set worst none
+  foreach end [find_timing_paths -from $reset -corner $corner -path_delay $delay \
+                 -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint] {
+    if {[$end is_output_delay]} {
+      dict incr counts output
+    } elseif {[$end check_role] in {recovery removal}} {
+      dict incr counts async
+    } else {
+      dict incr counts data
+    }
+    set slack [sta::time_sta_ui [$end slack]]
+    if {$worst eq "none" || $slack < $worst} {
+      set worst [format %.1f $slack]
+    }
+  }
+  puts $report "reset $corner $delay loads $loads async [dict get $counts async]\
+    data [dict get $counts data] output [dict get $counts output] wns $worst"
+}
+
+# Drive and load of the ports, as the final constraints set them. A port
+# that has none is timed with a zero slew or no load.
+set constrained [dict create set_driving_cell {} set_input_transition {} set_load {}]
+set file [open $results/6_final.sdc]
+foreach command [split [string map {"\\\n" " "} [read $file]] "\n"] {
+  if {[regexp {^(set_driving_cell|set_input_transition|set_load) } $command -> name]} {
+    foreach {- ports} [regexp -all -inline {get_ports \{([^\}]*)\}} $command] {
+      foreach port $ports {
+        dict set constrained $name $port 1
+      }
+    }
+  }
+}
+close $file
+set undriven 0
+foreach port [all_inputs -no_clocks] {
+  set name [get_full_name $port]
+  if {![dict exists $constrained set_driving_cell $name] && ![dict exists $constrained set_input_transition $name]} {
+    incr undriven
+  }
+}
+set unloaded 0
+foreach port [all_outputs] {
+  if {![dict exists $constrained set_load [get_full_name $port]]} {
+    incr unloaded
+  }
+}
+puts $report "drive inputs [llength [all_inputs -no_clocks]] without $undriven"
+puts $report "load outputs [llength [all_outputs]] without $unloaded"
+
 report_check_types -max_slew -max_capacitance -violators
 puts $report "limits slew [sta::max_slew_violation_count] capacitance [sta::max_capacitance_violation_count]"
 

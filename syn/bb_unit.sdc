@@ -1,0 +1,40 @@
+# Butterbur-MIMO timing constraints of a unit built alone, ASAP7, times in ps
+set clock_period 2083
+set input_max    600
+set input_min    50
+set output_max   600
+set output_min   50
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Port delays count from a virtual clock of the same period. In the top every
+# port of a unit faces registers on the same tree, so layout gives this clock
+# the latency of the tree at the registers. Without it, a path from an input
+# to a register would see the full insertion delay as a hold violation.
+create_clock -name clk_io -period $clock_period
+set_clock_uncertainty 50 [get_clocks {clk clk_io}]
+
+# A unit's rst_n is the synchronized reset, which leaves a register of the
+# top on clk, so it has the delays of every other input. Its release is timed
+# by recovery and removal at the registers it clears.
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $input_max -clock clk_io $inputs
+set_input_delay -min $input_min -clock clk_io $inputs
+set_output_delay -max $output_max -clock clk_io [all_outputs]
+set_output_delay -min $output_min -clock clk_io [all_outputs]
+
+# drive and load of a typical neighbour, as the platform sets them for synthesis
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 3.898 [all_outputs]
+
+# Reset assertion clears registers at once, and the outputs they drive fall
+# within the cycle, so timing follows the clear and preset arcs. The layout
+# steps do not keep this setting, and pnr/timing_setup.tcl sets it again.
+set sta_preset_clear_arcs_enabled 1
+
+# Paths from rst_n through a clear arc into a register's data pin are false.
+# That register is either cleared by the same reset or holds no defined value
+# until it is written after reset, so what it takes in during reset is lost.
+if {[llength [get_ports -quiet rst_n]]} {
+  set_false_path -from [get_ports rst_n] -through [all_registers -output_pins] -to [all_registers -data_pins]
+}
