@@ -11,25 +11,97 @@ at the reduced size or by their submodules. The routed netlists are proved
 equal to their RTL, and the netlist of the reduced build is simulated.
 
 None of these targets is part of CI, and ``tools/README.rst`` names the tool
-behind each step. The figures of the sorted QR's units are from this
-version, whose QR has twelve rows (the eight antennas and the four D rows of
-MMSE mode) and a Givens schedule of 14 steps of 12 cycles each, and so are
-the synthesis of the whole QR and of the top. Every other unit was not run
-again, and their figures are from the RTL of release 3.0 with eight receive
-antennas, where the QR had eight rows and 16 steps.
+behind each step. This version's QR has twelve rows (the eight antennas and
+the four D rows of MMSE mode) and a Givens schedule of 14 steps of 12 cycles
+each. Every layout unit but ``bb_desc_queue`` and ``bb_ingest`` was laid out
+again on this version with the constraints below. The synthesis figures of
+the QR's units, the whole QR and the top are from this version with the
+constraints before the reset, drive and load changes, and those of the
+other units from release 3.0.
 
 Constraints
 -----------
 
-Synthesis and layout share ``syn/bb_mimo_top.sdc``. It has one clock of
-480 MHz with 50 ps of uncertainty, and on every port a minimum delay of
-50 ps and a maximum of 600 ps. A unit run alone sees these delays on its own
-ports, which is stricter than the register-to-register paths that most
-units have inside the top.
+Every run is timed at 480 MHz with 50 ps of clock uncertainty, and every
+port has a minimum delay of 50 ps and a maximum of 600 ps. Two files hold
+the constraints, and they differ in what ``rst_n`` is.
 
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - ``rst_n``
+     - Make targets
+   * - ``syn/bb_unit.sdc``
+     - the synchronized reset, timed as any other input
+     - ``synth-units``, ``synth-unit-NAME``, ``synth-level``,
+       ``synth-boxes``, ``synth-ingest``, ``synth-regs``, ``pnr-UNIT``
+   * - ``syn/bb_mimo_top.sdc``
+     - the top's reset port, in front of the reset synchronizer
+     - ``synth-top``, ``synth-reset``, and the synthesis of ``gls``
+
+A unit run alone sees the port delays on its own ports, which is stricter
+than the register-to-register paths that most units have inside the top.
 The port delays count from a virtual clock that layout keeps aligned with
 the arrival of the clock tree at the registers, because inside the top
 every port of a unit faces registers of the same tree at the same corner.
+
+Every input but the clock is driven by a ``BUFx2_ASAP7_75t_R`` (pin ``Y``)
+and every output drives 3.898 fF. These are the ASAP7 platform's own
+settings of a typical neighbour in the OpenROAD flow scripts
+(``ABC_DRIVER_CELL`` and ``ABC_LOAD_IN_FF`` in ``platforms/asap7/config.mk``).
+The lines name no library, so each corner takes the buffer of its own.
+
+The block's reset is asynchronous, and the interface will require it to be
+asserted in step with ``clk`` whenever a neighbour is not reset with the
+block. Its assertion clears the two flops of ``bb_reset_sync`` at once, and
+their output, which clears every register and gates ``in_ready`` of the
+input slices and ``pready``, lowers every ``TREADY``, ``PREADY``,
+``m_axis_llr_tvalid`` and ``irq`` within the cycle. So ``rst_n`` has the
+port delays of every input, and the timer follows the clear and preset arcs
+of the registers (OpenSTA's variable ``sta_preset_clear_arcs_enabled``, off
+by default). Synthesis accepts the variable and times the clear arcs too.
+The router's timer honours it, but each layout step writes the constraints
+for the next one without it, so ``pnr/timing_setup.tcl`` sets it again at
+every step (as the flow's ``PLATFORM_TCL``, after the platform's own file)
+and ``pnr/signoff.tcl`` for the final timing.
+
+Inside a unit, ``rst_n`` is the synchronizer's output, which leaves a
+register on ``clk``. A unit's layout therefore times the release by the
+recovery and removal checks of the registers it clears, and its paths as
+data (``in_ready`` of the input slices, the register block's access decode
+and ``pready``, the K-best level's phase registers) and to the outputs.
+
+The constraints cut these paths, and no others:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paths
+     - File
+     - Reason
+   * - release of ``rst_n`` (``-rise_from``) into the asynchronous pins of
+       the registers
+     - top only
+     - The release may come at any time, and the synchronizer takes it in
+       one cycle after the edge it follows, so the recovery and removal of
+       its two flops are not timed. A rising ``rst_n`` reaches no other
+       register, because the clear arcs carry only the assertion.
+   * - ``rst_n`` through a clear arc (a register's output pin) into a
+       register's data pin
+     - both
+     - That register is either cleared by the same reset or holds no
+       defined value until it is written after reset, so what it takes in
+       while reset is asserted is lost.
+
+The reset tree of the whole block has no layout, because the block is never
+laid out whole. The synchronized reset fans out from ``u_reset_sync`` to
+about a million registers in every unit, and each unit's layout takes it at
+its port 600 ps after the edge. Whether the tree reaches every unit within
+that time, and the recovery, removal and assertion paths that run through
+it, are timed by no run, and the README lists this among the known issues.
+Only ``make synth-reset`` times the assertion from ``rst_n`` to the outputs
+of the top (see below), by the synthesis estimate.
 
 Synthesis
 ---------
@@ -43,9 +115,44 @@ wrapper from ``pnr/units.txt`` if it has one (``make
 synth-unit-bb_qr_op_step3`` for a Givens step of the QR). ``make
 synth-table`` prints the figures of the last runs.
 
+The synthesis figures in this section were measured with the constraints
+before the reset, drive and load changes of the Constraints section, and
+were not run again, except ``make synth-reset``.
+
+``make synth-reset`` synthesizes the top with the top's constraints and its
+large units as black boxes (the K-best level, the Givens steps, the scaling,
+the rotation streams and the survivor memory), which hold none of the reset
+paths to the ports. It fails unless each output that reset lowers within the
+cycle has a timed path from ``rst_n`` that meets the clock. With the old
+constraints, whose false path took every path from ``rst_n``, it fails for
+lack of a timed path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Slack from ``rst_n`` (ps)
+   * - ``s_axis_chan_tready``
+     - 321.9
+   * - ``s_axis_rx_tready``
+     - 293.7
+   * - ``s_axis_prior_tready``
+     - 304.0
+   * - ``pready``
+     - 523.5
+   * - ``m_axis_llr_tvalid``
+     - 49.4
+   * - ``irq``
+     - 382.3
+
 ``make synth`` also lists every combinational path from an input port of the
 top to an output port, and fails if it finds one or if the list is missing.
-It finds none (``make synth-ports``).
+It finds none (``make synth-ports``). The check stays on the top's own run.
+The assertion of ``rst_n`` reaches the outputs only through the
+synchronizer's clear arcs, which the list does not follow, and the interface
+asks for exactly that path, so it is no fault. ``syn/box_model.py`` reads
+the unit constraints, because the K-best level's model keeps the port
+delays of the level synthesized alone.
 
 The slack in the table is the synthesis estimate of the layout, which counts
 wires, the clock tree and port buffers. Synthesis trades spare time for
@@ -282,9 +389,8 @@ own copy of the direction registers was tried as well and left step 12 at
 118 ps short and step 13 at 82 ps short, so it was not kept. The vectoring
 unit alone grew from 742 to 1,037 um2, and steps 0 to 11 still meet the
 estimate (1 to 32 ps) with 1 to 5% more area. After layout both steps meet
-the clock at WC, step 12 with 69 ps (``make pnr-bb_qr_op_step12``) and step
-13 with 87 ps (``make pnr-bb_qr_op_last``), where the layouts of the old
-stages had 110 and 77 ps (see Layout).
+the clock at WC, step 12 with 74.3 ps (``make pnr-bb_qr_op_step12``) and step
+13 with 36.4 ps (``make pnr-bb_qr_op_last``), see Layout.
 
 The whole QR meets 480 MHz by the estimate with 7 ps (``make
 synth-unit-bb_qr``), although step 12 alone misses. A step built alone is
@@ -382,7 +488,7 @@ Layout
 
 ``make pnr`` lays out every unit of ``pnr/units.txt`` on ASAP7 at 480 MHz
 with the stock OpenROAD flow scripts (``$FLOW_HOME``), from one
-``pnr/config.mk`` and the synthesis constraints. ``make pnr-UNIT`` lays out
+``pnr/config.mk`` and the unit constraints. ``make pnr-UNIT`` lays out
 one unit. Each unit is synthesized at the slow corner first. The flow
 optimizes at the slow corner (WC, 0.63 V, 100 C) and also repairs hold at
 the fast corner (BC, 0.77 V, 25 C). Hold is repaired after the clock tree
@@ -397,7 +503,19 @@ from the first arrival of the tree at BC to the last at WC, and read the
 ports worse than the top sees them. ``pnr/check_reports.py`` reads this
 final timing and the router's DRC report. It fails on an unrouted net, a DRC
 violation, a pin over its slew or capacitance limit, negative setup or hold
-slack at either corner, or a missing report or figure.
+slack at either corner, or a missing report or figure. It also fails when an
+input other than the clock has no driving cell or input transition in the
+final constraints, when an output has no load, and when a unit's ``rst_n``
+drives pins but the final timing has no recovery or removal check from it,
+or no path from it to a data pin or an output, at either corner.
+
+These three checks were tried on ``bb_regs`` laid out once with the old
+constraints (``make pnr-bb_regs`` with ``UNIT_SDC`` set to the old file, in a
+scratch build folder). It failed all of them: 222 of 222 inputs without a
+drive, 274 of 274 outputs without a load, and no timed path from ``rst_n``
+at either corner. With ``syn/bb_unit.sdc`` the same unit passes with 657
+recovery or removal ends, 644 data ends and 241 outputs timed from
+``rst_n``.
 
 Once the reports of a unit are read, ``make pnr-UNIT`` removes the flow's
 databases, DEF, SPEF, GDS and intermediate netlists (``pnr/prune.py``). It
@@ -557,11 +675,14 @@ Results
 
 Every row is from the final timing with a mode for each corner, checked
 against the slew and capacitance limits. WNS and TNS are the setup slack at
-WC and the hold column is the worst hold slack at BC, all in ps. Hold at WC
-and setup at BC are met in every unit too. Cells and area are those of the
-routed unit with its clock, port and hold buffers. Every unit in the table
-has all of its nets routed with no DRC violation, and its routed netlist
-passes ``make equivalence``.
+WC and the hold column is the worst hold slack at BC, all in ps. Cells and
+area are those of the routed unit with its clock, port and hold buffers.
+Every unit in the table has all of its nets routed with no DRC violation,
+hold at WC and setup at BC met, and its routed netlist passes ``make
+equivalence-UNIT``. Every unit but two meets setup and hold at both corners
+and passes ``pnr/check_reports.py``, the drive, load and reset checks
+included. The full channel memory misses setup at WC and Givens step 5
+misses hold at BC, after one attempt each (see below).
 
 .. list-table::
    :header-rows: 1
@@ -573,137 +694,217 @@ passes ``make equivalence``.
      - Hold WNS at BC
      - Make target
    * - ``bb_timebase``
-     - 501
-     - 64
-     - 280 / 0
-     - 9.7
+     - 533
+     - 65
+     - 325.2 / 0.0
+     - 7.2
      - ``pnr-bb_timebase``
    * - ``bb_regs``
-     - 4,475
-     - 600
-     - 246 / 0
-     - 8.3
+     - 4,364
+     - 594
+     - 170.2 / 0.0
+     - 5.4
      - ``pnr-bb_regs``
-   * - ``bb_desc_queue``
-     - 5,233
-     - 725
-     - 221 / 0
-     - 11.2
-     - ``pnr-bb_desc_queue``
-   * - ``bb_ingest``, with the input slices
-     - 38,572
-     - 4,676
-     - 248 / 0
-     - 5.0
-     - ``pnr-bb_ingest``
    * - ``bb_output``, 8 fakeregfile_128x64
-     - 19,075
-     - 4,546
-     - 90 / 0
-     - 3.0
+     - 19,109
+     - 4,556
+     - 29.6 / 0.0
+     - 5.9
      - ``pnr-bb_output``
    * - ``bb_rotation_stream``, one of four
-     - 27,535
-     - 3,829
-     - 86 / 0
-     - 8.0
+     - 27,251
+     - 3,811
+     - 69.3 / 0.0
+     - 7.2
      - ``pnr-bb_rotation_stream``
    * - ``bb_rotation_side``
-     - 48,422
-     - 5,956
-     - 867 / 0
-     - 3.4
+     - 47,925
+     - 5,870
+     - 364.7 / 0.0
+     - 3.7
      - ``pnr-bb_rotation_side``
    * - ``bb_llr_unit``, one lane
-     - 28,403
-     - 3,472
-     - 233 / 0
-     - 4.6
+     - 29,390
+     - 3,544
+     - 218.3 / 0.0
+     - 5.8
      - ``pnr-bb_llr_unit``
-   * - ``bb_chan_mem``, 144 fakeram7_2048x39
-     - 82,741
-     - 498,054
-     - 132 / 0
-     - 2.5
+   * - ``bb_chan_mem``, 144 fakeram7_2048x39, fails
+     - 75,901
+     - 497,596
+     - -439.3 / -12138.8
+     - 10.8
      - ``pnr-bb_chan_mem``
    * - ``bb_chan_mem`` at 16 subcarriers, 12 fakeram7_64x256
-     - 54,197
-     - 24,658
-     - 718 / 0
-     - 0.6
+     - 52,215
+     - 24,380
+     - 122.8 / 0.0
+     - 2.6
      - ``pnr-bb_chan_mem_reduced``
    * - ``bb_kbest_level`` at K = 2
-     - 108,713
-     - 13,451
-     - 96 / 0
-     - 5.6
+     - 119,695
+     - 14,952
+     - 111.5 / 0.0
+     - 3.3
      - ``pnr-bb_kbest_level_reduced``
    * - ``bb_survivor_mem`` at K = 2, one lane
-     - 13,521
-     - 1,733
-     - 862 / 0
-     - 6.2
+     - 12,847
+     - 1,689
+     - 475.0 / 0.0
+     - 7.3
      - ``pnr-bb_survivor_mem_reduced``
    * - ``bb_qr_scale``, at 45%
-     - 181,348
-     - 22,423
-     - 63.9 / 0
-     - 2.9
+     - 181,401
+     - 22,538
+     - 126.5 / 0.0
+     - 6.5
      - ``pnr-bb_qr_scale``
    * - ``bb_qr_sort``, at 10%
-     - 27,412
-     - 2,881
-     - 425.3 / 0
-     - 7.8
+     - 32,935
+     - 3,358
+     - 279.5 / 0.0
+     - 6.4
      - ``pnr-bb_qr_sort``
    * - ``bb_qr_row``, at 5%
-     - 20,465
-     - 2,054
-     - 329.9 / 0
-     - 7.6
+     - 18,661
+     - 1,909
+     - 289.6 / 0.0
+     - 6.6
      - ``pnr-bb_qr_row``
-   * - ``bb_qr_op``, Givens step 4
-     - 573,619
-     - 76,262
-     - 90.2 / 0
+   * - ``bb_qr_op``, Givens step 0
+     - 576,491
+     - 77,114
+     - 2.8 / 0.0
+     - 7.4
+     - ``pnr-bb_qr_op_step0``
+   * - ``bb_qr_op``, Givens step 1
+     - 571,336
+     - 77,261
+     - 45.3 / 0.0
      - 6.1
+     - ``pnr-bb_qr_op_step1``
+   * - ``bb_qr_op``, Givens step 2
+     - 578,436
+     - 77,598
+     - 34.3 / 0.0
+     - 7.8
+     - ``pnr-bb_qr_op_step2``
+   * - ``bb_qr_op``, Givens step 3
+     - 556,755
+     - 74,689
+     - 36.5 / 0.0
+     - 6.4
+     - ``pnr-bb_qr_op_step3``
+   * - ``bb_qr_op``, Givens step 4
+     - 599,002
+     - 79,958
+     - 14.3 / 0.0
+     - 2.9
      - ``pnr-bb_qr_op_step4``
+   * - ``bb_qr_op``, Givens step 5, fails
+     - 540,988
+     - 72,438
+     - 24.2 / 0.0
+     - -2.8
+     - ``pnr-bb_qr_op_step5``
+   * - ``bb_qr_op``, Givens step 6
+     - 524,742
+     - 68,607
+     - 34.9 / 0.0
+     - 7.2
+     - ``pnr-bb_qr_op_step6``
+   * - ``bb_qr_op``, Givens step 7
+     - 517,617
+     - 68,864
+     - 14.2 / 0.0
+     - 5.6
+     - ``pnr-bb_qr_op_step7``
+   * - ``bb_qr_op``, Givens step 8
+     - 524,119
+     - 69,583
+     - 48.1 / 0.0
+     - 7.1
+     - ``pnr-bb_qr_op_step8``
+   * - ``bb_qr_op``, Givens step 9
+     - 506,798
+     - 66,472
+     - 46.0 / 0.0
+     - 7.1
+     - ``pnr-bb_qr_op_step9``
    * - ``bb_qr_op``, Givens step 10
-     - 473,967
-     - 61,290
-     - 114.2 / 0
-     - 4.3
+     - 468,690
+     - 61,865
+     - 89.2 / 0.0
+     - 7.7
      - ``pnr-bb_qr_op_step10``
    * - ``bb_qr_op``, Givens step 11
-     - 356,850
-     - 45,515
-     - 57.7 / 0
-     - 6.5
+     - 359,646
+     - 45,706
+     - 72.9 / 0.0
+     - 5.7
      - ``pnr-bb_qr_op_step11``
    * - ``bb_qr_op``, Givens step 12
-     - 326,787
-     - 41,482
-     - 69.0 / 0
-     - 8.1
+     - 329,109
+     - 40,992
+     - 74.3 / 0.0
+     - 7.3
      - ``pnr-bb_qr_op_step12``
    * - ``bb_qr_op``, Givens step 13, the last
-     - 339,590
-     - 41,961
-     - 87.3 / 0
-     - 6.2
+     - 335,168
+     - 41,920
+     - 36.4 / 0.0
+     - 6.7
      - ``pnr-bb_qr_op_last``
    * - ``bb_cordic_rot``, QR rotation cell
-     - 5,350
-     - 770
-     - 127.7 / 0
-     - 9.2
+     - 5,470
+     - 778
+     - 109.5 / 0.0
+     - 9.0
      - ``pnr-bb_cordic_rot``
    * - ``bb_cordic_vec``, QR vectoring unit
-     - 8,395
-     - 1,104
-     - 120.4 / 0
-     - 8.9
+     - 8,334
+     - 1,099
+     - 123.9 / 0.0
+     - 8.6
      - ``pnr-bb_cordic_vec``
+
+``bb_desc_queue`` and ``bb_ingest`` were not laid out again, because their
+RTL is being changed at the same time. Their last layouts are of release
+3.0's RTL with the constraints before the reset, drive and load changes:
+``bb_desc_queue`` 5,233 cells, 725 um2, 221 / 0 ps at WC and 11.2 ps of hold
+at BC, and ``bb_ingest`` 38,572 cells, 4,676 um2, 248 / 0 ps and 5.0 ps.
+
+The full channel memory misses setup at WC by 439.3 ps (TNS -12,138.8 ps).
+Its die is about a millimetre across for the 144 macros, and two kinds of
+path cross it. The worst are the reset's assertion to the outputs: ``rst_n``
+takes about 960 ps through a chain of about 35 buffers to ``out_valid``'s
+register, whose clear arc and output buffer add 150 ps (``out_valid``,
+``bank_settings``, ``bank_free`` and ``bank_rows`` miss by 280 to 440 ps).
+The old constraints did not time these paths. The others are the inputs
+from the QR (``qr_rsp[12]`` into ``addr_q[5]`` of ``g_col[1]``, -160 ps, and
+``ce_q[0]`` of several columns, -90 to -120 ps), whose 1,500 ps of
+repeaters after the 600 ps port delay reach the far columns. Recovery and
+removal from ``rst_n`` are met (220 ps and 86 ps at worst), and hold is met.
+No second attempt was made, because the layouts had to start by a fixed
+time. In the top the outputs of this unit feed registers of the rotation and
+the QR, where the assertion paths are cut by the second exception above, so
+they are a miss of the unit's constraints rather than of the block's
+timing. The input paths need the memory's address registers placed by
+column or a deeper port pipeline, and no layout setting was tried.
+
+Givens step 5 misses hold at BC by 2.8 ps on one register of a gain
+correction (``g_row[2].g_phase.g_col[5].u_rot.u_gain_u``, ``result[26]``),
+while the steps' repair keeps 10 ps in hand. It is the detailed routes'
+loss of hold that release 3.0 saw on the last step, and no reset or port
+path. No second attempt was made for the same reason. Its routed netlist
+passes ``make equivalence-bb_qr_op_step5``, and so does the full channel
+memory's.
+
+Every Givens step is now laid out from this version's RTL with the
+both-sign vectoring stages. Their latest paths at WC are inside the step,
+on the sums of the CORDIC gain corrections (``u_gain_v``), and their port
+paths keep over 180 ps with the driving cell and the load. Step 0 meets
+with 2.8 ps.
 
 The QR units grow most in layout, and nearly all of the growth is hold
 buffers, because most of their registers feed the next register with little
@@ -711,21 +912,6 @@ logic between and the 50 ps of clock uncertainty holds at BC too. Givens
 step 4 grows by a third from synthesis (436,463 cells), steps 11 to 13,
 which are mostly delay lines, to about twice their size, and the row
 assembly to two and a half times its size.
-
-The vectoring unit and Givens steps 11, 12 and 13 are laid out from the RTL
-with both-sign vectoring stages. Every other Givens step holds the same
-vectoring unit, and the rows of steps 4 and 10 are from this version's RTL
-before that change, so they do not show the larger vectoring stages. The
-vectoring unit grows from 5,948 to 8,395 cells in layout with the change,
-and its slack at WC from 99.9 to 120.4 ps. After layout, step 12's latest
-path at WC is a rotation stage (``g_row[3].g_givens.g_col[1].u_rot_re``,
-``d_q[0]`` of stage 9 to ``stage_q[10][26]``) and step 13's is a gain
-correction (``g_row[3].g_givens.g_col[2].u_rot_im.u_gain_v``, ``high_q[1]``
-to ``result[27]``). Step 11's latest path is the same rotation stage as
-step 12's. Givens steps 0 to 3 and 5 to 9 have not been laid out on
-this version, and the steps of release 3.0 no longer exist, so these nine
-steps have no layout figures. They remain in ``pnr/units.txt`` and ``make
-pnr`` runs them.
 
 Not run: the K-best level and the survivor memory at K = 16, ``bb_qr`` as a
 whole, the wiring between the QR's submodules and between the rotation's
@@ -824,28 +1010,28 @@ other jobs, and are meant for planning a run.
    * - ``make synth-unit-bb_qr_op_stepN``, one Givens step
      - 0.6 to 1.4 GB
      - 15 to 70 s
-   * - ``make pnr-bb_qr_op_stepN``, one Givens step
-     - 2.8 GB (step 13) to 6.2 GB (step 4)
-     - 8 minutes on one core (step 13) to 23 minutes on two (step 4)
-   * - ``make pnr-bb_qr_op_step12``, ``make pnr-bb_qr_op_last`` and ``make
-       pnr-bb_qr_op_step11``, both-sign vectoring stages
-     - 2.9, 3.1 and 3.2 GB
-     - 4.8, 10.4 and 4.9 minutes on two cores (``NUM_CORES=2``), the first
-       two side by side
+   * - ``make pnr-bb_qr_op_stepN``, one Givens step, three layouts side
+       by side on two cores each (``NUM_CORES=2``)
+     - 3.0 GB (step 12) to 7.2 GB (step 4)
+     - 5 minutes (step 12) to 39 minutes (step 2)
    * - ``make equivalence-bb_qr_op_stepN``, one Givens step
-     - 2.9 GB (step 13), 6.8 GB (step 10)
-     - 2 minutes (step 13) to 17 minutes (step 4)
-   * - ``make equivalence-bb_qr_op_step12``, ``make
-       equivalence-bb_qr_op_last`` and ``make equivalence-bb_qr_op_step11``,
-       both-sign vectoring stages
-     - 3.2, 3.2 and 4.3 GB
-     - 1.3, 1.1 and 4.3 minutes, the last held to two cores
-   * - ``make pnr-bb_cordic_vec``, ``make equivalence-bb_cordic_vec``
-     - 0.4 GB, 0.6 GB
-     - 39 s, 14 s
-   * - ``make pnr-bb_qr_scale``
-     - 2.4 GB
-     - 8 minutes on two cores
+     - 3.4 GB (step 12) to 8.4 GB (steps 0 and 5)
+     - 1 minute (steps 12 and 13) to 23 minutes (step 0)
+   * - ``make pnr-bb_chan_mem``
+     - 4.6 GB
+     - 4 minutes on two cores
+   * - ``make pnr-bb_qr_scale``, ``make pnr-bb_kbest_level_reduced``
+     - 2.4 GB, 1.7 GB
+     - 9.4 and 9.7 minutes on two cores
+   * - ``make pnr-UNIT``, every other unit
+     - 0.4 to 0.9 GB
+     - 27 to 87 s on two cores
+   * - ``make equivalence-UNIT``, every other unit
+     - 0.1 to 2.8 GB
+     - 1 s to 2.1 minutes
+   * - ``make synth-reset``
+     - 1.5 GB
+     - 5 minutes on two threads (``SYNTH_THREADS=2``) beside three layouts
    * - ``make gls``, synthesis of ``bb_mimo_top_reduced``
      - 15.1 GB
      - 11 minutes on two threads (``SYNTH_THREADS=2``), 1,078 s of CPU
