@@ -13,8 +13,8 @@ equal to their RTL, and the netlist of the reduced build is simulated.
 None of these targets is part of CI, and ``tools/README.rst`` names the tool
 behind each step. This version's QR has twelve rows (the eight antennas and
 the four D rows of MMSE mode) and a Givens schedule of 14 steps of 12 cycles
-each. Every layout unit but ``bb_desc_queue`` and ``bb_ingest`` was laid out
-again on this version with the constraints below. The synthesis figures of
+each. Every layout unit was laid out again on this version with the
+constraints below. The synthesis figures of
 the QR's units, the whole QR and the top are from this version with the
 constraints before the reset, drive and load changes, and those of the
 other units from release 3.0.
@@ -868,11 +868,16 @@ misses hold at BC, after one attempt each (see below).
      - 8.6
      - ``pnr-bb_cordic_vec``
 
-``bb_desc_queue`` and ``bb_ingest`` were not laid out again, because their
-RTL is being changed at the same time. Their last layouts are of release
-3.0's RTL with the constraints before the reset, drive and load changes:
-``bb_desc_queue`` 5,233 cells, 725 um2, 221 / 0 ps at WC and 11.2 ps of hold
-at BC, and ``bb_ingest`` 38,572 cells, 4,676 um2, 248 / 0 ps and 5.0 ps.
+``bb_desc_queue`` and ``bb_ingest`` were laid out from the RTL with the
+eviction of stale descriptors and the a-priori packet id. The queue has
+5,406 cells and 765 um2, 60.5 ps of setup slack at WC and 9.1 ps of hold at
+BC, and its routed netlist is proved equal to the RTL (``make
+pnr-bb_desc_queue``, ``make equivalence-bb_desc_queue``). The ingest, 40,056
+cells and 4,816 um2 with 4.7 ps of hold at BC, misses setup at WC by
+113.0 ps (TNS -972.8 ps) on the recovery of its registers from rst_n, whose
+600 ps port delay leaves the reset tree of about 6,000 registers too little
+of the cycle (``make pnr-bb_ingest``). This was one attempt, and its
+equivalence was not run.
 
 The full channel memory misses setup at WC by 439.3 ps (TNS -12,138.8 ps).
 Its die is about a millimetre across for the 144 macros, and two kinds of
