@@ -599,7 +599,7 @@ pnr:
 
 pnr-%:
 	status=0; \
-	CORE_UTILIZATION=$(call pnr_field,$*,3) NUM_CORES=$(or $(NUM_CORES),4) \
+	PNR_RESET_OUTPUTS="$(RESET_OUTPUTS)" CORE_UTILIZATION=$(call pnr_field,$*,3) NUM_CORES=$(or $(NUM_CORES),4) \
 	  $(call pnr_cmd,$*,$(call pnr_field,$*,2),$(PNR_DIR)/$*,pnr/config.mk,$(UNIT_SDC),$(call pnr_extra,$*)) || status=1; \
 	$(PYTHON) pnr/check_reports.py --build $(PNR_DIR) $* || status=1; \
 	if [ "$(PNR_KEEP)" != 1 ] && { [ $$status = 0 ] || [ "$(PNR_KEEP_FAILED)" != 1 ]; }; then \

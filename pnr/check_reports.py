@@ -37,6 +37,8 @@ def read_signoff(path):
             counts = {name: int(value) for name, value in zip(words[3:11:2], words[4:12:2])}
             counts["wns"] = None if words[12] == "none" else float(words[12])
             figures.setdefault("reset", {})[(words[1], words[2])] = counts
+        elif len(words) == 5 and words[0] == "lowered" and (words[1], words[2]) in (("WC", "max"), ("BC", "min")):
+            figures.setdefault("lowered", {})[(words[1], words[2], words[3])] = None if words[4] == "none" else float(words[4])
         elif len(words) == 5 and words[0] in ("drive", "load") and words[1] in ("inputs", "outputs") and words[3] == "without":
             figures[words[0]] = (int(words[2]), int(words[4]))
         elif len(words) == 7 and words[0] == "slack" and words[3] == "wns" and words[5] == "tns":
@@ -122,12 +124,14 @@ def main():
             if figures[limit]:
                 problems.append(f"{figures[limit]} pins over their {limit} limit")
         # A reset port that drives pins must reach recovery or removal checks
-        # and data pins or outputs at both corners.
+        # at both corners, and each output that reset lowers at once must be
+        # timed from it (its slack counts with the rest of the setup and hold).
         for (corner, delay), counts in figures["reset"].items():
             if counts["loads"] and not counts["async"]:
                 problems.append(f"rst_n reaches no timed recovery or removal check at {corner}")
-            if counts["loads"] and not counts["data"] + counts["output"]:
-                problems.append(f"rst_n reaches no timed data pin or output at {corner}")
+        for (corner, delay, name), slack in figures.get("lowered", {}).items():
+            if slack is None:
+                problems.append(f"no timed path from rst_n to {name} at {corner}")
         for kind, ports in (("drive", "inputs"), ("load", "outputs")):
             if figures[kind][1]:
                 problems.append(f"{figures[kind][1]} of {figures[kind][0]} {ports} without a {kind}")

@@ -90,7 +90,7 @@ foreach {corner delay} {WC max BC min} {
 }
 # Paths from the reset port by the check at their end: recovery and removal
 # where it clears registers, setup and hold where it is data, and outputs.
-# A unit with rst_n and none of these has its reset untimed.
+# A unit with rst_n and no recovery or removal check has its reset untimed.
 set reset [get_ports -quiet rst_n]
 if {[llength $reset] == 0} {
   puts $report "reset none"
@@ -118,6 +118,28 @@ foreach {corner delay} {WC max BC min} {
   }
   puts $report "reset $corner $delay loads $loads async [dict get $counts async]\
     data [dict get $counts data] output [dict get $counts output] wns $worst"
+}
+
+# The block's outputs that reset lowers at once (PNR_RESET_OUTPUTS), each of
+# them that the unit has, with its worst slack from rst_n or none.
+if {![info exists ::env(PNR_RESET_OUTPUTS)]} {
+  error "signoff.tcl: PNR_RESET_OUTPUTS must name the outputs that reset lowers"
+}
+foreach {corner delay} {WC max BC min} {
+  foreach name $::env(PNR_RESET_OUTPUTS) {
+    set port [get_ports -quiet $name]
+    if {[llength $port] == 0} {
+      continue
+    }
+    set slack none
+    if {[llength $reset]} {
+      set path [find_timing_paths -from $reset -to $port -corner $corner -path_delay $delay]
+      if {[llength $path]} {
+        set slack [format %.1f [sta::time_sta_ui [[lindex $path 0] slack]]]
+      }
+    }
+    puts $report "lowered $corner $delay $name $slack"
+  }
 }
 
 # Drive and load of the ports, as the final constraints set them. A port
