@@ -37,6 +37,8 @@ def read_signoff(path):
             counts = {name: int(value) for name, value in zip(words[3:11:2], words[4:12:2])}
             counts["wns"] = None if words[12] == "none" else float(words[12])
             figures.setdefault("reset", {})[(words[1], words[2])] = counts
+        elif len(words) == 4 and words[0] == "lowered_ports" and (words[1], words[2]) in (("WC", "max"), ("BC", "min")):
+            figures.setdefault("lowered_ports", {})[(words[1], words[2])] = int(words[3])
         elif len(words) == 5 and words[0] == "lowered" and (words[1], words[2]) in (("WC", "max"), ("BC", "min")):
             figures.setdefault("lowered", {})[(words[1], words[2], words[3])] = None if words[4] == "none" else float(words[4])
         elif len(words) == 5 and words[0] in ("drive", "load") and words[1] in ("inputs", "outputs") and words[3] == "without":
@@ -49,10 +51,18 @@ def read_signoff(path):
     if not ended:
         raise ValueError(f"{path}: cut short, no end line")
     needed = ["nets", "unrouted", "cells", "area", "slew", "capacitance", "drive", "load"] + [("wns",) + s for s in SLACKS] + [("tns",) + s for s in SLACKS]
-    reset = figures.get("reset")
-    if reset is None or (reset and set(reset) != {("WC", "max"), ("BC", "min")}):
-        needed.append("reset")
     missing = [str(n) for n in needed if n not in figures]
+    corners = {("WC", "max"), ("BC", "min")}
+    reset = figures.get("reset")
+    if reset is None or (reset and set(reset) != corners):
+        missing.append("reset at both corners")
+    ports = figures.get("lowered_ports", {})
+    if set(ports) != corners:
+        missing.append("lowered_ports at both corners")
+    for corner in set(ports) & corners:
+        found = sum(1 for key in figures.get("lowered", {}) if key[:2] == corner)
+        if found != ports[corner]:
+            missing.append(f"{ports[corner] - found} lowered lines at {corner[0]}")
     if missing:
         raise ValueError(f"{path}: missing {', '.join(missing)}")
     return figures

@@ -125,12 +125,16 @@ foreach {corner delay} {WC max BC min} {
 if {![info exists ::env(PNR_RESET_OUTPUTS)]} {
   error "signoff.tcl: PNR_RESET_OUTPUTS must name the outputs that reset lowers"
 }
+set lowered {}
+foreach name $::env(PNR_RESET_OUTPUTS) {
+  if {[llength [get_ports -quiet $name]]} {
+    lappend lowered $name
+  }
+}
 foreach {corner delay} {WC max BC min} {
-  foreach name $::env(PNR_RESET_OUTPUTS) {
-    set port [get_ports -quiet $name]
-    if {[llength $port] == 0} {
-      continue
-    }
+  puts $report "lowered_ports $corner $delay [llength $lowered]"
+  foreach name $lowered {
+    set port [get_ports $name]
     set slack none
     if {[llength $reset]} {
       set path [find_timing_paths -from $reset -to $port -corner $corner -path_delay $delay]

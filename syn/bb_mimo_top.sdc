@@ -36,7 +36,10 @@ set sta_preset_clear_arcs_enabled 1
 # the clear arcs carry the assertion only.
 set_false_path -rise_from [get_ports rst_n] -to [all_registers -async_pins]
 
-# Paths from rst_n through a clear arc into a register's data pin are false.
-# That register is either cleared by the same reset or holds no defined value
-# until it is written after reset, so what it takes in during reset is lost.
+# Paths from rst_n through a clear arc into a register's or memory's data pin
+# are false. That register is cleared by the same reset, holds no defined
+# value until it is written after reset, or takes new data at every edge in
+# reset (prdata_q, pslverr_q, the K-best phase flops). Its last capture in
+# reset comes at the release edge, more than a cycle after the assertion has
+# settled, so what it takes in at the assertion is lost.
 set_false_path -from [get_ports rst_n] -through [all_registers -output_pins] -to [all_registers -data_pins]

@@ -32,17 +32,19 @@ set_load 3.898 [all_outputs]
 # steps do not keep this setting, and pnr/timing_setup.tcl sets it again.
 set sta_preset_clear_arcs_enabled 1
 
-# Paths from rst_n through a clear arc into a register's data pin are false.
-# That register is either cleared by the same reset or holds no defined value
-# until it is written after reset, so what it takes in during reset is lost.
+# Paths from rst_n through a clear arc into a register's or memory's data pin
+# are false. That register is cleared by the same reset, holds no defined
+# value until it is written after reset, or takes new data at every edge in
+# reset (prdata_q, pslverr_q, the K-best phase flops). Its last capture in
+# reset comes at the release edge, more than a cycle after the assertion has
+# settled, so what it takes in at the assertion is lost.
 #
 # For the same reason, paths from rst_n through a clear arc to an output that
 # is not one of the block's ports are false. Each output of the block is
 # formed from registers and memories of the unit that drives it and from that
 # unit's own rst_n (an input slice's in_ready, pready), so inside the top any
-# other output of a unit ends at registers' data pins or memory pins, each
-# cleared by the same reset or holding no defined value until it is written
-# after reset. The outputs that carry a block port's name face the block's
+# other output of a unit ends at registers' data pins or memory pins, as
+# above. The outputs that carry a block port's name face the block's
 # neighbours and stay timed.
 if {[llength [get_ports -quiet rst_n]]} {
   set_false_path -from [get_ports rst_n] -through [all_registers -output_pins] -to [all_registers -data_pins]
