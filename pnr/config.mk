@@ -62,8 +62,9 @@ endif
 # (pnr/corner_modes.tcl). The flow's own repair after the clock tree then runs
 # in pnr/repair_hold.tcl, once both modes have the propagated clock. The
 # flow's metrics reports are left out, because their power report names no
-# corner, which fails with two scenes. Hold is repaired once more on the
-# extracted routes, where the macro pins had lost a few ps of it.
+# corner, which fails with two scenes. Hold, slew and capacitance are
+# repaired again on the extracted routes, where the macro pins had lost a few
+# ps of hold and a few hold buffers had gone over the slew limit.
 ifeq ($(DESIGN_NAME),bb_chan_mem)
 export CORNERS                =
 export LAYER_PARASITICS_FILE  = $(dir $(DESIGN_CONFIG))corner_modes.tcl
