@@ -13,11 +13,8 @@ equal to their RTL, and the netlist of the reduced build is simulated.
 None of these targets is part of CI, and ``tools/README.rst`` names the tool
 behind each step. This version's QR has twelve rows (the eight antennas and
 the four D rows of MMSE mode) and a Givens schedule of 14 steps of 12 cycles
-each. Every layout unit was laid out again on this version with the
-constraints below. The synthesis figures of
-the QR's units, the whole QR and the top are from this version with the
-constraints before the reset, drive and load changes, and those of the
-other units from release 3.0.
+each. Every layout unit was laid out on this version with the constraints
+below, and every synthesis figure is of this version with them.
 
 Constraints
 -----------
@@ -70,7 +67,9 @@ Inside a unit, ``rst_n`` is the synchronizer's output, which leaves a
 register on ``clk``. A unit's layout therefore times the release by the
 recovery and removal checks of the registers it clears, and its paths as
 data (``in_ready`` of the input slices, the register block's access decode
-and ``pready``, the K-best level's phase registers) and to the outputs.
+and ``pready``, the K-best level's phase registers), to the block's outputs
+that the unit drives, and to its other outputs where ``rst_n`` is data
+(``desc_push`` of the register block).
 
 The constraints cut these paths, and no others:
 
@@ -88,11 +87,27 @@ The constraints cut these paths, and no others:
        its two flops are not timed. A rising ``rst_n`` reaches no other
        register, because the clear arcs carry only the assertion.
    * - ``rst_n`` through a clear arc (a register's output pin) into a
-       register's data pin
+       register's or memory's data pin
      - both
-     - That register is either cleared by the same reset or holds no
-       defined value until it is written after reset, so what it takes in
-       while reset is asserted is lost.
+     - That register is cleared by the same reset, holds no defined value
+       until it is written after reset, or takes new data at every edge in
+       reset (``prdata_q``, ``pslverr_q``, the K-best level's phase
+       registers). Its last capture in reset comes at the release edge,
+       more than a cycle after the assertion has settled, so what it takes
+       in at the assertion is lost. The timer also counts the asynchronous
+       pins as data pins here, but the assertion has no check at them.
+   * - ``rst_n`` through a clear arc to an output of a unit that is not
+       one of the block's ports
+     - unit only
+     - Every output of the block is formed from registers and memories of
+       the unit that drives it and from that unit's own ``rst_n`` (the
+       input slices' ``in_ready``, ``pready``). Any other output of a unit
+       therefore ends, inside the top, at registers' data pins or memory
+       pins, which the previous row covers. We traced every output of every
+       layout unit through the top's RTL, and none reaches a block port or
+       an asynchronous pin. Outputs named as block ports
+       (``prdata``, ``pready``, ``pslverr``, ``irq``, the three ``TREADY``\ s
+       and ``m_axis_llr_*``) stay timed.
 
 The reset tree of the whole block has no layout, because the block is never
 laid out whole. The synchronized reset fans out from ``u_reset_sync`` to
@@ -115,10 +130,6 @@ wrapper from ``pnr/units.txt`` if it has one (``make
 synth-unit-bb_qr_op_step3`` for a Givens step of the QR). ``make
 synth-table`` prints the figures of the last runs.
 
-The synthesis figures in this section were measured with the constraints
-before the reset, drive and load changes of the Constraints section, and
-were not run again, except ``make synth-reset``.
-
 ``make synth-reset`` synthesizes the top with the top's constraints and its
 large units as black boxes (the K-best level, the Givens steps, the scaling,
 the rotation streams and the survivor memory), which hold none of the reset
@@ -133,15 +144,15 @@ lack of a timed path.
    * - Output
      - Slack from ``rst_n`` (ps)
    * - ``s_axis_chan_tready``
-     - 321.9
+     - 186.8
    * - ``s_axis_rx_tready``
      - 293.7
    * - ``s_axis_prior_tready``
-     - 304.0
+     - 216.7
    * - ``pready``
      - 523.5
    * - ``m_axis_llr_tvalid``
-     - 49.4
+     - 180.7
    * - ``irq``
      - 382.3
 
@@ -158,9 +169,9 @@ The slack in the table is the synthesis estimate of the layout, which counts
 wires, the clock tree and port buffers. Synthesis trades spare time for
 area, so a unit that meets the clock shows only a few picoseconds of slack
 whatever its logic depth. The plain timing report of the same netlists,
-with ideal clocks and no buffers, is negative in most large units (-590 ps
-in the top and -340 ps in the whole QR, -161 ps in the K-best
-level and -390 ps in Givens step 5). Layout
+with ideal clocks and no buffers, is negative in most large units (-980 ps
+in the top and -387 ps in the whole QR, -433 ps in the K-best
+level and -318 ps in Givens step 5). Layout
 has to buffer and resize these paths, and only a layout can settle them.
 
 .. list-table::
@@ -175,230 +186,234 @@ has to buffer and resize these paths, and only a layout can settle them.
    * - ``bb_mimo_top``, K-best levels as black boxes with their timing
        model, each Givens step built once
      - ``make synth-top SYNTH_KEEP=bb_qr_op``
-     - 5,304,243
-     - 1,002,282
-     - 1,290,533
-     - -41
+     - 5,403,280
+     - 1,002,866
+     - 1,305,775
+     - -99
    * - ``bb_qr``, the whole QR of twelve rows
      - ``make synth-unit-bb_qr``
-     - 4,646,175
-     - 793,189
-     - 691,029
-     - 7
+     - 4,826,871
+     - 805,734
+     - 711,569
+     - -78
    * - ``bb_kbest_level``, one of sixteen
      - ``make synth-level``
-     - 809,118
-     - 92,550
-     - 112,007
-     - 39
+     - 863,615
+     - 95,448
+     - 119,080
+     - -8
    * - ``bb_qr_scale``
      - ``make synth-unit-bb_qr_scale``
-     - 133,643
-     - 19,061
-     - 18,566
-     - 7
+     - 135,003
+     - 19,209
+     - 18,737
+     - 8
    * - ``bb_qr_op``, step 0
      - ``make synth-unit-bb_qr_op_step0``
-     - 451,021
-     - 60,144
-     - 65,375
-     - 15
+     - 456,576
+     - 60,156
+     - 66,138
+     - 35
    * - ``bb_qr_op``, step 1
      - ``make synth-unit-bb_qr_op_step1``
-     - 439,602
-     - 73,566
-     - 65,005
-     - 18
+     - 435,513
+     - 73,572
+     - 64,748
+     - 11
    * - ``bb_qr_op``, step 2
      - ``make synth-unit-bb_qr_op_step2``
-     - 446,126
-     - 66,855
-     - 65,195
-     - 16
+     - 444,002
+     - 66,864
+     - 65,125
+     - 7
    * - ``bb_qr_op``, step 3
      - ``make synth-unit-bb_qr_op_step3``
-     - 418,753
-     - 69,511
-     - 61,593
-     - 32
+     - 416,732
+     - 69,518
+     - 61,587
+     - 21
    * - ``bb_qr_op``, step 4
      - ``make synth-unit-bb_qr_op_step4``
-     - 448,061
-     - 70,436
-     - 65,633
-     - 1
+     - 446,142
+     - 70,444
+     - 65,612
+     - 14
    * - ``bb_qr_op``, step 5
      - ``make synth-unit-bb_qr_op_step5``
-     - 393,587
-     - 69,037
-     - 58,259
-     - 4
+     - 392,175
+     - 69,044
+     - 58,321
+     - 5
    * - ``bb_qr_op``, step 6
      - ``make synth-unit-bb_qr_op_step6``
-     - 355,008
-     - 64,080
-     - 52,744
-     - 22
+     - 355,744
+     - 64,086
+     - 52,882
+     - 8
    * - ``bb_qr_op``, step 7
      - ``make synth-unit-bb_qr_op_step7``
-     - 364,723
-     - 68,112
-     - 54,235
-     - 7
+     - 363,447
+     - 68,118
+     - 54,321
+     - 18
    * - ``bb_qr_op``, step 8
      - ``make synth-unit-bb_qr_op_step8``
-     - 363,127
-     - 68,112
-     - 54,167
-     - 14
+     - 363,286
+     - 68,118
+     - 54,302
+     - 26
    * - ``bb_qr_op``, step 9
      - ``make synth-unit-bb_qr_op_step9``
-     - 335,533
-     - 67,187
-     - 50,205
-     - 2
+     - 333,166
+     - 67,192
+     - 50,170
+     - 19
    * - ``bb_qr_op``, step 10
      - ``make synth-unit-bb_qr_op_step10``
-     - 305,313
-     - 66,262
-     - 46,076
-     - 15
+     - 304,188
+     - 66,266
+     - 46,022
+     - 25
    * - ``bb_qr_op``, step 11
      - ``make synth-unit-bb_qr_op_step11``
-     - 187,234
-     - 55,400
-     - 29,073
-     - 9
+     - 185,890
+     - 55,402
+     - 28,950
+     - 11
    * - ``bb_qr_op``, step 12
      - ``make synth-unit-bb_qr_op_step12``
-     - 156,510
+     - 157,045
      - 54,475
-     - 24,902
-     - -117
+     - 24,909
+     - 25
    * - ``bb_qr_op``, step 13, the last
      - ``make synth-unit-bb_qr_op_last``
-     - 156,511
+     - 157,523
      - 54,475
-     - 24,917
-     - 17
+     - 24,942
+     - 29
    * - ``bb_qr_sort``
      - ``make synth-unit-bb_qr_sort``
-     - 13,832
-     - 2,736
-     - 1,767
-     - 322
+     - 13,783
+     - 2,997
+     - 1,833
+     - 36
    * - ``bb_qr_row``
      - ``make synth-unit-bb_qr_row``
-     - 8,023
+     - 8,013
      - 1,398
-     - 970
-     - 233
+     - 969
+     - 225
    * - ``bb_cordic_vec``, vectoring unit
      - ``make synth-unit-bb_cordic_vec``
-     - 7,718
+     - 7,712
      - 451
-     - 1,037
-     - 23
+     - 1,035
+     - 24
    * - ``bb_cordic_rot``, rotation cell
      - ``make synth-unit-bb_cordic_rot``
-     - 4,759
-     - 750
+     - 4,795
+     - 751
      - 706
-     - 5
+     - 3
    * - ``bb_cordic_gain``, gain correction of the rotation cell
      - ``make synth-unit-bb_cordic_gain``
-     - 514
+     - 513
      - 88
      - 76
-     - 1
+     - -9
    * - ``bb_rotation``
      - ``make synth-units``
-     - 112,562
-     - 22,277
-     - 17,059
-     - 12
+     - 112,216
+     - 22,285
+     - 16,994
+     - -25
    * - ``bb_chan_mem``, 144 macros
      - ``make synth-units``
-     - 14,342
+     - 14,416
      - 5,458
-     - 485,225
-     - 708
+     - 485,231
+     - 2
    * - ``bb_survivor_mem``, one lane
      - ``make synth-units``
-     - 48,310
-     - 11,322
-     - 13,020
-     - 179
+     - 48,489
+     - 11,324
+     - 13,052
+     - -9
    * - ``bb_llr_unit``, one lane
      - ``make synth-units``
-     - 21,287
-     - 2,971
-     - 2,843
-     - 126
+     - 21,553
+     - 2,995
+     - 2,865
+     - 20
    * - ``bb_ingest``, with the input slices and the queue
      - ``make synth-units``
-     - 20,079
-     - 5,970
-     - 3,029
-     - 22
+     - 19,990
+     - 5,997
+     - 3,043
+     - -6
    * - ``bb_output``
      - ``make synth-units``
-     - 10,035
+     - 10,042
      - 2,610
-     - 3,698
-     - 5
+     - 3,699
+     - -9
    * - ``bb_desc_queue``
      - ``make synth-units``
-     - 3,906
-     - 681
-     - 612
-     - 16
+     - 4,122
+     - 689
+     - 642
+     - -1
    * - ``bb_regs``
      - ``make synth-units``
      - 3,194
-     - 689
+     - 690
      - 491
-     - 4
+     - -6
    * - ``bb_timebase``
      - ``make synth-units``
-     - 350
+     - 374
      - 64
-     - 49
-     - 28
+     - 50
+     - -3
 
-Givens step 13 meets the clock by the estimate with 17 ps
-(``make synth-unit-bb_qr_op_last``), and step 12 misses it by 117 ps
-(``make synth-unit-bb_qr_op_step12``). Each holds one Givens pair, and the
-rest of the step is delay lines. Before the change of the vectoring stages
-(see Sorted QR in ``doc/design.rst``) they missed by 188 and 47 ps. Step
-12's worst path then ran through the vectoring stage ``g_stage[4]``, which
-adds the iterations of shifts 5 and 6, from ``state_q[4][55]`` to
-``state_q[5][27]`` of ``g_row[3].g_givens.u_vec``, the stage on which the
-top of release 3.0 missed (below). Its sign bit drove 30 loads through one
-small inverter with a slew of 359 ps, into adders built as ripple-carry
-chains. Now that the sign only picks among finished sums, no vectoring path
-is among the 20 latest of either step. Step 12's worst path is now the low
-sum of a gain correction (``g_col[0].u_rot_im.u_gain_v``, ``stage_q[10][28]``
-to ``low_q[34]``), one 36-bit add of four terms that synthesis built as a
-ripple-carry chain, and step 13's is a rotation stage
-(``g_col[0].u_rot_im``, ``d_q[0]`` of stage 4 to ``stage_q[5][54]``).
-Synthesis builds nearly every CORDIC add of a step as a ripple-carry chain
-just long enough for its own estimate, so the latest path of a step moves
-between cells from one build to the next. Giving each rotation word its
-own copy of the direction registers was tried as well and left step 12 at
-118 ps short and step 13 at 82 ps short, so it was not kept. The vectoring
-unit alone grew from 742 to 1,037 um2, and steps 0 to 11 still meet the
-estimate (1 to 32 ps) with 1 to 5% more area. After layout both steps meet
-the clock at WC, step 12 with 74.3 ps (``make pnr-bb_qr_op_step12``) and step
-13 with 36.4 ps (``make pnr-bb_qr_op_last``), see Layout.
+Every Givens step meets the clock by the estimate, step 12 with 25 ps and
+step 13 with 29 ps (``make synth-unit-bb_qr_op_step12``, ``make
+synth-unit-bb_qr_op_last``). Each of these two holds one Givens pair, and
+the rest of the step is delay lines. Before the change of the vectoring
+stages (see Sorted QR in ``doc/design.rst``) they missed by 188 and 47 ps,
+on the vectoring stage ``g_stage[4]`` of ``g_row[3].g_givens.u_vec``, whose
+sign bit drove 30 loads through one small inverter into adders built as
+ripple-carry chains. Now the sign only picks among finished sums. Synthesis
+builds nearly every CORDIC add of a step as a ripple-carry chain just long
+enough for its own estimate, so the latest path of a step moves between
+cells from one build to the next. With the constraints before the reset,
+drive and load changes, step 12 missed by 117 ps on the low sum of a gain
+correction, and it met after layout, as every step does (see Layout).
 
-The whole QR meets 480 MHz by the estimate with 7 ps (``make
-synth-unit-bb_qr``), although step 12 alone misses. A step built alone is
+The whole QR misses 480 MHz by 78 ps by the estimate (``make
+synth-unit-bb_qr``, on two threads), on a vectoring stage of step 6
+(``g_step[6].u_op.g_row[6].g_givens.u_vec``, ``state_q[3][31]`` to
+``state_q[4][55]``), although that step meets alone. With the constraints
+before the reset, drive and load changes it met with 7 ps (on eight
+threads), and the RTL of the QR has not changed since. A step built alone is
 timed against the port delays of the constraints, and inside the QR against
-the registers of its neighbours, so the two runs need not agree. Its plain timing report with ideal clocks is -340 ps, on a
-product of the scaling front end (``u_scale.prod_hi3_q``). Not run at all: the whole
-block in one run, which ran out of memory on a 24 GB machine, the flat top
-with the level's timing model (below), hold timing and the fast corner.
+the registers of its neighbours, so the two runs need not agree. The gain
+correction of the rotation cell alone misses by 9 ps, from its input ``z``
+to ``high_q[32]``, and the rotation unit by 25 ps (``pair_im_q[33]`` to
+``half_im_q[32]`` of a stream), each within the 3% by which, as the tool
+reports, layouts part from its estimate. The rotation stream meets after
+layout.
+
+Seven of the small units (the channel memory, survivor memory, ingest,
+output, queue, register block and time base) now have their latest path on
+the recovery of a register from ``rst_n``, which arrives 600 ps after the
+edge, and six of them miss by 1 to 9 ps. Every one of them meets after
+layout (the survivor memory at K = 2), with 97 ps or more to spare at WC.
+
+Not run at all: the whole block in one run, which ran out of memory on a
+24 GB machine, the flat top with the level's timing model (below), hold
+timing and the fast corner.
 
 The top and the K-best levels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -410,10 +425,12 @@ switch one clock-to-output delay of the kit's DFFHQx4 after the edge. Every
 input passes logic inside the level, so it keeps the port delay that the
 level alone is synthesized against, and no path between two levels is cut.
 
-With the model, every path at a level's pins meets in the top, the worst
-into a level's inputs with 172 ps to spare and the worst from its outputs,
+With the model and the constraints before the reset, drive and load
+changes, every path at a level's pins met in the top, the worst into a
+level's inputs with 172 ps to spare and the worst from its outputs,
 ``out_list`` of the eighth level to ``key_q`` of the LLR unit, with 296 ps
-(``make synth-top SYNTH_KEEP=bb_qr_op``). Without a model, synthesis takes a
+(``make synth-top SYNTH_KEEP=bb_qr_op``). These paths were not read again
+with the present constraints. Without a model, synthesis takes a
 box's outputs to arrive 0.4 of the period after the edge, and that path
 missed by 34 ps.
 
@@ -438,15 +455,15 @@ whole.
      - Make target
    * - row and r at the output, after the edge
      - 440 ps
-     - 107 ps
+     - 139 ps
      - ``make synth-level``
    * - r at the input to the multiples (``thresh``), with the input at 600 ps
      - -114 ps
-     - -12 ps
+     - -22 ps
      - ``make synth-level``
    * - whole path, sum of both halves
      - +47 ps, never timed as one path
-     - +481 ps
+     - +439 ps
      - ``make synth-level``
 
 The level's ``phase`` input feeds only two registers, which hold the next
@@ -471,11 +488,12 @@ per Givens step, and the stage of shifts 5 and 6 is now ``g_stage[4]`` with
 the same logic.
 
 On this version, with both-sign vectoring stages and each Givens step built
-once, the top misses 480 MHz by 41 ps by the estimate (``make synth-top
-SYNTH_KEEP=bb_qr_op``). Its latest path is now in the rotation unit
-(``u_rotation.g_stream[3].u_stream``, ``prod_ir_q[96]`` to
-``pair_im_q[97]``), which meets the clock alone, and no path of the QR's
-vectoring is the latest. Note that synthesis does not know the slack of a
+once, the top misses 480 MHz by 99 ps by the estimate (``make synth-top
+SYNTH_KEEP=bb_qr_op``). Its latest path runs from a step's input
+``in_lead`` into the first rotation stage of Givens step 3
+(``g_row[2].g_phase.g_col[0].u_rot``, ``stage_q[1][23]``), a path that the
+step meets alone. With the constraints before the reset, drive and load
+changes it missed by 41 ps, in the rotation unit. Note that synthesis does not know the slack of a
 path that crosses the border of a module built apart, so this run says
 nothing of the paths between the Givens steps.
 
@@ -505,17 +523,20 @@ final timing and the router's DRC report. It fails on an unrouted net, a DRC
 violation, a pin over its slew or capacitance limit, negative setup or hold
 slack at either corner, or a missing report or figure. It also fails when an
 input other than the clock has no driving cell or input transition in the
-final constraints, when an output has no load, and when a unit's ``rst_n``
-drives pins but the final timing has no recovery or removal check from it,
-or no path from it to a data pin or an output, at either corner.
+final constraints, when an output has no load, when a unit's ``rst_n``
+drives pins but the final timing has no recovery or removal check from it
+at either corner, and when one of the outputs that reset lowers at once
+(the three ``TREADY``\ s, ``pready``, ``m_axis_llr_tvalid`` and ``irq``, where
+the unit has them) has no timed path from ``rst_n``.
 
 These three checks were tried on ``bb_regs`` laid out once with the old
 constraints (``make pnr-bb_regs`` with ``UNIT_SDC`` set to the old file, in a
 scratch build folder). It failed all of them: 222 of 222 inputs without a
 drive, 274 of 274 outputs without a load, and no timed path from ``rst_n``
 at either corner. With ``syn/bb_unit.sdc`` the same unit passes with 657
-recovery or removal ends, 644 data ends and 241 outputs timed from
-``rst_n``.
+recovery or removal ends and 644 data ends timed from ``rst_n``, and
+``pready`` and ``irq`` timed from it with 569.3 ps and 427.7 ps to spare at
+WC (``make pnr-bb_regs``).
 
 Once the reports of a unit are read, ``make pnr-UNIT`` removes the flow's
 databases, DEF, SPEF, GDS and intermediate netlists (``pnr/prune.py``). It
@@ -653,18 +674,21 @@ pin edge, and its pins lie on M4 tracks.
 
 The full channel memory has the deepest clock tree, and it is the one unit
 laid out with a timing mode for each corner at every step
-(``pnr/corner_modes.tcl``). Its hold is repaired once more on the extracted
-routes, keeping 10 ps in hand (``pnr/repair_hold_routed.tcl``). That script
-repairs slew and capacitance on the global routes first and then routes the
-nets of the new, moved and resized cells again, because hold buffers on the
-wires to the macro pins can otherwise exceed the slew limit at WC. Both
+(``pnr/corner_modes.tcl``). Its hold is repaired twice more on the extracted
+routes, keeping 10 ps in hand (``pnr/repair_hold_routed.tcl``). Each round
+repairs slew and capacitance on the global routes after the hold repair and
+then routes the nets of the new, moved and resized cells again, because hold
+buffers on the wires to the macro pins can otherwise exceed the slew limit
+at WC. A net that still misses a limit on its extracted wires is repaired
+and routed once more. Both
 channel memories run with a placement density of 0.35 and the largest hold
 budget that the repair accepts (100% of the instances), the full one at 50%
 utilization and the reduced one at 40%.
 
 The Givens steps keep 10 ps of hold in hand in both hold repairs, with the
 full buffer budget (``pnr/bb_qr_op_last.mk``, which the other steps'
-settings include). On release 3.0 the detailed routes of the last step took
+settings include). Step 5 also runs the channel memory's repair on the
+extracted routes (``pnr/bb_qr_op_step5.mk``). On release 3.0 the detailed routes of the last step took
 back up to 3 ps of the hold that the repair on global routes had left, on
 ten ends of the idle rows' delay lines, when it was laid out without the
 margin. The other steps were never laid out without these settings, so
@@ -677,12 +701,18 @@ Every row is from the final timing with a mode for each corner, checked
 against the slew and capacitance limits. WNS and TNS are the setup slack at
 WC and the hold column is the worst hold slack at BC, all in ps. Cells and
 area are those of the routed unit with its clock, port and hold buffers.
-Every unit in the table has all of its nets routed with no DRC violation,
-hold at WC and setup at BC met, and its routed netlist passes ``make
-equivalence-UNIT``. Every unit but two meets setup and hold at both corners
-and passes ``pnr/check_reports.py``, the drive, load and reset checks
-included. The full channel memory misses setup at WC and Givens step 5
-misses hold at BC, after one attempt each (see below).
+Every unit in the table meets setup and hold at both corners, has all of its
+nets routed with no DRC violation, passes ``pnr/check_reports.py`` with the
+drive, load and reset checks, and its routed netlist passes ``make
+equivalence-UNIT``.
+
+The rows marked (*) were laid out with ``syn/bb_unit.sdc`` before its
+exception for the outputs that are not block ports, which then also timed
+``rst_n`` through the clear arcs to those outputs, and were checked by
+``pnr/check_reports.py`` before it asked for the ``lowered`` lines. They
+have no such output (none of the six that reset lowers), and an exception
+can only take paths away, so their figures stand. Every other row is of a
+layout with the present files.
 
 .. list-table::
    :header-rows: 1
@@ -694,22 +724,34 @@ misses hold at BC, after one attempt each (see below).
      - Hold WNS at BC
      - Make target
    * - ``bb_timebase``
-     - 533
+     - 535
      - 65
-     - 325.2 / 0.0
-     - 7.2
+     - 358.4 / 0.0
+     - 8.4
      - ``pnr-bb_timebase``
    * - ``bb_regs``
-     - 4,364
-     - 594
-     - 170.2 / 0.0
-     - 5.4
+     - 4,363
+     - 592
+     - 224.9 / 0.0
+     - 5.7
      - ``pnr-bb_regs``
+   * - ``bb_desc_queue``
+     - 5,572
+     - 766
+     - 162.4 / 0.0
+     - 11.6
+     - ``pnr-bb_desc_queue``
+   * - ``bb_ingest``, with the input slices and the queue
+     - 36,941
+     - 4,525
+     - 128.6 / 0.0
+     - 3.1
+     - ``pnr-bb_ingest``
    * - ``bb_output``, 8 fakeregfile_128x64
-     - 19,109
-     - 4,556
-     - 29.6 / 0.0
-     - 5.9
+     - 19,479
+     - 4,578
+     - 103.3 / 0.0
+     - 5.1
      - ``pnr-bb_output``
    * - ``bb_rotation_stream``, one of four
      - 27,251
@@ -718,138 +760,138 @@ misses hold at BC, after one attempt each (see below).
      - 7.2
      - ``pnr-bb_rotation_stream``
    * - ``bb_rotation_side``
-     - 47,925
-     - 5,870
-     - 364.7 / 0.0
-     - 3.7
+     - 47,890
+     - 5,890
+     - 935.9 / 0.0
+     - 3.6
      - ``pnr-bb_rotation_side``
    * - ``bb_llr_unit``, one lane
-     - 29,390
-     - 3,544
-     - 218.3 / 0.0
-     - 5.8
+     - 27,881
+     - 3,441
+     - 236.4 / 0.0
+     - 6.7
      - ``pnr-bb_llr_unit``
-   * - ``bb_chan_mem``, 144 fakeram7_2048x39, fails
-     - 75,901
-     - 497,596
-     - -439.3 / -12138.8
-     - 10.8
+   * - ``bb_chan_mem``, 144 fakeram7_2048x39
+     - 72,740
+     - 497,383
+     - 97.0 / 0.0
+     - 14.7
      - ``pnr-bb_chan_mem``
    * - ``bb_chan_mem`` at 16 subcarriers, 12 fakeram7_64x256
-     - 52,215
-     - 24,380
-     - 122.8 / 0.0
-     - 2.6
+     - 56,012
+     - 24,932
+     - 680.7 / 0.0
+     - 1.8
      - ``pnr-bb_chan_mem_reduced``
    * - ``bb_kbest_level`` at K = 2
-     - 119,695
-     - 14,952
-     - 111.5 / 0.0
+     - 119,781
+     - 15,022
+     - 114.1 / 0.0
      - 3.3
      - ``pnr-bb_kbest_level_reduced``
    * - ``bb_survivor_mem`` at K = 2, one lane
-     - 12,847
-     - 1,689
-     - 475.0 / 0.0
-     - 7.3
+     - 12,725
+     - 1,681
+     - 823.3 / 0.0
+     - 7.6
      - ``pnr-bb_survivor_mem_reduced``
    * - ``bb_qr_scale``, at 45%
-     - 181,401
-     - 22,538
-     - 126.5 / 0.0
-     - 6.5
+     - 178,280
+     - 22,439
+     - 105.2 / 0.0
+     - 1.9
      - ``pnr-bb_qr_scale``
    * - ``bb_qr_sort``, at 10%
-     - 32,935
-     - 3,358
-     - 279.5 / 0.0
-     - 6.4
+     - 32,635
+     - 3,369
+     - 436.6 / 0.0
+     - 4.5
      - ``pnr-bb_qr_sort``
    * - ``bb_qr_row``, at 5%
-     - 18,661
-     - 1,909
-     - 289.6 / 0.0
-     - 6.6
+     - 20,327
+     - 2,005
+     - 280.8 / 0.0
+     - 7.2
      - ``pnr-bb_qr_row``
-   * - ``bb_qr_op``, Givens step 0
+   * - ``bb_qr_op``, Givens step 0 (*)
      - 576,491
      - 77,114
      - 2.8 / 0.0
      - 7.4
      - ``pnr-bb_qr_op_step0``
-   * - ``bb_qr_op``, Givens step 1
+   * - ``bb_qr_op``, Givens step 1 (*)
      - 571,336
      - 77,261
      - 45.3 / 0.0
      - 6.1
      - ``pnr-bb_qr_op_step1``
-   * - ``bb_qr_op``, Givens step 2
+   * - ``bb_qr_op``, Givens step 2 (*)
      - 578,436
      - 77,598
      - 34.3 / 0.0
      - 7.8
      - ``pnr-bb_qr_op_step2``
-   * - ``bb_qr_op``, Givens step 3
+   * - ``bb_qr_op``, Givens step 3 (*)
      - 556,755
      - 74,689
      - 36.5 / 0.0
      - 6.4
      - ``pnr-bb_qr_op_step3``
-   * - ``bb_qr_op``, Givens step 4
+   * - ``bb_qr_op``, Givens step 4 (*)
      - 599,002
      - 79,958
      - 14.3 / 0.0
      - 2.9
      - ``pnr-bb_qr_op_step4``
-   * - ``bb_qr_op``, Givens step 5, fails
-     - 540,988
-     - 72,438
-     - 24.2 / 0.0
-     - -2.8
+   * - ``bb_qr_op``, Givens step 5
+     - 558,385
+     - 72,543
+     - 62.4 / 0.0
+     - 10.3
      - ``pnr-bb_qr_op_step5``
-   * - ``bb_qr_op``, Givens step 6
+   * - ``bb_qr_op``, Givens step 6 (*)
      - 524,742
      - 68,607
      - 34.9 / 0.0
      - 7.2
      - ``pnr-bb_qr_op_step6``
-   * - ``bb_qr_op``, Givens step 7
+   * - ``bb_qr_op``, Givens step 7 (*)
      - 517,617
      - 68,864
      - 14.2 / 0.0
      - 5.6
      - ``pnr-bb_qr_op_step7``
-   * - ``bb_qr_op``, Givens step 8
+   * - ``bb_qr_op``, Givens step 8 (*)
      - 524,119
      - 69,583
      - 48.1 / 0.0
      - 7.1
      - ``pnr-bb_qr_op_step8``
-   * - ``bb_qr_op``, Givens step 9
+   * - ``bb_qr_op``, Givens step 9 (*)
      - 506,798
      - 66,472
      - 46.0 / 0.0
      - 7.1
      - ``pnr-bb_qr_op_step9``
-   * - ``bb_qr_op``, Givens step 10
+   * - ``bb_qr_op``, Givens step 10 (*)
      - 468,690
      - 61,865
      - 89.2 / 0.0
      - 7.7
      - ``pnr-bb_qr_op_step10``
-   * - ``bb_qr_op``, Givens step 11
+   * - ``bb_qr_op``, Givens step 11 (*)
      - 359,646
      - 45,706
      - 72.9 / 0.0
      - 5.7
      - ``pnr-bb_qr_op_step11``
-   * - ``bb_qr_op``, Givens step 12
+   * - ``bb_qr_op``, Givens step 12 (*)
      - 329,109
      - 40,992
      - 74.3 / 0.0
      - 7.3
      - ``pnr-bb_qr_op_step12``
-   * - ``bb_qr_op``, Givens step 13, the last
+   * - ``bb_qr_op``, Givens step 13, the last (*)
      - 335,168
      - 41,920
      - 36.4 / 0.0
@@ -868,42 +910,28 @@ misses hold at BC, after one attempt each (see below).
      - 8.6
      - ``pnr-bb_cordic_vec``
 
-``bb_desc_queue`` and ``bb_ingest`` were laid out from the RTL with the
-eviction of stale descriptors and the a-priori packet id. The queue has
-5,406 cells and 765 um2, 60.5 ps of setup slack at WC and 9.1 ps of hold at
-BC, and its routed netlist is proved equal to the RTL (``make
-pnr-bb_desc_queue``, ``make equivalence-bb_desc_queue``). The ingest, 40,056
-cells and 4,816 um2 with 4.7 ps of hold at BC, misses setup at WC by
-113.0 ps (TNS -972.8 ps) on the recovery of its registers from rst_n, whose
-600 ps port delay leaves the reset tree of about 6,000 registers too little
-of the cycle (``make pnr-bb_ingest``). This was one attempt, and its
-equivalence was not run.
+The ingest and the full channel memory met with the present constraints at
+the second attempt, without a setting of their own. The first attempt missed
+by 113.0 ps and 439.3 ps at WC. In both the latest paths ran from ``rst_n``
+through the clear arc of a register to outputs that feed only registers of
+the top (``events``, ``chan_end_rows``, the channel memory's ``out_valid``
+and ``bank_*``), and the repair built deep buffer trees on ``rst_n`` for
+them. These paths are cut now (see Constraints). The ingest's reset now
+reaches its 869 cleared registers through a tree of four to five levels,
+with 1,075.7 ps of recovery slack at WC. The channel memory's inputs from
+the QR, which missed by up to 160 ps beside the reset paths, keep 235 ps.
+Its hold repair on the extracted routes (``pnr/repair_hold_routed.tcl``)
+now runs twice, because the detailed routes of the first repair took hold at
+BC from 10 ps to 2 ps, and then mends slew and capacitance on the extracted
+wires, where two pins had gone up to 28 ps over the slew limit.
 
-The full channel memory misses setup at WC by 439.3 ps (TNS -12,138.8 ps).
-Its die is about a millimetre across for the 144 macros, and two kinds of
-path cross it. The worst are the reset's assertion to the outputs: ``rst_n``
-takes about 960 ps through a chain of about 35 buffers to ``out_valid``'s
-register, whose clear arc and output buffer add 150 ps (``out_valid``,
-``bank_settings``, ``bank_free`` and ``bank_rows`` miss by 280 to 440 ps).
-The old constraints did not time these paths. The others are the inputs
-from the QR (``qr_rsp[12]`` into ``addr_q[5]`` of ``g_col[1]``, -160 ps, and
-``ce_q[0]`` of several columns, -90 to -120 ps), whose 1,500 ps of
-repeaters after the 600 ps port delay reach the far columns. Recovery and
-removal from ``rst_n`` are met (220 ps and 86 ps at worst), and hold is met.
-No second attempt was made, because the layouts had to start by a fixed
-time. In the top the outputs of this unit feed registers of the rotation and
-the QR, where the assertion paths are cut by the second exception above, so
-they are a miss of the unit's constraints rather than of the block's
-timing. The input paths need the memory's address registers placed by
-column or a deeper port pipeline, and no layout setting was tried.
-
-Givens step 5 misses hold at BC by 2.8 ps on one register of a gain
-correction (``g_row[2].g_phase.g_col[5].u_rot.u_gain_u``, ``result[26]``),
-while the steps' repair keeps 10 ps in hand. It is the detailed routes'
-loss of hold that release 3.0 saw on the last step, and no reset or port
-path. No second attempt was made for the same reason. Its routed netlist
-passes ``make equivalence-bb_qr_op_step5``, and so does the full channel
-memory's.
+Givens step 5 missed hold at BC by 2.8 ps at the first attempt, on one end
+of a gain correction (``g_row[2].g_phase.g_col[5].u_rot.u_gain_u``,
+``result[26]``), because the detailed routes took back hold that the repair
+on global routes had left. It now repairs hold once more on the extracted
+routes with the same script (``pnr/bb_qr_op_step5.mk``). The first round
+found 4.5 ps of hold at BC on the extracted routes and brought it to
+10.3 ps, which the final timing confirms.
 
 Every Givens step is now laid out from this version's RTL with the
 both-sign vectoring stages. Their latest paths at WC are inside the step,
@@ -938,22 +966,19 @@ Every flop of the netlist starts at X, with no random start state, and the
 cells have no timing. The testbench takes the netlist in place of the RTL
 when ``BB_NETLIST`` names its top module.
 
-The figures below are of this version's RTL before the vectoring unit's
-stages were changed to form both sign outcomes. The reduced netlist has
-5,528,914 cells and 993,903 registers, most of them in the QR of twelve rows, which the reduced build keeps at full size. That
-is 43% more cells than release 3.0's reduced netlist with its QR of eight
-rows. It meets 480 MHz with 0 ps to spare by the synthesis estimate of the
-layout (0.2 ps on the latest path, from Givens step 7's ``lead_q`` into a
-rotation of step 8). The ideal-clock slack of the same run is -334 ps, on a
-K-best level's ``res_pi``.
+The reduced netlist has 5,829,759 cells and 1,005,686 registers, most of
+them in the QR of twelve rows, which the reduced build keeps at full size.
+It misses 480 MHz by 57 ps by the synthesis estimate of the layout, on the
+recovery of a register of the register block (``load_lo_q[0]``) from the
+reset synchronizer's output, which the estimate takes through the whole
+block's reset tree. The ideal-clock slack of the same run is -456 ps.
 
 All five tests pass, the three below on the netlist, and the qpsk and reset
 benches also on the RTL (``gls_rtl_qpsk_4x2``, ``gls_rtl_reset_x``). Note
 that the bench draws its seed from the simulator when ``+SEED`` is not
-given, and the RTL runs get a different one (1876180677) from the netlist
-runs (3615339177), so their stimulus differs. We ran ``qpsk_4x2`` and
-``reduced`` on the RTL once more with ``+SEED=3615339177``, and both gave
-the same cycle counts, events and figures as on the netlist.
+given, and the RTL run of the qpsk bench got a different one (1592116982)
+from the netlist runs (1876180677), so their stimulus differs. It passes
+with 32 of 32 vectors and a latency of 104 to 106.
 
 .. list-table::
    :header-rows: 1
@@ -966,12 +991,12 @@ the same cycle counts, events and figures as on the netlist.
      - ``qpsk_4x2`` on ``bb_tb_reduced`` with N_sc = 16: one 4x2 QPSK packet
        of two symbols, every LLR beat bit-exact against the model at K = 2,
        window 2
-     - passes, 32 of 32 vectors, latency 104 to 108 (104 with the buffer
+     - passes, 32 of 32 vectors, latency 104 to 105 (104 with the buffer
        empty)
    * - ``gls_reduced``
      - ``top_reduced`` on the netlist
      - passes, 91 of 100 vectors out, the other 9 dropped with one overrun
-       marker in the test's stall of 10 cycles
+       marker in the test's stall of 10 cycles, latency 104 to 114
    * - ``gls_reset_x``
      - reset from X with every input unknown until reset is released, then
        idle inputs and two APB reads. In reset, TREADY, PREADY, TVALID and
@@ -1003,18 +1028,17 @@ other jobs, and are meant for planning a run.
      - Peak memory
      - Time
    * - ``make synth-unit-bb_qr``
-     - 14.9 GB
-     - 4.7 minutes on eight threads (``SYNTH_THREADS=8``), 1,098 s of CPU,
-       the machine otherwise idle
+     - 15.6 GB
+     - 10.6 minutes on two threads (``SYNTH_THREADS=2``), 991 s of CPU
    * - ``make synth-top SYNTH_KEEP=bb_qr_op``
-     - 5.1 GB
-     - 7.9 minutes on two threads (``SYNTH_THREADS=2``), 870 s of CPU
+     - 7.3 GB
+     - 10.4 minutes on two threads (``SYNTH_THREADS=2``), 907 s of CPU
    * - ``make synth-top``, flat
      - over 9.7 GB
      - did not finish
    * - ``make synth-unit-bb_qr_op_stepN``, one Givens step
-     - 0.6 to 1.4 GB
-     - 15 to 70 s
+     - 0.6 to 1.6 GB
+     - 13 to 58 s on two threads
    * - ``make pnr-bb_qr_op_stepN``, one Givens step, three layouts side
        by side on two cores each (``NUM_CORES=2``)
      - 3.0 GB (step 12) to 7.2 GB (step 4)
@@ -1023,11 +1047,11 @@ other jobs, and are meant for planning a run.
      - 3.4 GB (step 12) to 8.4 GB (steps 0 and 5)
      - 1 minute (steps 12 and 13) to 23 minutes (step 0)
    * - ``make pnr-bb_chan_mem``
-     - 4.6 GB
-     - 4 minutes on two cores
+     - 4.7 GB
+     - 5.5 minutes on two cores
    * - ``make pnr-bb_qr_scale``, ``make pnr-bb_kbest_level_reduced``
-     - 2.4 GB, 1.7 GB
-     - 9.4 and 9.7 minutes on two cores
+     - 2.5 GB, 1.8 GB
+     - 4.2 and 3.1 minutes on two cores
    * - ``make pnr-UNIT``, every other unit
      - 0.4 to 0.9 GB
      - 27 to 87 s on two cores
@@ -1038,8 +1062,8 @@ other jobs, and are meant for planning a run.
      - 1.5 GB
      - 5 minutes on two threads (``SYNTH_THREADS=2``) beside three layouts
    * - ``make gls``, synthesis of ``bb_mimo_top_reduced``
-     - 15.1 GB
-     - 11 minutes on two threads (``SYNTH_THREADS=2``), 1,078 s of CPU
+     - 18.7 GB
+     - 15 minutes on two threads (``SYNTH_THREADS=2``), 1,392 s of CPU
    * - ``make gls``, one netlist simulation alone
      - 6.8 to 7.7 GB, and 12.9 GB (``gls_qpsk_4x2``) and 13.6 GB
        (``gls_reduced``) with the simulator's build check running beside it

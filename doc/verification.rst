@@ -551,9 +551,8 @@ the same vectors, for information only. At 16-QAM the biased metric costs
 about 0.3 dB against it, and at 256-QAM the two are level near 1e-2 and
 MMSE is slightly ahead near 1e-3.
 
-On this version all eleven points passed with 20,000 vectors each. The
-zero-forcing points ran in one run of 1,016 s and the MMSE points in one of
-720 s, each with two simulators beside other jobs:
+On this version all eleven points passed with 20,000 vectors each, in one
+run of 742 s (1,556 s of CPU) with three simulators beside other jobs:
 
 =============  ====  =======  =========  =======  ==========================  ============
 Shape          QR    SNR, dB  Float BER  RTL BER  Difference (95% interval)   ZF float BER
@@ -574,9 +573,7 @@ Shape          QR    SNR, dB  Float BER  RTL BER  Difference (95% interval)   ZF
 At 25.0 dB the 20,000 vectors give only 24 errors, so the interval is wide.
 With 200,000 vectors the float model made 235 errors (7.34e-5) and the RTL
 232 (7.25e-5), a difference of -1.3% (-3.8% to +1.3%) (``make accuracy
-ACCURACY_ARGS='--points 1:25.0 --vectors 200000'``). That run came before
-the last changes to the QR of this version, which left the decisions of
-the seven zero-forcing points above unchanged.
+ACCURACY_ARGS='--points 1:25.0 --vectors 200000'``, 338 s).
 
 ``ACCURACY_ARGS`` picks points and counts, as in ``make accuracy
 ACCURACY_ARGS='--points 1:25.0 1:15.5:8 3:36.5:4:mmse --vectors 200000'``,
@@ -665,9 +662,9 @@ File              Task              Engine               Depth      Wall    CPU
 ``bb_output``     ``hold2``         abc pdr              unbounded  17 s    10 s
 ================  ================  ===================  =========  ======  =====
 
-``vector_apb`` of ``bb_mimo`` (abc bmc3 -g, depth 141) passed in 1,457 s of
-wall time and 805 s of CPU in ``make formal-vector`` on this version,
-beside other jobs. Its timeout is two hours, that of the queue tasks 15
+``vector_apb`` of ``bb_mimo`` (abc bmc3 -g, depth 141) passed in 603 s of
+wall time and 571 s of CPU in ``make formal-vector`` (``CORES=2``) on this
+version, beside other jobs, with a peak of 1.19 GB. Its timeout is two hours, that of the queue tasks 15
 minutes and that of the others 30 minutes. The bounded tasks of
 ``bb_output`` run on CaDiCaL (``-c``), which was about five times faster
 than the default solver on ``latency2``.
@@ -1294,7 +1291,8 @@ top-level bench's largest group (14.5 MB of C++ at -O1, 22 s), above its
 precompiled headers (0.9 GB) and the K-best level at -O2 (0.7 GB). The
 other tasks of ``bb_mimo.sby`` are given the peak of ``vector``, although
 ``queue_prove`` and ``bank_prove`` took 0.5 GB and ``vector_apb`` of ``make
-formal-vector``, which goes deeper, was not measured. Jobs that give no peak stay well below 1 GB: a unit
+formal-vector``, which goes deeper, took 1.19 GB, more than the 1.0 GB it is
+given. Jobs that give no peak stay well below 1 GB: a unit
 bench in the simulator (``unit_lane`` 0.4 GB), slang (0.15 GB), the
 synthesis read of ``make elab`` (0.25 GB) and eqy on the output block
 (0.2 GB). The link of a Verilator build, the runs of the verilated benches
@@ -1322,11 +1320,9 @@ What is run and what is not
 On this version CI ran as above: all 100 tests in the simulator and 82 of
 them again under coverage in Verilator, lint and the whole-design read, all
 17 proof tasks and the 39 planted faults. Outside CI, ``make formal-cordic``
-(40 tasks) passed. ``make gls`` (five tests), ``make formal-vector``,
-``make fixed-point`` and ``make accuracy`` passed on this version before the
-vectoring stages were changed to form both sign outcomes, a change that
-keeps every result bit-exact, and were not run again after it. The random
-test was not run on further seeds on this version.
+(40 tasks) passed. ``make formal-vector``, ``make fixed-point`` and ``make
+accuracy`` passed on this version, and so did ``make gls`` (five tests). The random test was not run on further seeds on
+this version.
 
 These checks are missing or weaker than they look:
 
