@@ -800,6 +800,7 @@ module bb_tb
   `include "bb_tb_tests.svh"
   `include "bb_tb_cov.svh"
   `include "bb_tb_random.svh"
+  `include "bb_tb_queue_random.svh"
 
   initial begin
     longint unsigned value;

@@ -1275,7 +1275,9 @@ task automatic run_test(input string name);
     "coverage_holes_reduced":   fork test_coverage_holes(); join
     "qam4096_reduced":          fork test_qam4096_apriori(); join
     "queue_stale_data_reduced", "queue_stale_missed_reduced": fork run_stale_test(name); join
-    default: $fatal(1, "FAIL: test %s is not built into this bench", name);
+    default:
+    if (name.len() > 13 && name.substr(0, 12) == "queue_random_") fork test_queue_random(); join
+    else $fatal(1, "FAIL: test %s is not built into this bench", name);
   endcase
 `else
   case (name)
@@ -1353,7 +1355,8 @@ task automatic run_test(input string name);
     "prior_later_packet": fork run_stale_test(name); join
     // random_<suffix>: one seed of the random test, the seed from +SEED
     default:
-    if (name.len() > 7 && name.substr(0, 6) == "random_") fork test_random(); join
+    if (name.len() > 13 && name.substr(0, 12) == "queue_random_") fork test_queue_random(); join
+    else if (name.len() > 7 && name.substr(0, 6) == "random_") fork test_random(); join
     else $fatal(1, "FAIL: unknown test %s", name);
   endcase
 `endif
