@@ -251,7 +251,28 @@ and that packet's vectors must join their own beats.
 ``top_prior_late_beat_reset`` puts a reset of the block between the two
 packets while the decoder runs on, and ``top_prior_later_packet`` sends
 beats of the vector's own packet, of a packet not in the queue and of a
-later queued packet. ``top_index_not_ready`` sends a vector beyond N_sc
+later queued packet.
+
+``top_queue_random_s1`` to ``_s3`` (and ``top_queue_random_reduced_s1`` on
+the reduced build) draw 24 descriptors in rounds from the seed. Among
+ordinary packets, each of which must be detected whole, they push
+descriptors whose channel, data or both never come, whose data comes before
+the channel, whose deadline passes before the channel, and whose beats are
+held back until a push finds the queue full. A-priori beats go missing,
+come late as strong wrong beats after the next packet has started, or come
+early from the next packet, with extrinsic LLRs and a nonzero a-priori
+scale, so a join with another packet's beat changes the compared LLRs. The
+bench keeps its own queue written from the specification (stale rule,
+eviction of the oldest, skips on both sides, refusals) and checks
+QUEUE_STATUS, all eleven counters and LAST_EVENT at every quiet point, the
+flags of every vector, and that a packet whose descriptor has gone gives no
+output. A wrong expectation in this model (the newest evicted instead of
+the oldest) failed seed 3 on LAST_EVENT, APRIORI_ERROR and QUEUE_STATUS.
+They do not send a push at the same edge as a channel or data event, a
+missed descriptor whose start beat waits for a bank, or a beat of a
+descriptor that an opening vector skips.
+
+``top_index_not_ready`` sends a vector beyond N_sc
 in a packet whose channel never came, which must carry both flags and count
 INDEX_ERROR and NOT_READY, and one in a ready packet, which carries the
 index error alone. Two such packets then leave together when the next
@@ -423,6 +444,10 @@ Features against tests
        later packet, also after a reset with the decoder running
      - ``top_prior_late_beat``, ``top_prior_late_beat_reset``,
        ``top_prior_later_packet``
+   * - random sequences of packets that never come, late and early a-priori
+       beats and pushes into a full queue, each followed by a packet that
+       must be detected
+     - ``top_queue_random_s1`` to ``_s3``, ``top_queue_random_reduced_s1``
    * - a vector beyond N_sc in a packet that is not ready and in one that is,
        two descriptors leaving at one channel skip
      - ``top_index_not_ready``
@@ -1179,7 +1204,7 @@ above. Verilator counts procedural statements only, so the line figure
 leaves out every ``assign``. Lines that no test can reach are left out in
 ``dv/coverage/exclusions.txt``, each with its reason, and the annotated
 sources are written to ``build/coverage/report/annotated``. On this version,
-with the 82 tests of the shorter list (the run of all 100 gave the same):
+with the 85 tests of the shorter list (the run of all 100 tests of the version before the random queue tests gave the same):
 
 =====================  ===========  =========================================
 Figure                 Target       Measured
@@ -1189,7 +1214,7 @@ branches of ``rtl/``   90%          100.0% (536 of 536 arms)
 cover points           every bin    every bin of the 9 cover points hit
 =====================  ===========  =========================================
 
-The coverage run leaves out 18 of the 100 tests, because they add no line,
+The coverage run leaves out 19 of the 104 tests, because they add no line,
 branch arm or bin to what the other 82 hit, and together they cost 61% of
 its CPU. We checked this on the data of a run of all 100 tests, one file a
 test, by merging every subset below and comparing the points, hits and bins
@@ -1317,7 +1342,7 @@ one eqy run of ``make mutants-prove`` (``M10``)     1.6 GB
 What is run and what is not
 ---------------------------
 
-On this version CI ran as above: all 100 tests in the simulator and 82 of
+On this version CI ran as above: all 104 tests in the simulator and 85 of
 them again under coverage in Verilator, lint and the whole-design read, all
 17 proof tasks and the 39 planted faults. Outside CI, ``make formal-cordic``
 (40 tasks) passed. ``make formal-vector``, ``make fixed-point`` and ``make
@@ -1333,7 +1358,7 @@ These checks are missing or weaker than they look:
   QR writing a row 180 cycles after it takes the matrix. A packet that
   writes no row has its bank checked only when bank 0 was clearly free.
 * ``make test-verilator`` has not run the whole suite on this version.
-  ``make coverage`` runs 82 of the 100 tests in Verilator in each CI run,
+  ``make coverage`` runs 85 of the 104 tests in Verilator in each CI run,
   and the 18 of ``COV_LEAVE_OUT`` run in the simulator only (see Code
   coverage). Its one whole run, of the 49 tests of the time, passed. It came before
   the reduced build's shorter level latency, the queue's list of departed
