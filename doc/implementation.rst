@@ -910,28 +910,25 @@ layout with the present files.
      - 8.6
      - ``pnr-bb_cordic_vec``
 
-The ingest and the full channel memory met with the present constraints at
-the second attempt, without a setting of their own. The first attempt missed
-by 113.0 ps and 439.3 ps at WC. In both the latest paths ran from ``rst_n``
-through the clear arc of a register to outputs that feed only registers of
-the top (``events``, ``chan_end_rows``, the channel memory's ``out_valid``
-and ``bank_*``), and the repair built deep buffer trees on ``rst_n`` for
-them. These paths are cut now (see Constraints). The ingest's reset now
-reaches its 869 cleared registers through a tree of four to five levels,
-with 1,075.7 ps of recovery slack at WC. The channel memory's inputs from
-the QR, which missed by up to 160 ps beside the reset paths, keep 235 ps.
-Its hold repair on the extracted routes (``pnr/repair_hold_routed.tcl``)
-now runs twice, because the detailed routes of the first repair took hold at
-BC from 10 ps to 2 ps, and then mends slew and capacitance on the extracted
-wires, where two pins had gone up to 28 ps over the slew limit.
+In the ingest and the full channel memory, ``rst_n`` reaches registers
+through their clear arcs whose outputs leave the unit and feed only
+registers of the top (``events`` and ``chan_end_rows`` of the ingest,
+``out_valid`` and ``bank_*`` of the channel memory). Timed to the output
+delay, these paths would need most of the cycle after the 600 ps of the
+input, and the repair would build deep buffer trees on ``rst_n`` for them,
+so they are cut (see Constraints). The ingest's reset reaches its 869
+cleared registers through a tree of four to five levels, with 1,075.7 ps of
+recovery slack at WC, and the channel memory's inputs from the QR keep
+235 ps on their way to the far macro columns.
 
-Givens step 5 missed hold at BC by 2.8 ps at the first attempt, on one end
-of a gain correction (``g_row[2].g_phase.g_col[5].u_rot.u_gain_u``,
-``result[26]``), because the detailed routes took back hold that the repair
-on global routes had left. It now repairs hold once more on the extracted
-routes with the same script (``pnr/bb_qr_op_step5.mk``). The first round
-found 4.5 ps of hold at BC on the extracted routes and brought it to
-10.3 ps, which the final timing confirms.
+The detailed routes take back some of the hold that the repair on global
+routes leaves, so the full channel memory and Givens step 5 repair hold
+again on the extracted routes (``pnr/repair_hold_routed.tcl``). In the
+channel memory the routes of that repair took hold at BC from 10 ps to
+2 ps, so it runs twice, and it then mends slew and capacitance on the
+extracted wires, where two pins had gone up to 28 ps over the slew limit.
+In step 5 the extracted routes held 4.5 ps of hold at BC before the repair
+and 10.3 ps after it.
 
 Every Givens step is now laid out from this version's RTL with the
 both-sign vectoring stages. Their latest paths at WC are inside the step,
