@@ -1204,19 +1204,22 @@ above. Verilator counts procedural statements only, so the line figure
 leaves out every ``assign``. Lines that no test can reach are left out in
 ``dv/coverage/exclusions.txt``, each with its reason, and the annotated
 sources are written to ``build/coverage/report/annotated``. On this version,
-with the 85 tests of the shorter list (the run of all 100 tests of the version before the random queue tests gave the same):
+with the 90 tests of the shorter list:
 
 =====================  ===========  =========================================
 Figure                 Target       Measured
 =====================  ===========  =========================================
-lines of ``rtl/``      90%          100.0% (1,240 of 1,240)
-branches of ``rtl/``   90%          100.0% (536 of 536 arms)
+lines of ``rtl/``      90%          100.0% (1,262 of 1,262)
+branches of ``rtl/``   90%          100.0% (550 of 550 arms)
 cover points           every bin    every bin of the 9 cover points hit
 =====================  ===========  =========================================
 
-The coverage run leaves out 19 of the 104 tests, because they add no line,
-branch arm or bin to what the other 82 hit, and together they cost 61% of
-its CPU. We checked this on the data of a run of all 100 tests, one file a
+The coverage run leaves out 21 of the 111 tests. On the data of a run of all
+100 tests of an earlier version they added no line, branch arm or bin to
+what the others hit, and together they cost 61% of its CPU. The eleven
+tests added since (the stale-queue, late a-priori and random queue tests)
+were not checked this way, and their three on the reduced bench are left
+out as every reduced test is. We checked the 100 tests one file a
 test, by merging every subset below and comparing the points, hits and bins
 with the whole. ``make test`` still runs every one of them in the simulator.
 The CPU below is from that run (three jobs at a time beside other work),
@@ -1273,8 +1276,8 @@ and the vector proof, and ``mutants`` waits for ``mutants-prove``. Each
 target writes its own log (``build/ci_<target>.log``) and runs to its end,
 the logs are printed whole at the end, and the run fails when any target
 fails. It must finish within 120 minutes on two cores, and we keep 90
-minutes as our margin. On this version it passed in 3,814 s (64 minutes)
-with 7,598 s of CPU, run as ``HOME=$(mktemp -d) taskset -c 0,1 bash
+minutes as our margin. On this version it passed in 4,926 s (82 minutes)
+with 9,816 s of CPU, run as ``HOME=$(mktemp -d) taskset -c 0,1 bash
 .ci/run`` in a clean clone with nothing else on the machine. A target's
 wall time includes the time its jobs waited for a token, and its CPU is the
 user and system time of its own jobs.
@@ -1282,14 +1285,14 @@ user and system time of its own jobs.
 ======================  ========  ========
 Target                  Wall      CPU
 ======================  ========  ========
-``make coverage``       3,801 s   3,788 s
-``make test``           3,760 s   1,657 s
-``make formal``         1,951 s   596 s
-``make mutants-prove``  1,863 s   420 s
-``make mutants``        1,053 s   829 s
-``make elab``           1,587 s   4 s
-``make lint``           782 s     304 s
-whole run               3,814 s   7,598 s
+``make coverage``       4,755 s   5,139 s
+``make test``           4,862 s   1,975 s
+``make formal``         2,712 s   827 s
+``make mutants-prove``  2,389 s   465 s
+``make mutants``        1,322 s   1,055 s
+``make elab``           2,007 s   5 s
+``make lint``           536 s     346 s
+whole run               4,926 s   9,816 s
 ======================  ========  ========
 
 Memory is shared out beside the tokens. A job that can take more than about
@@ -1342,7 +1345,7 @@ one eqy run of ``make mutants-prove`` (``M10``)     1.6 GB
 What is run and what is not
 ---------------------------
 
-On this version CI ran as above: all 104 tests in the simulator and 85 of
+On this version CI ran as above: all 111 tests in the simulator and 90 of
 them again under coverage in Verilator, lint and the whole-design read, all
 17 proof tasks and the 39 planted faults. Outside CI, ``make formal-cordic``
 (40 tasks) passed. ``make formal-vector``, ``make fixed-point`` and ``make
@@ -1358,8 +1361,8 @@ These checks are missing or weaker than they look:
   QR writing a row 180 cycles after it takes the matrix. A packet that
   writes no row has its bank checked only when bank 0 was clearly free.
 * ``make test-verilator`` has not run the whole suite on this version.
-  ``make coverage`` runs 85 of the 104 tests in Verilator in each CI run,
-  and the 18 of ``COV_LEAVE_OUT`` run in the simulator only (see Code
+  ``make coverage`` runs 90 of the 111 tests in Verilator in each CI run,
+  and the 21 of ``COV_LEAVE_OUT`` run in the simulator only (see Code
   coverage). Its one whole run, of the 49 tests of the time, passed. It came before
   the reduced build's shorter level latency, the queue's list of departed
   descriptors and the 14 top-level tests of ``dv/tb/bb_tb_spec.svh``.
