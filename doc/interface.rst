@@ -283,13 +283,17 @@ apart.
 A valid push that finds four descriptors in the queue evicts the oldest stale
 descriptor, if there is one. A descriptor is *stale* when no bank is held for
 it (its channel has not claimed one, or the bank was released), its data is
-not open, and it can no longer be detected, which is the case when any of
-these holds:
+not open, no opening vector that matches it waits at the data join, and it
+can no longer be detected, which is the case when any of these holds:
 
 * its data is finished, through its N_sym TLASTs or without data because an
   opening vector skipped it,
-* its channel was skipped by the channel side or dropped (CHANNEL_DROP), or
-* DEADLINE_MISS was raised for it before its channel started.
+* its channel was skipped by the channel side, dropped (CHANNEL_DROP) or
+  given up to a later packet (see Channel input), or
+* DEADLINE_MISS was raised for it before its channel started. A start beat
+  that matches it and waits at the channel input (for a bank or for the
+  enable) has started its channel, as has an opening vector that matches it
+  and waits at the data join.
 
 The evicted descriptor leaves the queue at the push's edge, and the eviction
 raises one PACKET_SKIPPED for it, besides any that a skip of its channel or
@@ -305,6 +309,14 @@ is ignored and raises QUEUE_OVERFLOW, so a host that finds the queue full for
 long can push the next descriptor to make room. An invalid push never evicts, and one that finds the
 queue full raises both DESC_INVALID and QUEUE_OVERFLOW. Beats that come later
 for an evicted descriptor are framed as if it had never been pushed.
+
+A queue that holds only two descriptors (the reduced build) can be full of
+the two packets that hold the banks. If the data side has reached neither of
+them (see Channel input), a valid push that finds no stale descriptor evicts
+the later of the two instead, with the same events, and its bank returns to
+FREE at the second edge after the push's edge, or at the edge that ends the
+bank's first cycle as READY if that is later. In a queue of four descriptors
+at most two hold a bank, so this never happens in the product.
 
 For example, the queue holds 4x1 descriptors 0xD0 to 0xD3, whose data has
 come and was detected as not ready and whose channels never came. A push of
@@ -337,10 +349,33 @@ channel side has not yet reached, in queue order:
 * Otherwise the packet claims a FREE bank, and the shadowed settings are copied
   into the bank's packet context in that cycle. Bank 0 is claimed if it is
   FREE, bank 1 otherwise. If no bank is FREE, the start beat waits with
-  TREADY low.
+  TREADY low, and it may take a bank from a packet whose data has not come
+  (see below).
 * If no descriptor ahead of the channel side has that id, the beats are
   dropped up to TLAST (FRAMING_DROP for each beat). If the channel side has no
   descriptor ahead of it at all, the start beat waits with TREADY low.
+
+The two banks hold the channels of at most two packets ahead of the data side.
+The data side has *reached* a descriptor once a vector of it has been joined,
+once an opening vector has skipped it, or while an opening vector that
+matches it or a later descriptor waits at the data join. A start beat that
+waits for a bank while the data side has reached neither packet that holds
+one takes the bank of the later of the two, whose data is not next in line.
+At the first edge at which it waits so, the later packet's channel is given
+up (PACKET_SKIPPED), and its bank returns to FREE at the second edge after,
+or at the edge that ends the bank's first cycle as READY if that is later.
+The start beat claims the bank at the edge after that. The descriptor whose
+channel was given up stays in the queue as one whose channel was dropped, so
+its vectors are not ready if they come, and it is stale once its bank is
+FREE. The earlier packet keeps its bank. A start beat that waits while the
+data side has reached a packet that holds a bank (its data is open, or
+finished with the bank not yet FREE) waits for that bank.
+
+For example, 4x1 packets A and B hold both banks, READY, and their data never
+comes. The host pushes N, and N's start beat arrives at edge t with both
+banks held. At edge t B's channel is given up, its bank is FREE at t + 2 and
+N claims it at t + 3. N's opening vector later skips A and B (PACKET_SKIPPED
+each, so two for B), A's bank returns to FREE, and N is detected.
 
 A beat of group 1 never starts a packet, so after a reset the second half of
 a column is not taken as a start. While no channel packet is open, every beat
@@ -427,7 +462,8 @@ A packet's bank returns to FREE, and its descriptor leaves the queue, at the
 latest of these edges: the fourth edge after the join of the packet's last
 vector, the second edge after the join of an opening vector that skips the
 descriptor, and the edge that ends the bank's first cycle as READY (edge
-a + 182, see Channel input). For example, take a full queue whose other
+a + 182, see Channel input). A bank whose channel was given up returns to
+FREE as described under Channel input. For example, take a full queue whose other
 descriptors are not stale and a packet whose rows were written long ago and
 whose last vector is joined at edge J. A QUEUE_STATUS read set up in cycle
 J + 4 still shows four descriptors and one set up in cycle J + 5 shows three.
@@ -456,7 +492,8 @@ symbol difference taken modulo 4096 as a signed 12-bit number. A beat of
 another packet counts as newer than the vector if that packet's descriptor is
 in the queue and not yet reached by the data side (a later packet), and as
 older otherwise (a finished or unknown packet). The descriptors that an
-opening vector skips count as not yet reached at that vector's join:
+opening vector skips are finished at that vector's join, so their beats are
+older there:
 
 * equal: both are accepted in the same cycle, which is the vector's input
   beat, and the vector's a-priori used flag is set;
@@ -1024,10 +1061,11 @@ D, takes effect two edges later and shows to a read set up in cycle D + 3.
      - 0
    * - 10
      - PACKET_SKIPPED
-     - a descriptor is skipped by the channel or data side, or evicted by a
-       push
+     - a descriptor is skipped by the channel or data side, evicted by a
+       push, or its channel is given up to a later packet
      - at which the start beat or opening vector that skips it leaves its
-       slice, or that ends the access cycle of the evicting DESC_PUSH write
+       slice, that ends the access cycle of the evicting DESC_PUSH write, or
+       at which its channel is given up
      - 1
 
 DEADLINE_MISS and PACKET_SKIPPED each take effect one at a time, so the
@@ -1215,6 +1253,9 @@ Meeting requests
      - independent, each side keeps its own position
    * - bank release and a channel start waiting for a bank
      - the start claims the bank in the cycle after the release
+   * - a start beat waiting for a bank and an opening vector of a bank's
+       packet, or of a later one, at the join in the same cycle
+     - the data side has reached that packet, so no channel is given up
    * - a-priori beat reaching the join at the edge where the wait runs out
      - the beat is joined with the vector (the count only runs out at an
        edge with no beat at the join)
