@@ -49,9 +49,9 @@ settings of a typical neighbour in the OpenROAD flow scripts
 (``ABC_DRIVER_CELL`` and ``ABC_LOAD_IN_FF`` in ``platforms/asap7/config.mk``).
 The lines name no library, so each corner takes the buffer of its own.
 
-The block's reset is asynchronous, and the interface will require it to be
+The block's reset is asynchronous, and the interface requires it to be
 asserted in step with ``clk`` whenever a neighbour is not reset with the
-block. Its assertion clears the two flops of ``bb_reset_sync`` at once, and
+block (see Reset in ``doc/interface.rst``). Its assertion clears the two flops of ``bb_reset_sync`` at once, and
 their output, which clears every register and gates ``in_ready`` of the
 input slices and ``pready``, lowers every ``TREADY``, ``PREADY``,
 ``m_axis_llr_tvalid`` and ``irq`` within the cycle. So ``rst_n`` has the
@@ -134,9 +134,7 @@ synth-table`` prints the figures of the last runs.
 large units as black boxes (the K-best level, the Givens steps, the scaling,
 the rotation streams and the survivor memory), which hold none of the reset
 paths to the ports. It fails unless each output that reset lowers within the
-cycle has a timed path from ``rst_n`` that meets the clock. With the old
-constraints, whose false path took every path from ``rst_n``, it fails for
-lack of a timed path.
+cycle has a timed path from ``rst_n`` that meets the clock.
 
 .. list-table::
    :header-rows: 1
@@ -380,23 +378,15 @@ has to buffer and resize these paths, and only a layout can settle them.
 Every Givens step meets the clock by the estimate, step 12 with 25 ps and
 step 13 with 29 ps (``make synth-unit-bb_qr_op_step12``, ``make
 synth-unit-bb_qr_op_last``). Each of these two holds one Givens pair, and
-the rest of the step is delay lines. Before the change of the vectoring
-stages (see Sorted QR in ``doc/design.rst``) they missed by 188 and 47 ps,
-on the vectoring stage ``g_stage[4]`` of ``g_row[3].g_givens.u_vec``, whose
-sign bit drove 30 loads through one small inverter into adders built as
-ripple-carry chains. Now the sign only picks among finished sums. Synthesis
-builds nearly every CORDIC add of a step as a ripple-carry chain just long
-enough for its own estimate, so the latest path of a step moves between
-cells from one build to the next. With the constraints before the reset,
-drive and load changes, step 12 missed by 117 ps on the low sum of a gain
-correction, and it met after layout, as every step does (see Layout).
+the rest of the step is delay lines. Synthesis builds nearly every CORDIC
+add of a step as a ripple-carry chain just long enough for its own
+estimate, so the latest path of a step moves between cells from one build
+to the next. Every step meets after layout (see Layout).
 
 The whole QR misses 480 MHz by 78 ps by the estimate (``make
 synth-unit-bb_qr``, on two threads), on a vectoring stage of step 6
 (``g_step[6].u_op.g_row[6].g_givens.u_vec``, ``state_q[3][31]`` to
-``state_q[4][55]``), although that step meets alone. With the constraints
-before the reset, drive and load changes it met with 7 ps (on eight
-threads), and the RTL of the QR has not changed since. A step built alone is
+``state_q[4][55]``), although that step meets alone. A step built alone is
 timed against the port delays of the constraints, and inside the QR against
 the registers of its neighbours, so the two runs need not agree. The gain
 correction of the rotation cell alone misses by 9 ps, from its input ``z``
@@ -425,14 +415,9 @@ switch one clock-to-output delay of the kit's DFFHQx4 after the edge. Every
 input passes logic inside the level, so it keeps the port delay that the
 level alone is synthesized against, and no path between two levels is cut.
 
-With the model and the constraints before the reset, drive and load
-changes, every path at a level's pins met in the top, the worst into a
-level's inputs with 172 ps to spare and the worst from its outputs,
-``out_list`` of the eighth level to ``key_q`` of the LLR unit, with 296 ps
-(``make synth-top SYNTH_KEEP=bb_qr_op``). These paths were not read again
-with the present constraints. Without a model, synthesis takes a
-box's outputs to arrive 0.4 of the period after the edge, and that path
-missed by 34 ps.
+The paths at a level's pins have not been read from the top's run with the
+present constraints. Without a model, synthesis would take a box's outputs
+to arrive 0.4 of the period after the edge.
 
 Each level hands the next one its row and the diagonal r of that row's
 stream (``out_ctx`` bits 766:764 and 656:636). The next level uses them at
@@ -442,27 +427,21 @@ level loads the decremented row and its r, so they leave registers and the
 level alone times the whole path, with its input taken 600 ps after the
 edge. ``make synth-level`` reports the worst paths from and to these bits
 (``slack_from_named`` and ``slack_to_named`` in its summary, by ideal
-clocks). Release 3.0 decremented the row and picked r behind the last
-register, so the path ran through logic in two levels and no run timed it
-whole.
+clocks).
 
 .. list-table::
    :header-rows: 1
 
    * - Path between levels, ideal clocks
-     - Release 3.0
-     - This version
+     - Slack
      - Make target
    * - row and r at the output, after the edge
-     - 440 ps
      - 139 ps
      - ``make synth-level``
    * - r at the input to the multiples (``thresh``), with the input at 600 ps
-     - -114 ps
      - -22 ps
      - ``make synth-level``
    * - whole path, sum of both halves
-     - +47 ps, never timed as one path
      - +439 ps
      - ``make synth-level``
 
@@ -473,27 +452,13 @@ edge, and in the top it comes from the register ``cycle_parity``, so the
 path is short in both.
 
 The top with the model has not finished as one flat run, which passed
-9.7 GB beside other jobs and was stopped for lack of memory in each of seven
-attempts. On release 3.0, with each Givens step of the QR built once
-(``make synth-top SYNTH_KEEP=bb_qr_op``), the top missed 480 MHz by 109 ps
-by the estimate, on a CORDIC vectoring stage of step 13 of its 16
-(``g_step[13].u_op/g_row[5].g_givens.u_vec``, ``state_q[3]`` to
-``state_q[4]``). This was the better of the two builds tried, because the
-rotation cell built once instead (``SYNTH_KEEP=bb_cordic_rot``) missed by
-124 ps. A module built apart is optimized for its own estimate but timed
-with the wires of the whole design, and the QR of release 3.0 met the clock
-alone. That stage adds the iterations of shifts 5 and 6. The CORDIC of this
-version gives the iterations of shifts 1 and 2 a stage each, one more stage
-per Givens step, and the stage of shifts 5 and 6 is now ``g_stage[4]`` with
-the same logic.
-
-On this version, with both-sign vectoring stages and each Givens step built
-once, the top misses 480 MHz by 99 ps by the estimate (``make synth-top
-SYNTH_KEEP=bb_qr_op``). Its latest path runs from a step's input
-``in_lead`` into the first rotation stage of Givens step 3
+9.7 GB beside other jobs and was stopped for lack of memory. With each
+Givens step built once, the top misses 480 MHz by 99 ps by the estimate
+(``make synth-top SYNTH_KEEP=bb_qr_op``). Its latest path runs from a
+step's input ``in_lead`` into the first rotation stage of Givens step 3
 (``g_row[2].g_phase.g_col[0].u_rot``, ``stage_q[1][23]``), a path that the
-step meets alone. With the constraints before the reset, drive and load
-changes it missed by 41 ps, in the rotation unit. Note that synthesis does not know the slack of a
+step meets alone. A module built apart is optimized for its own estimate
+but timed with the wires of the whole design. Note that synthesis does not know the slack of a
 path that crosses the border of a module built apart, so this run says
 nothing of the paths between the Givens steps.
 
@@ -529,14 +494,9 @@ at either corner, and when one of the outputs that reset lowers at once
 (the three ``TREADY``\ s, ``pready``, ``m_axis_llr_tvalid`` and ``irq``, where
 the unit has them) has no timed path from ``rst_n``.
 
-These three checks were tried on ``bb_regs`` laid out once with the old
-constraints (``make pnr-bb_regs`` with ``UNIT_SDC`` set to the old file, in a
-scratch build folder). It failed all of them: 222 of 222 inputs without a
-drive, 274 of 274 outputs without a load, and no timed path from ``rst_n``
-at either corner. With ``syn/bb_unit.sdc`` the same unit passes with 657
-recovery or removal ends and 644 data ends timed from ``rst_n``, and
-``pready`` and ``irq`` timed from it with 569.3 ps and 427.7 ps to spare at
-WC (``make pnr-bb_regs``).
+For example, ``bb_regs`` passes with 657 recovery or removal ends and 644
+data ends timed from ``rst_n``, and ``pready`` and ``irq`` timed from it
+with 569.3 ps and 427.7 ps to spare at WC (``make pnr-bb_regs``).
 
 Once the reports of a unit are read, ``make pnr-UNIT`` removes the flow's
 databases, DEF, SPEF, GDS and intermediate netlists (``pnr/prune.py``). It
