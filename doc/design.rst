@@ -175,9 +175,14 @@ descriptor the data side has not reached, all from flops, while the data
 side compares the same id with its own packet.
 Both compares run beside the 24-bit order compare and meet it in one
 multiplexer, so the join gets no deeper. The queue is seen as it was before
-the edge. A descriptor therefore counts from the cycle after its push, and
-the descriptors that an opening vector skips still count as ahead at its own
-join but not from the next edge. An opening vector that waits for its
+the edge, so a descriptor counts from the cycle after its push. While an
+opening vector waits at the join, the queue leaves out the descriptors ahead
+of its match, which that vector will skip. Their beats are therefore older
+at its join. For example, with A and B queued and B's flagged opening vector
+at the join, a stray beat of A is dropped with APRIORI_ERROR and B's own
+beat is joined at the next edge. The skipped descriptors come from the
+queue's own lookup of the vector, which also starts at flops. An opening
+vector that waits for its
 descriptor or the enable with a beat at the head does not count its wait,
 even if that beat will turn out older, because the comparison is only made
 once the vector can open.
@@ -210,21 +215,26 @@ descriptors whose packets will never come would refuse every push and stay
 full until a reset. We therefore let a valid push into a full queue evict the
 oldest stale entry and take its place. An entry is stale when it holds no bank
 (its channel has not claimed one, or the bank was released), its data is not
-open, and one of these holds:
+open, no opening vector that matches it waits at the join, and one of these
+holds:
 
 * its data is finished, with its N_sym TLASTs or skipped by an opening vector,
-* its channel was skipped or dropped,
-* its deadline was missed before its channel started.
+* its channel was skipped, dropped or given up to a later packet,
+* its deadline was missed before its channel started, and no start beat that
+  matches it waits at the channel input.
 
-The test uses the entry as the channel and data updates of the push's own
-edge leave it. A start beat that takes the entry at that edge keeps it, and a
-finish at that edge makes it stale. An entry that both sides are done with
-leaves at that edge anyway and is never evicted, so the push then evicts the
-oldest other stale entry or is refused as before. The missed flag is set one
-edge after DEADLINE_MISS is raised (the compare is registered), so a push at
-the edge where the miss is raised does not yet see it. With no stale entry,
-or for an invalid push, the push is refused with QUEUE_OVERFLOW. An eviction
-raises no QUEUE_OVERFLOW.
+The channel side reports a start beat at its slice head (``probe_start``)
+and the data side an opening vector at the join (``probe_open``), whatever
+the enable and the bank state, so a beat that waits for the enable, a bank or
+an a-priori beat keeps its descriptor. The test uses the entry as the channel
+and data updates of the push's own edge leave it. A start beat that takes the
+entry at that edge keeps it, and a finish at that edge makes it stale. An
+entry that both sides are done with leaves at that edge anyway and is never
+evicted, so the push then evicts the oldest other stale entry or is refused
+as before. The missed flag is set one edge after DEADLINE_MISS is raised (the
+compare is registered), so a push at the edge where the miss is raised does
+not yet see it. With no entry to evict, or for an invalid push, the push is
+refused with QUEUE_OVERFLOW. An eviction raises no QUEUE_OVERFLOW.
 
 The evicted entry leaves at the push's edge through the departed list, with a
 skip of its own beside any PACKET_SKIPPED or DEADLINE_MISS it still had, so
@@ -243,11 +253,60 @@ fifth's start beat then skips the other three, which leave because their data
 is finished, and its data is detected.
 
 The stale test and the pick of the oldest are four-bit terms on the path
-from the take signals to the compaction, beside the test for leaving. A
-descriptor that holds a bank is never stale, so in the reduced build two
-packets that hold both banks and whose data never comes still fill the
-queue for good. Descriptors without a channel whose deadlines lie far ahead
-are not stale until their deadlines pass.
+from the take signals to the compaction, beside the test for leaving.
+Descriptors without a channel whose deadlines lie far ahead are not stale
+until their deadlines pass. A descriptor that holds a bank is never stale.
+
+Two packets whose data has not come can hold both banks, and the start beat
+of a third packet would then wait for good. We cannot tell a packet whose
+data will never come from one whose data is merely late, so we wait until
+the older holder is overdue: its bank has been READY for 2 N_sc + 256 cycles
+(``BB_DATA_LATE``) and the data side has not reached it. A source that keeps
+to the QR bound of 2 N_sc + 200 cycles from the last channel beat sends its
+first vector well before that, so channels sent ahead of their data lose
+nothing. The data side has reached an entry once it took or skipped it, and
+an opening vector that waits at the join reaches its match and every entry
+ahead of it. An entry keeps its bank while it holds one and has not been
+given up.
+
+When the channel side reports a start beat that waits for a bank
+(``bank_wait``), two entries keep a bank, both banks are READY, the data
+side has reached neither and the older one is overdue, the queue gives up
+the later of the two. The older one's data is next in line, so it is the
+one we keep. Because the data side walks the queue in order, it is enough to
+test the older one for being reached. The later entry gets its ``given_up``
+flag and a channel skip, which raises PACKET_SKIPPED through the usual issue.
+It no longer counts as a keeper, so a start beat that goes on waiting gives
+up no second bank. An opening vector of either holder, or of a later packet,
+that waits in the same cycle prevents the give-up. A bank that is still
+filling is never given up, so the QR never writes a bank that another packet
+has claimed.
+
+Each bank has an age counter that runs while the bank is READY and clears
+when it is not, and the compare with 2 N_sc + 256 of the bank's holder is
+registered, so the give-up sees a flag and the counter stays off the path
+to the queue's compaction. The counter saturates at 15 bits, above the
+largest limit of 8,448 cycles.
+
+The given-up entry then drives ``bank_data_done`` for its bank as if its data
+were done, and the channel memory releases the bank. At that release the
+entry sets its channel done and drops its bank, so it reads as a packet whose
+channel was dropped and is stale from then on. From the give-up on, the data
+side sees no bank for it, so its vectors are not ready if they come, and the
+deadline compare never counts it as late, because PACKET_SKIPPED has
+reported it. For example, with a bank given up at edge t,
+``bank_data_done`` rises at edge t and the release at t + 1, the bank is
+FREE at t + 2 and the waiting start beat claims it at t + 3.
+
+In the reduced build the queue holds two entries, so when both hold banks no
+third descriptor can be queued for a start beat to wait on. There a valid
+push that finds no stale entry while both entries hold READY banks, the data
+side has reached neither and the older one is overdue evicts the later
+holder, as it would a stale entry. Its bank has no entry left to drive
+``bank_data_done``, so a two-bit register in ``g_holder_evict`` keeps it high
+until the bank's release, and the bank is FREE at the second edge after the
+push. In the product at most two of the four entries hold a bank, so the
+generate block is left out and the product has no logic for it.
 
 A push takes the lowest tag that no queued entry holds, so the tags in the
 queue are always distinct. With entries holding tags 0 and 2, for example,
@@ -342,8 +401,9 @@ them registers, 708 ps of slack by its layout estimate) and 12 in the
 reduced build.
 
 A bank is FREE, FILL, READY or ACTIVE. The QR writes only a bank in FILL and
-the rotation reads only a bank in READY or ACTIVE, so one port is enough. A bank returns to FREE when all its rows are written and the data side
-has finished its packet, which covers a packet whose channel came late: its
+the rotation reads only a bank in READY or ACTIVE, so one port is enough. A bank returns to FREE when all its rows are written and the queue reports
+it done, because the data side has finished its packet or the queue gave the
+packet's channel up. That covers a packet whose channel came late: its
 vectors are all not ready, and its channel is dropped when it finally comes.
 
 In the last layout of the full channel memory, still with the 88 macros of

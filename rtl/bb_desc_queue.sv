@@ -11,6 +11,10 @@
 // hands it to a short list of departed descriptors, whose events go first.
 // A valid push into a full queue evicts the oldest stale entry, one that holds
 // no bank, has no data open and can no longer be detected, and takes its place.
+// A start beat that waits for a bank while the data side has reached neither
+// bank holder gives up the channel of the later one, whose bank then goes back
+// as if its data were done. In a queue of two the later holder is evicted
+// instead when a push finds no stale entry.
 module bb_desc_queue #(
     parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
     parameter type desc_t = bb_pkg::bb_desc_t,
@@ -40,6 +44,8 @@ module bb_desc_queue #(
     input  logic              chan_take,
     input  logic              chan_take_drop,
     input  logic              chan_take_bank,
+    input  logic              chan_probe_start,
+    input  logic              chan_bank_wait,
 
     // data side
     input  logic  [PKT_W-1:0] data_probe_id,
@@ -56,6 +62,7 @@ module bb_desc_queue #(
     input  logic              data_finish,
     input  logic              data_release,
     input  logic  [TAG_W-1:0] data_release_tag,
+    input  logic              data_probe_open,
 
     // a-priori side
     input  logic [PKT_W-1:0] prior_probe_id,
@@ -81,10 +88,12 @@ module bb_desc_queue #(
   localparam int unsigned HALF_W = BB_TIME_W / 2;
   localparam int unsigned IDX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned GONE = DEPTH;
+  localparam int unsigned AGE_W = BB_NSC_W + 2;
 
   typedef struct packed {
     desc_t            desc;
     logic [TAG_W-1:0] tag;
+    logic             given_up;
     logic             chan_taken;
     logic             chan_done;
     logic             data_taken;
@@ -201,31 +210,118 @@ module bb_desc_queue #(
     end
   end
 
+  // A given-up entry shows no bank to the data side, although its bank is
+  // not yet FREE, so that its vectors are not ready from the give-up on.
   assign data_ahead = |data_cand;
   assign data_hit_desc = entry_q[data_idx].desc;
-  assign data_hit_has_bank = entry_q[data_idx].has_bank;
+  assign data_hit_has_bank = entry_q[data_idx].has_bank && !entry_q[data_idx].given_up;
   assign data_hit_bank = entry_q[data_idx].bank;
   assign data_hit_tag = entry_q[data_idx].tag;
-  assign data_open_has_bank = open_any && entry_q[open_idx].has_bank;
+  assign data_open_has_bank = open_any && entry_q[open_idx].has_bank && !entry_q[open_idx].given_up;
   assign data_open_bank = entry_q[open_idx].bank;
   assign data_open_tag = entry_q[open_idx].tag;
 
+  // entries reached by the data side, and entries matched by waiting beats
+  // An opening vector at the join reaches its match and everything ahead of
+  // it, also while it waits for the enable or an a-priori beat.
+  logic [DEPTH-1:0] data_reached;
+  logic [DEPTH-1:0] open_waiting;
+  logic [DEPTH-1:0] start_waiting;
+
+  always_comb begin
+    for (int s = 0; s < DEPTH; s++) begin
+      data_reached[s] = entry_q[s].data_taken ||
+          (data_probe_open && data_hit && (IDX_W'(s) <= data_idx));
+      open_waiting[s] = data_probe_open && data_hit && (data_idx == IDX_W'(s));
+      start_waiting[s] = chan_probe_start && chan_hit && (chan_idx == IDX_W'(s));
+    end
+  end
+
   // a-priori beat of a packet the data side has not reached
+  // The descriptors that a waiting opening vector skips are finished at its
+  // join, so their beats are older and must not count here.
+  logic [DEPTH-1:0] prior_match;
+
   always_comb begin
     prior_ahead_hit = 1'b0;
     for (int s = 0; s < DEPTH; s++) begin
-      if (data_cand[s] && (entry_q[s].desc.pkt_id == prior_probe_id)) begin
+      prior_match[s] = data_cand[s] && (entry_q[s].desc.pkt_id == prior_probe_id);
+      if (prior_match[s] && !(data_probe_open && data_skip[s])) begin
         prior_ahead_hit = 1'b1;
       end
     end
   end
 
-  // banks whose data side is done
+  // data overdue per bank
+  // A bank's packet is overdue once the bank has been READY for 2 N_sc +
+  // BB_DATA_LATE cycles, which is later than a source that keeps to the QR
+  // bound ever sends the first vector. The age counts the cycles before this
+  // one, and the compare is registered off the path to the give-up.
+  logic [1:0][AGE_W-1:0] age_q;
+  logic [1:0][AGE_W-1:0] late_at;
+  logic [1:0]            overdue_q;
+
   always_comb begin
-    bank_data_done = '0;
+    late_at = '0;
     for (int s = 0; s < DEPTH; s++) begin
-      if (valid_q[s] && entry_q[s].has_bank && entry_q[s].data_released &&
-          !entry_q[s].chan_done) begin
+      if (valid_q[s] && entry_q[s].has_bank && !entry_q[s].chan_done) begin
+        late_at[entry_q[s].bank] = {1'b0, entry_q[s].desc.n_sc, 1'b0} + AGE_W'(BB_DATA_LATE);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q     <= '0;
+      overdue_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (!bank_ready[b]) begin
+          age_q[b] <= '0;
+        end else if (!(&age_q[b])) begin
+          age_q[b] <= age_q[b] + 1'b1;
+        end
+        overdue_q[b] <= bank_ready[b] && (age_q[b] + 1'b1 >= late_at[b]);
+      end
+    end
+  end
+
+  // bank give-up
+  // An entry keeps its bank while it holds it and has not been given up. The
+  // given-up entry leaves the keepers at once, so a start beat that goes on
+  // waiting for the bank gives up no second one. The older keeper's data must
+  // be overdue, so a source that sends its channels ahead loses nothing.
+  logic [DEPTH-1:0] keeps;
+  logic [DEPTH-1:0] keep_first;
+  logic [DEPTH-1:0] give_up;
+  logic             first_overdue;
+
+  always_comb begin
+    for (int s = 0; s < DEPTH; s++) begin
+      keeps[s] = valid_q[s] && entry_q[s].has_bank && !entry_q[s].chan_done && !entry_q[s].given_up;
+    end
+    keep_first = keeps & ~(keeps - 1'b1);
+    first_overdue = 1'b0;
+    for (int s = 0; s < DEPTH; s++) begin
+      if (keep_first[s]) begin
+        first_overdue = overdue_q[entry_q[s].bank];
+      end
+    end
+    give_up = '0;
+    if (chan_bank_wait && ($countones(keeps) == 2) && (&bank_ready) && first_overdue &&
+        ((keep_first & data_reached) == '0)) begin
+      give_up = keeps & ~keep_first;
+    end
+  end
+
+  // banks whose data side is done, or whose channel was given up
+  logic [1:0] bank_returned;
+
+  always_comb begin
+    bank_data_done = bank_returned;
+    for (int s = 0; s < DEPTH; s++) begin
+      if (valid_q[s] && entry_q[s].has_bank && !entry_q[s].chan_done &&
+          (entry_q[s].data_released || entry_q[s].given_up)) begin
         bank_data_done[entry_q[s].bank] = 1'b1;
       end
     end
@@ -302,6 +398,10 @@ module bb_desc_queue #(
       entry_upd[s] = entry_q[s];
 
       // channel side
+      if (give_up[s]) begin
+        entry_upd[s].given_up = 1'b1;
+        entry_upd[s].skip_chan_pend = 1'b1;
+      end
       if (chan_take && chan_skip[s]) begin
         entry_upd[s].chan_taken = 1'b1;
         entry_upd[s].chan_done = 1'b1;
@@ -316,9 +416,14 @@ module bb_desc_queue #(
           entry_upd[s].bank = chan_take_bank;
         end
       end
+      // A given-up entry drops its bank at the release, so that it reads as
+      // a packet whose channel was dropped.
       if (valid_q[s] && entry_q[s].has_bank && !entry_q[s].chan_done &&
           bank_release[entry_q[s].bank]) begin
         entry_upd[s].chan_done = 1'b1;
+        if (entry_upd[s].given_up) begin
+          entry_upd[s].has_bank = 1'b0;
+        end
       end
 
       // data side
@@ -348,7 +453,10 @@ module bb_desc_queue #(
       entry_upd[s].cmp_hi_eq =
           time_base[BB_TIME_W-1:HALF_W] == entry_q[s].desc.deadline[BB_TIME_W-1:HALF_W];
       entry_upd[s].cmp_lo_ge = time_base[HALF_W-1:0] >= entry_q[s].desc.deadline[HALF_W-1:0];
-      entry_upd[s].cmp_unready = !(entry_q[s].has_bank && bank_ready[entry_q[s].bank]);
+      // A given-up entry raises no miss, whether or not its bank was READY
+      // at the deadline, because PACKET_SKIPPED already reports it.
+      entry_upd[s].cmp_unready = !entry_q[s].given_up &&
+          !(entry_q[s].has_bank && bank_ready[entry_q[s].bank]);
       if (entry_q[s].cmp_valid && entry_q[s].cmp_unready && !entry_q[s].missed &&
           (entry_q[s].cmp_hi_gt || (entry_q[s].cmp_hi_eq && entry_q[s].cmp_lo_ge))) begin
         entry_upd[s].missed = 1'b1;
@@ -421,6 +529,8 @@ module bb_desc_queue #(
   logic [DEPTH-1:0] bank_held;
   logic [DEPTH-1:0] stale;
   logic [DEPTH-1:0] evict_pick;
+  logic [DEPTH-1:0] holder_pick;
+  logic [DEPTH-1:0] evict_target;
   logic [DEPTH-1:0] evict;
   logic             evict_want;
 
@@ -428,15 +538,65 @@ module bb_desc_queue #(
     for (int s = 0; s < DEPTH; s++) begin
       bank_held[s] = entry_upd[s].has_bank && !entry_upd[s].chan_done;
       stale[s] = valid_q[s] && !done[s] && !bank_held[s] && !entry_upd[s].data_open &&
-          (entry_upd[s].data_done || (entry_upd[s].chan_done && !entry_upd[s].has_bank) ||
-          (entry_upd[s].missed && !entry_upd[s].chan_taken));
+          !open_waiting[s] && (entry_upd[s].data_done ||
+          (entry_upd[s].chan_done && !entry_upd[s].has_bank) ||
+          (entry_upd[s].missed && !entry_upd[s].chan_taken && !start_waiting[s]));
     end
     evict_pick = stale & ~(stale - 1'b1);
   end
 
-  assign evict_want = desc_push && queue_full && !desc_bad && (stale != '0);
+  // eviction of the later bank holder, queue of two only
+  // Two packets whose data the data side has not reached can fill such a
+  // queue for good. Their entries are gone once the later one is evicted, so
+  // its bank is handed back here until the channel memory releases it.
+  if (CFG.desc_depth <= 2) begin : g_holder_evict
+    logic       holders_full;
+    logic       holder_taken;
+    logic [1:0] returned_q;
+
+    assign holders_full = desc_push && queue_full && !desc_bad && (stale == '0) && (DEPTH == 2) &&
+        (&bank_held) && (&bank_ready) && overdue_q[entry_q[0].bank] && !data_reached[0];
+    assign holder_pick = holders_full ? DEPTH'(1) << (DEPTH - 1) : '0;
+    assign holder_taken = (evict & holder_pick) != '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        returned_q <= '0;
+      end else begin
+        for (int b = 0; b < 2; b++) begin
+          if (holder_taken && (entry_upd[DEPTH-1].bank == 1'(b))) begin
+            returned_q[b] <= 1'b1;
+          end else if (bank_release[b]) begin
+            returned_q[b] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    assign bank_returned = returned_q;
+
+`ifndef SYNTHESIS
+    // the queue was full of holders that the data side has not reached
+    a_evict_holder :
+    assert property (@(posedge clk) disable iff (!rst_n) !holder_taken || (queue_full &&
+                     (valid_q & ~bank_held) == '0 && (valid_q & data_reached) == '0 &&
+                     evict == holder_pick && holder_pick[DEPTH-1]));
+
+    // a bank handed back is not claimed again before its release
+    a_ingest_claim_returned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(chan_take && chan_hit && !chan_take_drop) ||
+                     !returned_q[chan_take_bank] || bank_release[chan_take_bank]);
+`endif
+  end else begin : g_no_holder_evict
+    assign holder_pick   = '0;
+    assign bank_returned = '0;
+  end
+
+  assign evict_target = evict_pick | holder_pick;
+  assign evict_want = desc_push && queue_full && !desc_bad && (evict_target != '0);
   assign evict_ok = evict_want && gone_room;
-  assign evict = evict_ok ? evict_pick : '0;
+  assign evict = evict_ok ? evict_target : '0;
 
   always_comb begin
     for (int s = 0; s < DEPTH; s++) begin
@@ -562,6 +722,30 @@ module bb_desc_queue #(
     end
   endfunction
 
+  function automatic logic [DEPTH-1:0] settled_flags(input entry_t [DEPTH-1:0] entry);
+    for (int s = 0; s < DEPTH; s++) begin
+      settled_flags[s] = entry[s].data_done || entry[s].chan_taken;
+    end
+  endfunction
+
+  function automatic logic [DEPTH-1:0] given_flags(input entry_t [DEPTH-1:0] entry);
+    for (int s = 0; s < DEPTH; s++) begin
+      given_flags[s] = entry[s].given_up;
+    end
+  endfunction
+
+  // a given-up entry that still holds a bank whose data done is low
+  function automatic logic given_up_holding(
+      input logic [DEPTH-1:0] valid, input entry_t [DEPTH-1:0] entry, input logic [1:0] data_done);
+    given_up_holding = 1'b0;
+    for (int s = 0; s < DEPTH; s++) begin
+      if (valid[s] && entry[s].given_up && entry[s].has_bank && !entry[s].chan_done &&
+          !data_done[entry[s].bank]) begin
+        given_up_holding = 1'b1;
+      end
+    end
+  endfunction
+
   function automatic logic bank_shared(input logic [DEPTH-1:0] valid,
                                        input entry_t [DEPTH-1:0] entry);
     logic [1:0] held;
@@ -643,13 +827,40 @@ module bb_desc_queue #(
   a_evict_single :
   assert property (@(posedge clk) disable iff (!rst_n) (evict & (evict - 1'b1)) == '0);
 
+  // Only the eviction of the later holder in a queue of two takes a bank.
   a_evict_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (evict & (bank_held | open_flags(entry_upd) | done)) == '0);
+                   (evict & ((bank_held & ~holder_pick) | open_flags(entry_upd) | done)) == '0);
 
   a_evict_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n) (evict & ~stale) == '0 &&
+  assert property (@(posedge clk) disable iff (!rst_n) (evict & ~(stale | holder_pick)) == '0 &&
                    (evict == '0 || (stale & (evict - 1'b1)) == '0));
+
+  // A waiting opening vector keeps its match, and a waiting start beat keeps
+  // its match unless the match's data is finished or the beat takes it now.
+  a_evict_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) (evict & open_waiting) == '0 &&
+                   (evict & start_waiting & ~settled_flags(entry_upd)) == '0);
+
+  // The later of two keepers is given up, once, and only while the data side
+  // has reached neither.
+  a_give_up_later :
+  assert property (@(posedge clk) disable iff (!rst_n) (give_up & (give_up - 1'b1)) == '0 &&
+                   (give_up & ~keeps) == '0 && (give_up & given_flags(entry_q)) == '0 &&
+                   (give_up == '0 || ((keeps & (give_up - 1'b1)) != '0 &&
+                   (keeps & data_reached) == '0 && chan_bank_wait)));
+
+  // a given-up entry hands its bank back until the release
+  a_given_up_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !given_up_holding(valid_q, entry_q, bank_data_done));
+
+  // With an opening vector waiting, only descriptors from its match on are
+  // ahead for the a-priori beat.
+  a_prior_not_skipped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(prior_ahead_hit && data_probe_open && data_hit) ||
+                   (prior_match & ~((DEPTH'(1) << data_idx) - 1'b1)) != '0);
 
   // With pushes spaced as for a_gone_room, no eviction is refused for room.
   a_evict_room :

@@ -164,6 +164,8 @@ module bb_ingest #(
   logic              chan_take;
   logic              chan_take_drop;
   logic              chan_take_bank;
+  logic              chan_probe_start;
+  logic              chan_bank_wait;
 
   logic  [PKT_W-1:0] data_probe_id;
   logic              data_ahead;
@@ -179,6 +181,7 @@ module bb_ingest #(
   logic              data_finish;
   logic              data_release;
   logic  [TAG_W-1:0] data_release_tag;
+  logic              data_probe_open;
 
   // events by source
   logic              chan_framing_drop;
@@ -220,6 +223,8 @@ module bb_ingest #(
       .chan_take         (chan_take),
       .chan_take_drop    (chan_take_drop),
       .chan_take_bank    (chan_take_bank),
+      .chan_probe_start  (chan_probe_start),
+      .chan_bank_wait    (chan_bank_wait),
       .data_probe_id     (data_probe_id),
       .data_ahead        (data_ahead),
       .data_hit          (data_hit),
@@ -234,6 +239,7 @@ module bb_ingest #(
       .data_finish       (data_finish),
       .data_release      (data_release),
       .data_release_tag  (data_release_tag),
+      .data_probe_open   (data_probe_open),
       .prior_probe_id    (prior_head.user.pkt_id),
       .prior_ahead_hit   (prior_ahead_hit),
       .bank_ready        (bank_ready),
@@ -269,6 +275,8 @@ module bb_ingest #(
       .take               (chan_take),
       .take_drop          (chan_take_drop),
       .take_bank          (chan_take_bank),
+      .probe_start        (chan_probe_start),
+      .bank_wait          (chan_bank_wait),
       .bank_free          (bank_free),
       .claim              (claim),
       .claim_bank         (claim_bank),
@@ -319,6 +327,7 @@ module bb_ingest #(
       .finish             (data_finish),
       .release_valid      (data_release),
       .release_tag        (data_release_tag),
+      .probe_open         (data_probe_open),
       .prior_ahead_hit    (prior_ahead_hit),
       .bank_ready         (bank_ready),
       .bank_rows          (bank_rows),

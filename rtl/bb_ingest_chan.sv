@@ -7,6 +7,8 @@
 // register, and the beat that completes a subcarrier waits until it is empty,
 // which paces the input to the QR rate. Length errors and a beat of the wrong
 // antenna group end the packet early or discard the beats past its end.
+// A start beat that waits at the head tells the queue so, and one that waits
+// for a bank lets the queue give up the later bank holder's channel.
 module bb_ingest_chan #(
     parameter type req_t = bb_pkg::bb_qr_req_t,
     parameter type desc_t = bb_pkg::bb_desc_t,
@@ -42,6 +44,8 @@ module bb_ingest_chan #(
     output logic              take,
     output logic              take_drop,
     output logic              take_bank,
+    output logic              probe_start,
+    output logic              bank_wait,
 
     // channel memory
     input  logic                 [      1:0] bank_free,
@@ -200,6 +204,10 @@ module bb_ingest_chan #(
       default: ;
     endcase
   end
+
+  // start beat at the head, and one that waits for a bank
+  assign probe_start = (state_q == CHAN_IDLE) && chan_valid && start_beat;
+  assign bank_wait = probe_start && can_open && queue_hit && !queue_hit_data_done && !(|bank_free);
 
   assign in_packet = open_now || ((state_q == CHAN_OPEN) && beat);
   assign take_bank = first_free;
@@ -400,6 +408,10 @@ module bb_ingest_chan #(
 
   a_group_four :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == CHAN_OPEN && !eight_q |-> !group_q);
+
+  a_bank_wait_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_wait |-> probe_start && !chan_ready && !take);
 `endif
 
 endmodule

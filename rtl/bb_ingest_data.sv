@@ -6,7 +6,9 @@
 // or alone once it has waited PRIOR_WAIT cycles with no beat, and checks each
 // joined vector against N_sc and the state of its bank in the join cycle.
 // A beat of another packet counts as newer when the queue holds that packet
-// ahead of the data side, and as older otherwise.
+// ahead of the data side, and as older otherwise. The queue leaves out the
+// descriptors that a waiting opening vector skips, and it also hears of that
+// vector for its bank and eviction rules.
 // Entries of antennas past the packet's N_rx are zeroed at the join.
 // Every joined vector leaves two cycles later as a bb_vec_t, in the lane
 // given by the cycle parity, and its channel-memory read leaves one cycle
@@ -61,6 +63,7 @@ module bb_ingest_data #(
     output logic              finish,
     output logic              release_valid,
     output logic  [TAG_W-1:0] release_tag,
+    output logic              probe_open,
     input  logic              prior_ahead_hit,
 
     // channel memory status
@@ -111,6 +114,9 @@ module bb_ingest_data #(
   assign opening = !open_q && start_vec && enable && queue_ahead && queue_hit;
   assign in_packet = open_q || opening;
   assign drop = !open_q && (!start_vec || (enable && queue_ahead && !queue_hit));
+
+  // an opening vector at the join, whatever the enable and the a-priori beat
+  assign probe_open = rx_valid && !open_q && start_vec;
 
   // a-priori order, symbol difference as signed 12 bits
   logic                flagged;
@@ -410,6 +416,9 @@ module bb_ingest_data #(
 
   a_held_while_closed :
   assert property (@(posedge clk) disable iff (!rst_n) !in_packet |-> !prior_ready);
+
+  a_take_probed :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> probe_open);
 `endif
 
 endmodule

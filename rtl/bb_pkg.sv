@@ -132,6 +132,9 @@ package bb_pkg;
   // sorted QR, from its acceptance of a matrix to the row write
   localparam int unsigned BB_QR_MAX_LAT = 190;
 
+  // cycles past 2 N_sc of READY after which a bank holder's data is overdue
+  localparam int unsigned BB_DATA_LATE = 256;
+
   // descriptor antenna counts
   localparam logic [BB_NRX_W-1:0] BB_NRX_4 = 4'd4;
   localparam logic [BB_NRX_W-1:0] BB_NRX_8 = 4'd8;

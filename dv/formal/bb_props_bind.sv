@@ -50,6 +50,7 @@ bind bb_desc_queue bb_queue_props #(
     .chan_skip     (chan_skip),
     .chan_take_drop(chan_take_drop),
     .chan_take_bank(chan_take_bank),
+    .chan_probe_start(chan_probe_start),
     .data_take     (data_take),
     .data_hit      (data_hit),
     .data_idx      (data_idx),
@@ -60,7 +61,10 @@ bind bb_desc_queue bb_queue_props #(
     .data_finish   (data_finish),
     .data_release  (data_release),
     .data_release_tag(data_release_tag),
+    .data_probe_open(data_probe_open),
     .bank_release  (bank_release),
+    .bank_ready    (bank_ready),
+    .overdue       (overdue_q),
     .leave         (leave),
     .evict         (evict)
 );

@@ -21,12 +21,15 @@ module bb_queue_formal
     input logic                chan_take,
     input logic                chan_take_drop,
     input logic                chan_take_bank,
+    input logic                chan_probe_start,
+    input logic                chan_bank_wait,
 
     input logic [BB_PKT_W-1:0] data_probe_id,
     input logic                data_take,
     input logic                data_finish,
     input logic                data_release,
     input logic [   TAG_W-1:0] data_release_tag,
+    input logic                data_probe_open,
 
     input logic [1:0] bank_ready,
     input logic [1:0] bank_release
@@ -75,6 +78,8 @@ module bb_queue_formal
       .chan_take         (chan_take),
       .chan_take_drop    (chan_take_drop),
       .chan_take_bank    (chan_take_bank),
+      .chan_probe_start  (chan_probe_start),
+      .chan_bank_wait    (chan_bank_wait),
       .data_probe_id     (data_probe_id),
       .data_ahead        (data_ahead),
       .data_hit          (data_hit),
@@ -89,6 +94,7 @@ module bb_queue_formal
       .data_finish       (data_finish),
       .data_release      (data_release),
       .data_release_tag  (data_release_tag),
+      .data_probe_open   (data_probe_open),
       .bank_ready        (bank_ready),
       .bank_release      (bank_release),
       .bank_data_done    (bank_data_done),
@@ -115,6 +121,13 @@ module bb_queue_formal
     if (!started) begin
       assume (!rst_n);
     end
+  end
+
+  // A start beat waits for a bank only while it is at the head, and the data
+  // side opens a packet only with the opening vector at the join.
+  always_comb begin
+    assume (!chan_bank_wait || chan_probe_start);
+    assume (!data_take || data_probe_open);
   end
 
 `ifdef QUEUE_PUSH_SPACED
@@ -150,6 +163,7 @@ bind bb_desc_queue bb_queue_props #(
     .chan_skip       (chan_skip),
     .chan_take_drop  (chan_take_drop),
     .chan_take_bank  (chan_take_bank),
+    .chan_probe_start(chan_probe_start),
     .data_take       (data_take),
     .data_hit        (data_hit),
     .data_idx        (data_idx),
@@ -160,7 +174,10 @@ bind bb_desc_queue bb_queue_props #(
     .data_finish     (data_finish),
     .data_release    (data_release),
     .data_release_tag(data_release_tag),
+    .data_probe_open (data_probe_open),
     .bank_release    (bank_release),
+    .bank_ready      (bank_ready),
+    .overdue         (overdue_q),
     .leave           (leave),
     .evict           (evict)
 );

@@ -22,6 +22,7 @@ module bb_queue_props #(
     input logic   [  DEPTH-1:0]              chan_skip,
     input logic                              chan_take_drop,
     input logic                              chan_take_bank,
+    input logic                              chan_probe_start,
     input logic                              data_take,
     input logic                              data_hit,
     input logic   [  IDX_W-1:0]              data_idx,
@@ -32,16 +33,20 @@ module bb_queue_props #(
     input logic                              data_finish,
     input logic                              data_release,
     input logic   [  TAG_W-1:0]              data_release_tag,
+    input logic                              data_probe_open,
     input logic   [        1:0]              bank_release,
+    input logic   [        1:0]              bank_ready,
+    input logic   [        1:0]              overdue,
     input logic   [  DEPTH-1:0]              leave,
     input logic   [  DEPTH-1:0]              evict
 );
 
   import bb_pkg::*;
 
-  localparam int unsigned FLAG_W = 17;
+  localparam int unsigned FLAG_W = 18;
   localparam int unsigned DESC_W = $bits(bb_desc_t);
   // flag positions from the low end of an entry
+  localparam int unsigned GIVEN_UP_BIT = 17;
   localparam int unsigned CHAN_DONE_BIT = 15;
   localparam int unsigned DATA_DONE_BIT = 12;
   localparam int unsigned DATA_RELEASED_BIT = 11;
@@ -158,8 +163,10 @@ module bb_queue_props #(
           && !(shadow_upd[s].chan_done && shadow_upd[s].data_done);
       stale[s] = shadow_valid_q[s] && !(shadow_upd[s].chan_done && shadow_upd[s].data_done)
           && !shadow_upd[s].bank_held && !shadow_upd[s].data_open
-          && (shadow_upd[s].data_done || shadow_upd[s].chan_lost
-          || (entry_upd[s][MISSED_BIT] && !shadow_upd[s].chan_seen));
+          && !(data_probe_open && data_hit_here)
+          && (shadow_upd[s].data_done || shadow_upd[s].chan_lost || entry_upd[s][GIVEN_UP_BIT]
+          || (entry_upd[s][MISSED_BIT] && !shadow_upd[s].chan_seen
+          && !(chan_probe_start && chan_hit_here)));
       release_match[s] = valid_q[s] && (entry_q[s][FLAG_W+:TAG_W] == data_release_tag)
           && entry_q[s][DATA_DONE_BIT] && !entry_q[s][DATA_RELEASED_BIT];
       release_due[s] = data_release && shadow_valid_q[s] && (shadow_q[s].finish_age == 2'd2);
@@ -218,14 +225,28 @@ module bb_queue_props #(
   assert property (@(posedge clk) disable iff (!rst_n) left_early == '0);
 
   // A valid push into a full queue evicts the oldest stale entry or none, and
-  // nothing else evicts.
+  // nothing else evicts. A queue of two that holds two READY bank holders,
+  // neither reached by the data side and the older one overdue, evicts the
+  // later one when none is stale.
   logic [DEPTH-1:0] stale_oldest;
+  logic             holders_unreached;
+  logic [DEPTH-1:0] evict_due;
+
+  always_comb begin
+    holders_unreached = (DEPTH == 2) && !shadow_q[0].data_seen && !(data_probe_open && data_hit) &&
+        (&bank_ready) && overdue[entry_q[0][BANK_BIT]];
+    for (int s = 0; s < DEPTH; s++) begin
+      holders_unreached = holders_unreached && shadow_upd[s].bank_held;
+    end
+  end
 
   assign stale_oldest = stale & ~(stale - 1'b1);
+  assign evict_due = (stale != '0) ? stale_oldest :
+      (holders_unreached ? DEPTH'(1) << (DEPTH - 1) : '0);
 
   a_evict_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   evict == '0 || (push_full && evict == stale_oldest));
+                   evict == '0 || (push_full && evict == evict_due));
 
   // While every push since reset came at least two cycles after the last, as
   // APB makes them, a valid push into a full queue with a stale entry is always
@@ -249,7 +270,7 @@ module bb_queue_props #(
 
   a_evict_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !push_spaced || evict == (push_full ? stale_oldest : '0));
+                   !push_spaced || evict == (push_full ? evict_due : '0));
 
   // a data release names at most one entry
   a_release_single :
