@@ -290,10 +290,9 @@ can no longer be detected, which is the case when any of these holds:
   opening vector skipped it,
 * its channel was skipped by the channel side, dropped (CHANNEL_DROP) or
   given up to a later packet (see Channel input), or
-* DEADLINE_MISS was raised for it before its channel started. A start beat
-  that matches it and waits at the channel input (for a bank or for the
-  enable) has started its channel, as has an opening vector that matches it
-  and waits at the data join.
+* DEADLINE_MISS was raised for it before its channel started. Its channel
+  has started once a start beat that matches it is held at the head of the
+  channel input slice, whatever it waits for (a bank, the enable or the QR).
 
 The evicted descriptor leaves the queue at the push's edge, and the eviction
 raises one PACKET_SKIPPED for it, besides any that a skip of its channel or
@@ -311,12 +310,15 @@ queue full raises both DESC_INVALID and QUEUE_OVERFLOW. Beats that come later
 for an evicted descriptor are framed as if it had never been pushed.
 
 A queue that holds only two descriptors (the reduced build) can be full of
-the two packets that hold the banks. If the data side has reached neither of
-them (see Channel input), a valid push that finds no stale descriptor evicts
-the later of the two instead, with the same events, and its bank returns to
-FREE at the second edge after the push's edge, or at the edge that ends the
-bank's first cycle as READY if that is later. In a queue of four descriptors
-at most two hold a bank, so this never happens in the product.
+the two packets that hold the banks. If both banks are READY, the data side
+has reached neither packet and the earlier one is overdue (see Channel
+input), a valid push that finds no stale descriptor evicts the later of the
+two instead, with the same
+events, and its bank returns to FREE at the second edge after the push's
+edge. A host of the reduced build that pushes a third descriptor in that
+state loses the later packet, and one that waits for QUEUE_STATUS to show
+room loses none. In a queue of four
+descriptors at most two hold a bank, so this never happens in the product.
 
 For example, the queue holds 4x1 descriptors 0xD0 to 0xD3, whose data has
 come and was detected as not ready and whose channels never came. A push of
@@ -358,24 +360,40 @@ channel side has not yet reached, in queue order:
 The two banks hold the channels of at most two packets ahead of the data side.
 The data side has *reached* a descriptor once a vector of it has been joined,
 once an opening vector has skipped it, or while an opening vector that
-matches it or a later descriptor waits at the data join. A start beat that
-waits for a bank while the data side has reached neither packet that holds
-one takes the bank of the later of the two, whose data is not next in line.
-At the first edge at which it waits so, the later packet's channel is given
-up (PACKET_SKIPPED), and its bank returns to FREE at the second edge after,
-or at the edge that ends the bank's first cycle as READY if that is later.
-The start beat claims the bank at the edge after that. The descriptor whose
-channel was given up stays in the queue as one whose channel was dropped, so
-its vectors are not ready if they come, and it is stale once its bank is
-FREE. The earlier packet keeps its bank. A start beat that waits while the
-data side has reached a packet that holds a bank (its data is open, or
-finished with the bank not yet FREE) waits for that bank.
+matches it or a later descriptor waits at the data join. The earlier of two
+packets that hold the banks is *overdue* once its bank has been READY for
+2 N_sc + 256 cycles (N_sc its own) with its data not reached: if cycle r is
+the first in which its bank is READY, from edge r + 2 N_sc + 256 on. A source
+that keeps to the QR bound sends its first vector long before that. A start
+beat that waits for a bank, with the enable high, while both banks are READY
+for two queued packets that the data side has reached neither of and the
+earlier of which is overdue, takes the bank of the later of the two, whose
+data is not next in line. At the first edge at which the start beat waits
+so, the later packet's channel is given up (PACKET_SKIPPED), its bank
+returns to FREE at the second edge after, and the start beat claims it at
+the edge after that. If the start beat's own
+data is finished before then, its channel is dropped as above (CHANNEL_DROP)
+instead. The earlier
+packet keeps its bank. A bank that is still FILL is never taken, and a start
+beat that waits while the data side has reached a packet that holds a bank
+(its data is open, or finished with the bank not yet FREE) waits for that
+bank.
 
-For example, 4x1 packets A and B hold both banks, READY, and their data never
-comes. The host pushes N, and N's start beat arrives at edge t with both
-banks held. At edge t B's channel is given up, its bank is FREE at t + 2 and
-N claims it at t + 3. N's opening vector later skips A and B (PACKET_SKIPPED
-each, so two for B), A's bank returns to FREE, and N is detected.
+The descriptor whose channel was given up stays in the queue as one whose
+channel was dropped, so its vectors are not ready if they come. It is stale
+from the edge at which its bank returns to FREE, and it leaves the queue at
+the later of that edge and the edge at which its data is finished. A source
+that sends a packet's channel while the two packets ahead of it hold both
+banks and their data is overdue therefore loses the later of the two, also
+if that data comes after all.
+
+For example, 4x1 packets A and B (N_sc = 2) hold both banks, READY for 300
+cycles, and their data never comes. A is overdue. The host pushes N, and N's
+start beat is at the head of the channel input slice in the cycle before
+edge t, waiting for a bank. At edge t B's
+channel is given up, its bank is FREE at t + 2 and N claims it at t + 3.
+N's opening vector later skips A and B (PACKET_SKIPPED each, so two for B),
+A's bank returns to FREE, and N is detected.
 
 A beat of group 1 never starts a packet, so after a reset the second half of
 a column is not taken as a start. While no channel packet is open, every beat
@@ -492,8 +510,8 @@ symbol difference taken modulo 4096 as a signed 12-bit number. A beat of
 another packet counts as newer than the vector if that packet's descriptor is
 in the queue and not yet reached by the data side (a later packet), and as
 older otherwise (a finished or unknown packet). The descriptors that an
-opening vector skips are finished at that vector's join, so their beats are
-older there:
+opening vector skips are finished at that vector's join, so a beat of one of
+them is dropped there as older:
 
 * equal: both are accepted in the same cycle, which is the vector's input
   beat, and the vector's a-priori used flag is set;
@@ -985,8 +1003,9 @@ the load wins over the increment.
 For every descriptor whose channel is not READY when the time base equals or
 passes its deadline, DEADLINE_MISS is raised once. It is raised at the end of
 the first cycle in which the descriptor is in the queue, the time base is at
-least its deadline and its bank is not READY. A descriptor that leaves the
-queue at that edge raises none.
+least its deadline and its bank is not READY. A descriptor whose channel has
+been given up (see Channel input) raises none from the edge of the give-up
+on, and a descriptor that leaves the queue at that edge raises none.
 
 An event takes effect at one edge: there it sets its STATUS bit, increments
 its counter and updates LAST_EVENT. The table gives the edge at which each
@@ -1089,7 +1108,7 @@ LAST_EVENT gives the code of the latest event and a packet id:
 * APRIORI_ERROR: the packet id of the data packet the vector belongs to, also
   for an older a-priori beat dropped alone;
 * every other code: the packet id of the descriptor concerned (pushed,
-  skipped, evicted, missed or dropped, or the open channel packet for
+  skipped, evicted, given up, missed or dropped, or the open channel packet for
   CHANNEL_LENGTH).
 
 Registers
@@ -1243,8 +1262,9 @@ Meeting requests
    * - time base load and increment
      - the load wins
    * - descriptor push and a descriptor leaving a full queue
-     - the push is refused unless it evicts a stale descriptor (fullness is
-       taken before the cycle)
+     - the push is refused unless it evicts a stale descriptor, or in the
+       reduced build a packet that holds a bank as described in Packets and
+       descriptors (fullness is taken before the cycle)
    * - SETTINGS write and the copy into a packet context
      - the context takes the value before the write
    * - several events taking effect at the same edge
