@@ -11,6 +11,8 @@ module bb_front_tb;
   // port transfer of a subcarrier's last channel beat to the QR's acceptance
   // of its matrix, when the QR is not busy: the slice and the request register
   localparam int unsigned CHAN_TO_QR = BB_SLICE_LAT + 1;
+  // READY cycles past 2 N_sc after which the earlier bank holder is overdue
+  localparam int unsigned OVERDUE_EXTRA = 256;
   localparam int unsigned BEAT_W = BB_BEAT_ENTRIES * 32;
   localparam int unsigned Y_W = BB_ANTENNAS * 32;
 
@@ -329,6 +331,15 @@ module bb_front_tb;
   int                    pkt_requests         [int];
   int                    mmse_requests        [int];
 
+  // claims, READY cycles, joins and skips by packet id
+  longint                claim_edge           [int];
+  int                    claim_bank_of        [int];
+  longint                ready_cycle          [int];
+  longint                first_port_edge      [int];
+  longint                last_join_edge       [int];
+  longint                skip_edge            [$];
+  int                    skip_id              [$];
+
   // drivers, on the falling edge
   always @(negedge clk) begin
     chan_tvalid <= (chan_q.size() > 0) && !chan_hold;
@@ -357,6 +368,8 @@ module bb_front_tb;
 
   task automatic clear_events();
     count_ev.delete();
+    skip_edge.delete();
+    skip_id.delete();
   endtask
 
   function automatic int ev(string name);
@@ -437,8 +450,15 @@ module bb_front_tb;
         seen_row.delete(claim_id);
         pkt_requests[claim_id]  = 0;
         mmse_requests[claim_id] = 0;
+        claim_edge[claim_id] = cycle;
+        claim_bank_of[claim_id] = claim_bank;
+        ready_cycle.delete(claim_id);
       end
       if (qr_out_valid) seen_row[bank_pkt[qr_out_rsp.bank]][qr_out_rsp.addr] = qr_out_rsp.row;
+      // a bank is READY from the second cycle after its last row is written
+      if (qr_out_valid && packets.exists(bank_pkt[qr_out_rsp.bank]) &&
+          qr_out_rsp.addr == BB_SC_W'(packets[bank_pkt[qr_out_rsp.bank]].n_sc - 1))
+        ready_cycle[bank_pkt[qr_out_rsp.bank]] = cycle + 2;
       if (qr_in_valid && qr_in_ready) begin
         last_accept_edge = cycle;
         check_request();
@@ -460,6 +480,7 @@ module bb_front_tb;
         beat = rx_q.pop_front();
         beat.port_edge = cycle;
         last_rx_edge = cycle;
+        if (!first_port_edge.exists(beat.user.pkt_id)) first_port_edge[beat.user.pkt_id] = cycle;
         rx_held.push_back(beat);
       end
       // the join, where the input cycle is the edge before
@@ -484,6 +505,7 @@ module bb_front_tb;
                  beat.wait_cycles
                  ));
           expect_at[input_cycle+VEC_LAT] = beat;
+          if (beat.out) last_join_edge[beat.pkt.id] = cycle;
           if (beat.out) y_expect.push_back(present(beat.data, beat.pkt.n_rx));
         end
       end
@@ -497,7 +519,11 @@ module bb_front_tb;
       if (events.apriori_error) count_ev["apriori"]++;
       if (events.queue_overflow) count_ev["overflow"]++;
       if (events.desc_invalid) count_ev["invalid"]++;
-      if (events.packet_skipped) count_ev["skipped"]++;
+      if (events.packet_skipped) begin
+        count_ev["skipped"]++;
+        skip_edge.push_back(cycle);
+        skip_id.push_back(int'(event_pkt[BB_EV_PACKET_SKIPPED]));
+      end
       if (events.overrun) begin
         $error("overrun raised by the front end");
         errors++;
@@ -761,11 +787,46 @@ module bb_front_tb;
     end
   endtask
 
+  task automatic wait_ready(packet_c p, int limit = 20000);
+    int guard;
+    guard = 0;
+    while (!(ready_cycle.exists(p.id) && cycle >= ready_cycle[p.id]) && guard < limit) begin
+      @(posedge clk);
+      #1;
+      guard++;
+    end
+    if (guard >= limit) fail($sformatf("bank of packet %0d never READY", p.id));
+  endtask
+
+  // the edge from which the earlier of two bank holders is overdue
+  function automatic longint overdue_edge(packet_c p);
+    if (!ready_cycle.exists(p.id)) begin
+      fail($sformatf("packet %0d has no READY cycle", p.id));
+      return cycle;
+    end
+    return ready_cycle[p.id] + 2 * p.n_sc + OVERDUE_EXTRA;
+  endfunction
+
+  // A start beat waits at the channel slice head, with queued beats left
+  // to send, up to and including cycle last. Sampled at the falling edge,
+  // so cycle + 1 is the cycle being checked.
+  task automatic expect_waiting(int queued, longint last, string what);
+    forever begin
+      @(negedge clk);
+      if (claim || bank_free != 2'b00 || chan_q.size() != queued) begin
+        fail($sformatf("%s: start beat stopped waiting in cycle %0d", what, cycle + 1));
+        return;
+      end
+      if (cycle + 1 >= last) return;
+    end
+  endtask
+
   // scenarios
   task automatic test_basic();
     packet_c p;
     packet_c q;
     packet_c r;
+    longint overdue;
     $display("basic: 4x2 QPSK packet, then 4x1 and 4x4 at full rate");
     clear_events();
     p = new(1, 2, 8, 2, {3'd0, 3'd0, 3'd0, 3'd0}, 16'h0180, 12);
@@ -810,11 +871,22 @@ module bb_front_tb;
     send_chan(q);
     send_chan(p);
     send_chan(r);
-    // its start beat waits at the slice head with the next beat behind it
+    // its start beat waits at the slice head with the next beat behind it,
+    // with both banks READY, until q is about to be overdue
     while (chan_q.size() > r.n_s * r.n_sc - SLICE_DEPTH) @(posedge clk);
-    repeat (2 * p.n_sc + 200) @(posedge clk);
-    if (chan_q.size() != r.n_s * r.n_sc - SLICE_DEPTH || bank_free != 2'b00 || claim)
-      fail("third channel did not wait for a bank");
+    wait_ready(q);
+    wait_ready(p);
+    overdue = overdue_edge(q);
+    if (ready_cycle[p.id] > overdue - 2)
+      fail($sformatf("second bank READY from cycle %0d, after q is overdue", ready_cycle[p.id]));
+    expect_waiting(r.n_s * r.n_sc - SLICE_DEPTH, overdue - 2, "third channel");
+    if (bank_ready != 2'b11) fail($sformatf("banks ready %b, expected both", bank_ready));
+
+    // q's opening vector is at the join in the cycle that ends at q's overdue
+    // edge. That reaches q in time, so no channel is given up.
+    @(posedge clk);
+    #1;
+    first_port_edge.delete(q.id);
     rx_stalls = 0;
     rx_waits  = 0;
     send_data(q, q.n_sc);
@@ -824,10 +896,69 @@ module bb_front_tb;
     if (rx_stalls != 0) fail($sformatf("data input stalled %0d cycles", rx_stalls));
     if (rx_waits != 0) fail($sformatf("%0d vectors waited at the join", rx_waits));
     wait_idle_queue();
+    if (first_port_edge[q.id] != overdue - 1)
+      fail($sformatf("q's data came at edge %0d, expected %0d", first_port_edge[q.id],
+                     overdue - 1));
+
+    // the bank of q is FREE at the fourth edge after its last join
+    if (!claim_edge.exists(r.id) || claim_edge[r.id] != last_join_edge[q.id] + 5 ||
+        claim_bank_of[r.id] != claim_bank_of[q.id])
+      fail($sformatf("third channel claimed bank %0d at edge %0d, expected bank %0d at %0d",
+                     claim_bank_of[r.id], claim_edge[r.id], claim_bank_of[q.id],
+                     last_join_edge[q.id] + 5));
     expect_events("not_ready", race_unready);
     expect_no_other({"not_ready"});
     race_ready   = 0;
     race_unready = 0;
+  endtask
+
+  task automatic test_give_up();
+    packet_c a;
+    packet_c b;
+    packet_c n;
+    longint  given_up;
+    int      queued;
+    $display("give-up: a third channel takes the later bank when the earlier data is overdue");
+    clear_events();
+    a = new(110, 2, 4, 1, {3'd0, 3'd0, 3'd1, 3'd0}, 16'h0100, 12);
+    b = new(111, 1, 3, 1, {3'd0, 3'd0, 3'd0, 3'd2}, 16'h0100, 12);
+    n = new(112, 2, 4, 1, {3'd0, 3'd0, 3'd0, 3'd1}, 16'h0140, 12, 3'd1);
+    push(a);
+    push(b);
+    push(n);
+    send_chan(a);
+    send_chan(b);
+    send_chan(n);
+    queued = n.n_s * n.n_sc - SLICE_DEPTH;
+    while (chan_q.size() > queued) @(posedge clk);
+    wait_ready(a);
+    wait_ready(b);
+    given_up = overdue_edge(a);
+    if (cycle >= given_up - 2 || ready_cycle[b.id] >= given_up)
+      fail("both banks not READY with the start beat waiting before a is overdue");
+
+    // b given up at the edge a is overdue, its bank FREE two edges later
+    expect_waiting(queued, given_up + 2, "give-up");
+    @(negedge clk);
+    if (!claim || claim_id != BB_PKT_W'(n.id) || claim_bank != claim_bank_of[b.id] ||
+        bank_free != (2'b01 << claim_bank_of[b.id]))
+      fail($sformatf("claim %b of packet %0d on bank %0d with banks free %b in cycle %0d",
+                     claim, claim_id, claim_bank, bank_free, cycle + 1));
+    repeat (2) @(posedge clk);
+    if (skip_edge.size() != 1 || skip_edge[0] != given_up + 1 || skip_id[0] != b.id)
+      fail($sformatf("%0d skips, expected one of packet %0d taking effect at edge %0d",
+                     skip_edge.size(), b.id, given_up + 1));
+
+    // a keeps its bank, b's vectors are not ready
+    wait_ready(n);
+    send_data(a, a.n_sc);
+    send_data(b, -1);
+    send_data(n, n.n_sc);
+    drain();
+    wait_idle_queue();
+    expect_events("skipped", 1);
+    expect_events("not_ready", b.n_sc * b.n_sym);
+    expect_no_other({"skipped", "not_ready"});
   endtask
 
   task automatic test_framing();
@@ -1138,9 +1269,9 @@ module bb_front_tb;
     expect_events("apriori", 1);
     expect_no_other({"apriori"});
 
-    // G's opening vector skips F, whose beat is still ahead at that join
-    // and sends the vector alone. G's next flagged vector drops it, then
-    // drops G's own beat of (0, 0) as older and joins its own.
+    // G's opening vector skips F, so F's beat at the head of that join is
+    // older and dropped, and G's vectors join their own beats. The drop
+    // takes the first edge at the join, so the opening vector is one late.
     clear_events();
     f = new(105, 2, 3, 1, '0, 16'h0100, 12);
     g = new(106, 2, 3, 1, '0, 16'h0100, 12);
@@ -1149,15 +1280,15 @@ module bb_front_tb;
     send_chan(g);
     drain(2 * g.n_sc + 200);
     send_prior(f.id, 0, 0, random_prior());
-    send_prior(g.id, 0, 0, random_prior());
-    prior = random_prior();
-    send_prior(g.id, 0, 1, prior);
-    send_vec(g, 0, 0, 0, g.n_sc, 1, 0, 1, '0, 0);
-    send_vec(g, 0, 1, 0, g.n_sc, 1, 1, 0, prior);
+    for (int sc = 0; sc < 2; sc++) begin
+      prior = random_prior();
+      send_prior(g.id, 0, sc, prior);
+      send_vec(g, 0, sc, 0, g.n_sc, 1, 1, 0, prior, (sc == 0) ? 1 : -1);
+    end
     send_vec(g, 0, 2, 1, g.n_sc);
     drain();
     wait_idle_queue();
-    expect_events("apriori", 3);
+    expect_events("apriori", 1);
     expect_events("skipped", 2);
     expect_no_other({"apriori", "skipped"});
     prior_wait = BB_PRIOR_WAIT_RESET;
@@ -1474,6 +1605,7 @@ module bb_front_tb;
     packet_c s;
     packet_c t;
     packet_c u;
+    int queued;
     $display("QR mode: both banks in different modes, pushes while the other bank is in use");
     clear_events();
 
@@ -1499,24 +1631,29 @@ module bb_front_tb;
     s = new(93, 1, 6, 1, {3'd0, 3'd0, 3'd0, 3'd2}, 16'h0100, 12, 3'd0, 4, 1);
     push(r);
     send_chan(r);
-    drain(2 * r.n_sc + 200);
+    wait_ready(r);
     push(s);
     send_chan(s);
-    drain(2 * s.n_sc + 200);
+    wait_ready(s);
 
-    // t waits for the bank of r, and u is pushed while t fills
+    // t waits for the bank of r, and u is pushed while t fills. The data of
+    // r and then s comes before either is overdue, so no channel is given up.
     t = new(94, 4, 5, 1, {3'd5, 3'd1, 3'd0, 3'd3}, 16'h0200, 10, 3'd2, 8, 0);
     u = new(95, 2, 7, 1, {3'd0, 3'd0, 3'd1, 3'd1}, 16'h0100, 12, 3'd0, 4, 1);
     push(t);
     send_chan(t);
-    repeat (20) @(posedge clk);
-    if (bank_free != 2'b00 || chan_q.size() == 0) fail("channel of t did not wait for a bank");
+    queued = t.n_s * t.n_sc * t.n_rx / BB_BEAT_ENTRIES - SLICE_DEPTH;
+    while (chan_q.size() > queued) @(posedge clk);
+    expect_waiting(queued, cycle + 20, "channel of t");
+    if (cycle >= overdue_edge(r) - 2) fail("data of r not sent before r is overdue");
     send_data(r, r.n_sc);
     while (!(claim && claim_id == BB_PKT_W'(t.id))) @(posedge clk);
+    if (claim_bank != claim_bank_of[r.id]) fail("channel of t did not take the bank of r");
     @(negedge clk);
     push(u);
     send_chan(u);
     repeat (20) @(posedge clk);
+    if (cycle >= overdue_edge(s) - 2) fail("data of s not sent before s is overdue");
     send_data(s, s.n_sc);
     drain(2 * u.n_sc + 200);
     send_data(t, t.n_sc);
@@ -1527,6 +1664,7 @@ module bb_front_tb;
     expect_requests(s);
     expect_requests(t);
     expect_requests(u);
+    if (claim_bank_of[u.id] != claim_bank_of[s.id]) fail("channel of u did not take the bank of s");
 
     // the push checks do not look at the mode
     p = new(96, 2, 3, 1, '0, 16'h0100, 12, 3'd0, 4, 1);
@@ -1591,6 +1729,7 @@ module bb_front_tb;
     repeat (2) @(negedge clk);
 
     test_basic();
+    test_give_up();
     test_reset();
     settings = '{
         apriori_scale: 3'd1,

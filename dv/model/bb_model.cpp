@@ -987,6 +987,35 @@ void Top::reset() {
   departed_.clear();
   loads_.clear();
   edges_marked_ = false;
+  releasing_.clear();
+  now_ = 0;
+  join_present_ = false;
+  join_user_ = 0;
+  chan_waiting_ = false;
+  chan_user_ = 0;
+}
+
+// A packet whose channel was given up leaves at the later of its bank's
+// release and its data's finish, so the release edge retires it too.
+void Top::mark_edge(uint64_t cycle) {
+  now_ = cycle;
+  releasing_.erase(std::remove_if(releasing_.begin(), releasing_.end(),
+                                  [cycle](const std::shared_ptr<Packet>& packet) {
+                                    return packet->free_edge < cycle;
+                                  }),
+                   releasing_.end());
+  mark_edge();
+  retire();
+}
+
+void Top::join_head(bool present, uint64_t user) {
+  join_present_ = present;
+  join_user_ = present ? user : 0;
+}
+
+void Top::chan_head(bool waiting, unsigned user) {
+  chan_waiting_ = waiting;
+  chan_user_ = waiting ? user : 0;
 }
 
 void Top::mark_edge() {
@@ -1050,6 +1079,7 @@ void Top::retire() {
     const Packet& packet = **it;
     bool chan_done = packet.chan == ChanState::kSkipped || packet.chan == ChanState::kDropped ||
                      packet.chan == ChanState::kComplete;
+    if (packet.given_up && now_ < packet.free_edge) chan_done = false;
     if (chan_done && packet.data_finished) {
       departed_.push_back(*it);
       it = queue_.erase(it);
@@ -1060,12 +1090,64 @@ void Top::retire() {
 }
 
 // A descriptor that can no longer be detected and holds no bank. The events
-// of the current edge are already applied.
+// of the current edge are already applied, a bank that returns to FREE at
+// this edge included.
 bool Top::stale(const Packet& packet) const {
-  bool bank = packet.chan == ChanState::kOpen || packet.chan == ChanState::kComplete;
-  if (bank || data_packet_.get() == &packet) return false;
+  if (holds_bank(packet) || data_packet_.get() == &packet || join_match() == &packet) return false;
   return packet.data_finished || packet.chan == ChanState::kSkipped ||
          packet.chan == ChanState::kDropped || packet.missed;
+}
+
+bool Top::holds_bank(const Packet& packet) const {
+  if (packet.given_up) return now_ < packet.free_edge;
+  return packet.chan == ChanState::kOpen || packet.chan == ChanState::kComplete;
+}
+
+// READY in the cycle that the current edge ends
+bool Top::ready_now(const Packet& packet) const {
+  return packet.ready_cycle != kNever && now_ >= packet.ready_cycle;
+}
+
+bool Top::overdue(const Packet& packet) const {
+  return ready_now(packet) && !reached(packet) &&
+         now_ >= packet.ready_cycle + 2 * uint64_t{packet.desc.n_sc} + kDataLate;
+}
+
+// The data side has reached the descriptors it opened or skipped, and those
+// up to the one that an opening vector at the join matches.
+bool Top::reached(const Packet& packet) const {
+  if (packet.seq < data_pos_) return true;
+  const Packet* match = join_match();
+  return match && packet.seq <= match->seq;
+}
+
+const Top::Packet* Top::join_match() const {
+  if (!join_present_ || data_packet_) return nullptr;
+  if (user_symbol(join_user_) != 0 || user_subcarrier(join_user_) != 0) return nullptr;
+  for (const auto& packet : queue_)
+    if (packet->seq >= data_pos_ && packet->desc.pkt_id == user_packet(join_user_)) return packet.get();
+  return nullptr;
+}
+
+const Top::Packet* Top::chan_match() const {
+  if (!chan_waiting_) return nullptr;
+  for (const auto& packet : queue_)
+    if (packet->seq >= chan_pos_ && packet->desc.pkt_id == chan_packet(chan_user_)) return packet.get();
+  return nullptr;
+}
+
+// Both banks are READY when a bank is taken, so it returns to FREE at the
+// given edge.
+void Top::give_up(const std::shared_ptr<Packet>& packet, uint64_t free_edge) {
+  if (packet->given_up) {
+    packet->free_edge = std::max(packet->free_edge, free_edge);
+  } else {
+    packet->given_up = true;
+    packet->free_edge = free_edge;
+    releasing_.push_back(packet);
+  }
+  packet->chan = ChanState::kDropped;
+  count(kEvPacketSkipped);
 }
 
 void Top::time_load(uint64_t cycle, uint64_t value) { loads_.emplace_back(cycle, value); }
@@ -1077,11 +1159,16 @@ uint64_t Top::time_of(uint64_t cycle) const {
 }
 
 // The miss itself is left to the tests, the model keeps only whether it
-// came before the channel started.
+// came before the channel started. A start beat that waits at the channel
+// input has started it.
 void Top::deadline_edge(uint64_t cycle) {
   uint64_t now = time_of(cycle);
-  for (const auto& packet : queue_)
-    if (packet->chan == ChanState::kWaiting && now >= packet->desc.deadline) packet->missed = true;
+  const Packet* started = chan_match();
+  for (const auto& packet : queue_) {
+    if (packet->deadline_seen || now < packet->desc.deadline) continue;
+    packet->deadline_seen = true;
+    if (packet->chan == ChanState::kWaiting && packet.get() != started) packet->missed = true;
+  }
 }
 
 // Fullness is taken before the cycle, so a descriptor that leaves at the
@@ -1102,6 +1189,19 @@ bool Top::push(const Desc& desc) {
       departed_.push_back(oldest);
       count(kEvPacketSkipped);
       full = false;
+    } else if (config_.queue_depth <= kBanks && !queue_.empty()) {
+      // A queue of two full of READY bank holders that the data side has
+      // not reached, the earlier one overdue, gives up the later one.
+      bool holders = overdue(*queue_.front());
+      for (const auto& packet : queue_)
+        if (!holds_bank(*packet) || !ready_now(*packet) || reached(*packet)) holders = false;
+      if (holders) {
+        std::shared_ptr<Packet> later = queue_.back();
+        queue_.pop_back();
+        departed_.push_back(later);
+        give_up(later, now_ + 2);
+        full = false;
+      }
     }
   }
   if (!valid) count(kEvDescInvalid);
@@ -1162,12 +1262,16 @@ bool Top::desc_read(unsigned addr, uint32_t& value) const {
 
 // Banks claimed by packets whose data is not finished. The block keeps a
 // bank until its QR rows are written as well, so the model frees it no later.
+// A bank taken from its packet counts up to its free edge, since the start
+// beat claims it at the edge after.
 int Top::banks_held() const {
   int held = 0;
   for (const auto& packet : queue_)
     if ((packet->chan == ChanState::kOpen || packet->chan == ChanState::kComplete) &&
-        !packet->data_finished)
+        !packet->data_finished && !packet->given_up)
       ++held;
+  for (const auto& packet : releasing_)
+    if (now_ <= packet->free_edge) ++held;
   return held;
 }
 
@@ -1186,6 +1290,28 @@ bool Top::chan_start_waits(unsigned user, bool enabled) const {
     if (packet->desc.pkt_id == pkt_id) return !packet->data_finished && banks_held() >= kBanks;
   }
   return !any_ahead;
+}
+
+bool Top::chan_start_hold(unsigned user, bool enabled) {
+  if (!chan_start_waits(user, enabled)) return false;
+  if (!enabled || banks_held() < kBanks) return true;
+  for (const auto& packet : releasing_)
+    if (now_ <= packet->free_edge) return true;
+
+  const Packet* taken = nullptr;
+  std::vector<std::shared_ptr<Packet>> holders;
+  for (const auto& packet : queue_) {
+    if (!taken && packet->seq >= chan_pos_ && packet->desc.pkt_id == chan_packet(user)) taken = packet.get();
+    if ((packet->chan == ChanState::kOpen || packet->chan == ChanState::kComplete) &&
+        !packet->data_finished && !packet->given_up)
+      holders.push_back(packet);
+  }
+  if (!taken || taken->data_finished || holders.size() != kBanks) return true;
+  for (const auto& holder : holders)
+    if (!ready_now(*holder) || reached(*holder)) return true;
+  if (!overdue(*holders.front())) return true;
+  give_up(holders.back(), now_ + 2);
+  return true;
 }
 
 void Top::chan_beat(const int re[kBeatEntries], const int im[kBeatEntries], unsigned user, bool last,
@@ -1353,6 +1479,7 @@ void Top::chan_complete(uint64_t cycle) {
     if (pending.packet == packet) pending.due = cycle + 2 * uint64_t{packet->desc.n_sc} + kQrSlack;
   if (packet->rows_pending == 0) {
     packet->rows_cycle = cycle;
+    packet->ready_cycle = cycle + kReadyAfterRow;
     if (packet->bank < 0) settle_bank(*packet, cycle, -1);
   }
   resolve_pending(packet);
@@ -1391,15 +1518,24 @@ void Top::prior_offer(const int8_t llr[kSlots], unsigned user) {
 }
 
 // A beat of another packet is newer only when that packet's descriptor is
-// still ahead of the data side. A finished or unknown packet's beat is older.
+// still ahead of the data side. A finished or unknown packet's beat is older,
+// and so is one of a descriptor that the opening vector skips.
 int Top::prior_join_order(unsigned beat_user, uint64_t vector_user) const {
   unsigned beat_packet = user_packet(beat_user);
   unsigned vector_packet = data_packet_ ? data_packet_->desc.pkt_id : user_packet(vector_user);
   if (beat_packet == vector_packet)
     return prior_order(user_symbol(beat_user), user_subcarrier(beat_user), user_symbol(vector_user),
                        user_subcarrier(vector_user));
+  uint64_t later = data_pos_;
+  if (!data_packet_) {
+    for (const auto& packet : queue_)
+      if (packet->seq >= data_pos_ && packet->desc.pkt_id == vector_packet) {
+        later = packet->seq + 1;
+        break;
+      }
+  }
   for (const auto& packet : queue_)
-    if (packet->seq >= data_pos_ && packet->desc.pkt_id == beat_packet) return 1;
+    if (packet->seq >= later && packet->desc.pkt_id == beat_packet) return 1;
   return -1;
 }
 
@@ -1666,7 +1802,10 @@ bool Top::pop_row(uint64_t cycle, unsigned observed_bank, RowWrite& write) {
   write.pkt_id = packet.desc.pkt_id;
   write.row = pending.row;
 
-  if (--packet.rows_pending == 0 && packet.chan == ChanState::kComplete) packet.rows_cycle = cycle;
+  if (--packet.rows_pending == 0 && packet.chan == ChanState::kComplete) {
+    packet.rows_cycle = cycle;
+    packet.ready_cycle = cycle + kReadyAfterRow;
+  }
   return true;
 }
 
@@ -1731,10 +1870,15 @@ int Front::held(int port) const {
 }
 
 Joined Front::edge(uint64_t cycle) {
-  top_.mark_edge();
+  top_.mark_edge(cycle);
   top_.deadline_edge(cycle);
+  bool at_join = !data_.empty() && data_.front().cycle < cycle;
+  top_.join_head(at_join, at_join ? data_.front().user : 0);
   chan_edge(cycle);
-  return data_edge(cycle);
+  Joined joined = data_edge(cycle);
+  bool stayed = at_join && joined.code == JoinCode::kNothing;
+  top_.join_head(stayed, stayed ? data_.front().user : 0);
+  return joined;
 }
 
 // The ingest takes at most one channel beat an edge, and a start beat waits
@@ -1742,10 +1886,15 @@ Joined Front::edge(uint64_t cycle) {
 // whose rows are still being written), which changes no result of the model
 // as long as SETTINGS is not written in between.
 void Front::chan_edge(uint64_t cycle) {
-  if (chan_.empty() || chan_.front().cycle >= cycle) return;
+  if (chan_.empty() || chan_.front().cycle >= cycle) {
+    top_.chan_head(false, 0);
+    return;
+  }
   const Beat& beat = chan_.front();
   unsigned user = static_cast<unsigned>(beat.user);
-  if (top_.chan_start_waits(user, enabled_)) return;
+  bool waits = top_.chan_start_hold(user, enabled_);
+  top_.chan_head(waits, user);
+  if (waits) return;
   top_.chan_beat(beat.re, beat.im, user, beat.last, beat.cycle, static_cast<int64_t>(cycle));
   chan_.pop_front();
 }

@@ -31,6 +31,12 @@ constexpr unsigned kNrxReset = 4;          // DESC_NRX after reset
 // QR latency from acceptance to row write: 8 (scale) + 2 (sort) + 14 steps x 12 + 2 (row)
 constexpr unsigned kQrLatency = 180;
 
+// A bank is READY from the second cycle after its last row write, and the
+// earlier of two bank holders is overdue once READY for 2 N_sc + kDataLate
+// cycles with its data not reached.
+constexpr unsigned kReadyAfterRow = 2;
+constexpr unsigned kDataLate = 256;
+
 // modulation codes, 0 QPSK to 5 4096-QAM
 constexpr unsigned kModMax = 5;
 constexpr unsigned kBitsAxis = 6;  // bits per PAM axis at the largest modulation
@@ -368,6 +374,13 @@ class Top {
                  uint64_t cycle, int64_t taken = -1);
   bool chan_start_waits(unsigned user, bool enabled) const;
 
+  // The start beat at the channel input at this edge, as chan_start_waits
+  // decides, but a start beat that waits for a bank while both banks are
+  // READY for packets the data side has reached neither of, the earlier one
+  // overdue, takes the later holder's bank (its channel is given up).
+  // Returns true while the beat waits.
+  bool chan_start_hold(unsigned user, bool enabled);
+
   // transaction level: the vector joins the first offered beat not older than it
   void prior_offer(const int8_t llr[kSlots], unsigned user);
 
@@ -394,14 +407,27 @@ class Top {
 
   // Called as each edge begins. A counter clear at the edge keeps the
   // events that take effect from this edge on, so an event of the same edge
-  // counts.
+  // counts. The edge's cycle times the release of a bank taken from its
+  // holder, and the transaction level leaves it out.
   void mark_edge();
+  void mark_edge(uint64_t cycle);
+
+  // The vector at the data join and the beat at the channel input, if any.
+  // Front gives the join's vector before the edge's channel beat, so an
+  // opening vector there reaches its packet in the same edge, and then the
+  // vector and start beat that stayed, which keep their descriptors from
+  // eviction.
+  void join_head(bool present, uint64_t user);
+  void chan_head(bool waiting, unsigned user);
 
   bool pop(OutBeat& beat);
 
   // Row writes in the order the QR accepted the subcarriers. observed_bank
   // is the bank of the write seen at cycle, which settles a packet's bank
-  // where the claim rule alone cannot (see settle_bank). A reset drops them.
+  // where the claim rule alone cannot (see settle_bank). The cycle of a
+  // packet's last write gives its first READY cycle, which the QR bound
+  // leaves open, so a packet whose rows are not seen never counts as READY
+  // for taking a bank. A reset drops them.
   bool pop_row(uint64_t cycle, unsigned observed_bank, RowWrite& write);
   int rows_left() const { return static_cast<int>(row_writes_.size()); }
   uint64_t rows_deadline() const;
@@ -427,6 +453,7 @@ class Top {
     ChanState chan = ChanState::kWaiting;
     bool data_finished = false;
     bool missed = false;  // deadline passed while the channel had not started
+    bool deadline_seen = false;
     Settings settings;
     std::vector<ChanRow> rows;
     std::vector<bool> written;
@@ -440,7 +467,15 @@ class Top {
     unsigned rows_pending = 0;
     uint64_t data_cycle = kNever;  // edge at which the data finished
     uint64_t rows_cycle = kNever;  // the last row written, or the channel end without rows
-    uint64_t release_cycle() const { return std::max(data_cycle, rows_cycle); }
+    uint64_t ready_cycle = kNever;  // first READY cycle, from the last row seen written
+
+    // A bank taken from its packet (channel given up, or the holder evicted
+    // in a queue of two) returns to FREE at free_edge.
+    bool given_up = false;
+    uint64_t free_edge = kNever;
+    uint64_t release_cycle() const {
+      return given_up ? free_edge : std::max(data_cycle, rows_cycle);
+    }
   };
 
   struct PendingRow {
@@ -468,6 +503,13 @@ class Top {
   void count(int code, int amount = 1);
   void retire();
   bool stale(const Packet& packet) const;
+  bool holds_bank(const Packet& packet) const;
+  bool reached(const Packet& packet) const;
+  bool ready_now(const Packet& packet) const;
+  bool overdue(const Packet& packet) const;
+  const Packet* join_match() const;
+  const Packet* chan_match() const;
+  void give_up(const std::shared_ptr<Packet>& packet, uint64_t free_edge);
   void resolve_pending(const std::shared_ptr<Packet>& packet);
   void chan_place(const int re[kBeatEntries], const int im[kBeatEntries], unsigned group, bool last,
                   uint64_t cycle);
@@ -493,6 +535,14 @@ class Top {
   uint64_t data_pos_ = 0;
   std::shared_ptr<Packet> data_packet_;
   unsigned data_tlasts_ = 0;
+
+  // banks that return to FREE at their free_edge
+  std::vector<std::shared_ptr<Packet>> releasing_;
+  uint64_t now_ = 0;
+  bool join_present_ = false;
+  uint64_t join_user_ = 0;
+  bool chan_waiting_ = false;
+  unsigned chan_user_ = 0;
 
   std::deque<PriorBeat> priors_;
   std::deque<std::shared_ptr<Output>> outputs_;

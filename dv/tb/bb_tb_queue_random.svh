@@ -191,11 +191,15 @@ function automatic bit expect_push(input bb_desc_t d, input bit valid, input pac
     return 1'b0;
   end
 
-  // the oldest stale descriptor makes room
+  // The oldest stale descriptor makes room. A reduced queue of two bank
+  // holders gives up the later one if the earlier one is overdue, which the
+  // host cannot time, and the rounds push only while at most one bank is held.
   if (full) begin
     int oldest;
     oldest = -1;
     foreach (expected_queue[k]) if (oldest < 0 && is_stale(expected_queue[k])) oldest = k;
+    if (oldest < 0 && banks_held() == int'(expected_queue.size()))
+      $fatal(1, "FAIL queue_random: push of %02h into a queue of two bank holders", d.pkt_id);
     if (oldest < 0) begin
       expected_events[BB_EV_QUEUE_OVERFLOW]++;
       last_event_known = 1'b1;
@@ -242,6 +246,8 @@ function automatic side_outcome_t expect_channel(input int unsigned id, input in
     last_event_value = event_word(BB_EV_FRAMING_DROP, id);
     return OUTCOME_FRAMED;
   end
+  // A start beat that finds both banks held waits, and gives up the later
+  // holder only once the earlier one is overdue, so it is not sent.
   if (!expected_queue[at].data_done && banks_held() >= 2) return OUTCOME_STUCK;
 
   last_leaving = -1;

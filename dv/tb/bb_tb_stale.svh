@@ -217,6 +217,112 @@ task automatic test_prior_later_packet();
   expect_event(BB_EV_APRIORI_ERROR, 5);
 endtask
 
+// 38. A full queue whose head P0 missed its deadline before any channel
+// start, and three descriptors that never come (0xD0 to 0xD3, or 0xC0 to
+// 0xC3 with by_prior). P0's opening vector waits
+// at the join, for the enable (by_prior clear) or for its a-priori beat
+// under a long PRIOR_WAIT, and a push meanwhile must be refused. Once the
+// vector is joined, P0's data finishes and the next push evicts it.
+task automatic join_wait_run(input bit by_prior);
+  bb_packet waiting;
+  bb_packet later[3];
+  bb_packet pushed;
+  bit accepted;
+  longint deadline;
+  string what;
+  what = by_prior ? "prior wait" : "enable low";
+  next_id  = by_prior ? 8'hC0 : 8'hD0;
+  deadline = cyc + 100;
+  waiting  = new_packet(2, 1, 1, '{0, 0, 0, 0});
+  waiting.desc.deadline = 64'(sb.stamp_of(deadline));
+  push_packet(waiting);
+  foreach (later[n]) begin
+    later[n] = new_packet(2, 1, 1, '{0, 0, 0, 0});
+    push_packet(later[n]);
+  end
+  pushed = new_packet(2, 1, 1, '{0, 0, 0, 0});
+  wait_until_cycle(deadline + 10);
+  expect_count(BB_EV_DEADLINE_MISS, 1);
+
+  if (by_prior) apb_write(REG_PRIOR_WAIT, 32'd400);
+  else apb_write(REG_CTRL, 32'h0);
+  send_vector(waiting, 0, 0, by_prior, 1'b0);
+  send_vector(waiting, 0, 1, 1'b0, 1'b1);
+  wait_cycles(30);
+  require(vector_join_cycle < 0, $sformatf("%s: P0's opening vector did not wait", what));
+  push_desc(pushed.desc, accepted);
+  require(!accepted, $sformatf("%s: the model took a push while P0's opening vector waits",
+                               what));
+  wait_cycles(4);
+  expect_event(BB_EV_QUEUE_OVERFLOW, 1);
+  expect_event(BB_EV_PACKET_SKIPPED, 0);
+  apb_check(REG_QUEUE_STATUS, 32'd4, {what, ": full queue after the refused push"});
+
+  if (by_prior) send_prior(waiting, 0, 0);
+  else apb_write(REG_CTRL, 32'h1);
+  drain();
+  require(sb.not_ready_of(waiting.id()) == 2, $sformatf("%s: P0's vectors not all not ready",
+                                                       what));
+  if (by_prior) expect_prior_flags(waiting, 0, 0, 1'b1);
+  push_desc(pushed.desc, accepted);
+  require(accepted, $sformatf("%s: the model refused the push once P0's data finished", what));
+  wait_cycles(4);
+  expect_event(BB_EV_QUEUE_OVERFLOW, 1);
+  expect_event(BB_EV_PACKET_SKIPPED, 1);
+  expect_event(BB_EV_NOT_READY, 2);
+  expect_event(BB_EV_APRIORI_ERROR, 0);
+  apb_check(REG_LAST_EVENT, {16'h0, 8'(waiting.id()), 8'(BB_EV_PACKET_SKIPPED)},
+            {what, ": LAST_EVENT names the evicted P0"});
+  apb_check(REG_QUEUE_STATUS, 32'd4, {what, ": full queue after the eviction"});
+  drain();
+  check_events();
+endtask
+
+task automatic test_join_wait_keep();
+  join_wait_run(1'b0);
+  restart();
+  vector_join_cycle = -1;
+  join_wait_run(1'b1);
+endtask
+
+// 39. X and B, 4x2 with three subcarriers, READY. The decoder sends X's
+// three beats, and X's data never comes. B's three flagged vectors follow
+// with B's beats behind X's. X's beats are older at B's opening vector,
+// which skips X, so they are dropped alone and B's vectors join their own.
+task automatic test_prior_skipped_beat();
+  bb_packet x;
+  bb_packet b;
+  longint t;
+  int k;
+  next_id = 8'hE9;
+  x = new_packet(3, 1, 2, '{0, 0, 0, 0});
+  b = new_packet(3, 1, 2, '{0, 0, 0, 0});
+  late_beat_settings(20);
+  push_packet(x);
+  push_packet(b);
+  k = chan_tlast_cycles.size();
+  queue_chan(x, full_rate());
+  queue_chan(b, full_rate());
+  wait_chan_last(k + 1, t);
+  wait_until_cycle(qr_ready_cycle(b, t));
+
+  for (int unsigned sc = 0; sc < 3; sc++) send_prior(x, 0, sc);
+  do @(negedge clk); while (prior_beats < 2);
+  wait_cycles(4);
+  queue_symbols(b, 0, 1, full_rate(), -1, 1'b1);
+  for (int unsigned sc = 0; sc < 3; sc++) send_prior(b, 0, sc);
+  drain();
+
+  for (int unsigned sc = 0; sc < 3; sc++) expect_prior_flags(b, 0, sc, 1'b1);
+  require(sb.ready_of(b.id()) == 3, "skipped beat: B is not all ready");
+  require(prior_beats == 6, $sformatf("skipped beat: %0d a-priori beats taken, expected 6",
+                                      prior_beats));
+  expect_event(BB_EV_APRIORI_ERROR, 3);
+  expect_event(BB_EV_PACKET_SKIPPED, 1);
+  apb_check(REG_LAST_EVENT, {16'h0, 8'(x.id()), 8'(BB_EV_PACKET_SKIPPED)},
+            "skipped beat: LAST_EVENT names X, skipped after its beats were dropped");
+endtask
+
 task automatic run_stale_test(input string name);
   case (name)
     "queue_stale_data", "queue_stale_data_reduced": fork test_queue_stale(1'b1); join
@@ -224,6 +330,8 @@ task automatic run_stale_test(input string name);
     "prior_late_beat": fork prior_late_run(1'b0); join
     "prior_late_beat_reset": fork prior_late_run(1'b1); join
     "prior_later_packet": fork test_prior_later_packet(); join
+    "join_wait_keep": fork test_join_wait_keep(); join
+    "prior_skipped_beat", "prior_skipped_beat_reduced": fork test_prior_skipped_beat(); join
     default: $fatal(1, "FAIL: unknown test %s", name);
   endcase
 endtask

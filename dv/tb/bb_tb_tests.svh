@@ -1232,6 +1232,11 @@ task automatic test_queue_tag_reuse();
   start = start + 2 * longint'(later[7].n_sc) + 200;
   if (qr_ready_cycle(later[7], t) > start) start = qr_ready_cycle(later[7], t);
   queue_symbols(later[7], 0, 2, line_pace(), start);
+
+  // The data of the two comes long after their banks are READY, so the first
+  // one is overdue by then, and the last channel would take the second one's
+  // bank. It goes once their data is in.
+  join_quiet();
   last = new_packet(32, 2, 4, '{4, 3, 2, 1});
   run_packet(last, chan_pace(), line_pace(), start);
   drain();
@@ -1261,6 +1266,7 @@ endtask
 `include "bb_tb_length.svh"
 `include "bb_tb_mmse.svh"
 `include "bb_tb_stale.svh"
+`include "bb_tb_give_up.svh"
 
 // Every test runs in a process of its own, so that Verilator writes it as a
 // coroutine of its own. Called directly, all the tests and their tasks are
@@ -1274,7 +1280,9 @@ task automatic run_test(input string name);
     "reduced_reset_mid_packet": fork test_reset_mid_packet(); join
     "coverage_holes_reduced":   fork test_coverage_holes(); join
     "qam4096_reduced":          fork test_qam4096_apriori(); join
-    "queue_stale_data_reduced", "queue_stale_missed_reduced": fork run_stale_test(name); join
+    "queue_stale_data_reduced", "queue_stale_missed_reduced", "prior_skipped_beat_reduced":
+    fork run_stale_test(name); join
+    "bank_give_up_reduced":     fork run_give_up_test(name); join
     default:
     if (name.len() > 13 && name.substr(0, 12) == "queue_random_") fork test_queue_random(); join
     else $fatal(1, "FAIL: test %s is not built into this bench", name);
@@ -1352,7 +1360,10 @@ task automatic run_test(input string name);
     "framing_same_edge", "time_wrap", "index_not_ready": fork run_spec_test(name); join
     "queue_stale_data", "queue_stale_missed", "queue_stale_data_reduced",
     "queue_stale_missed_reduced", "prior_late_beat", "prior_late_beat_reset",
-    "prior_later_packet": fork run_stale_test(name); join
+    "prior_later_packet", "join_wait_keep", "prior_skipped_beat",
+    "prior_skipped_beat_reduced": fork run_stale_test(name); join
+    "bank_give_up", "bank_give_up_reduced", "bank_give_up_keep", "bank_wait_open",
+    "bank_give_up_deadline": fork run_give_up_test(name); join
     // random_<suffix>: one seed of the random test, the seed from +SEED
     default:
     if (name.len() > 13 && name.substr(0, 12) == "queue_random_") fork test_queue_random(); join

@@ -1052,6 +1052,269 @@ void prior_packets() {
   check_eq(run.top.events(bb::kEvAprioriError), 4, "packets no more errors");
 }
 
+// Stepped packets: a channel back to back from the current edge, and one
+// symbol of vectors the same way
+void step_channel(Stepper& run, unsigned pkt, unsigned n_sc, unsigned streams, unsigned first = 0,
+                  unsigned end = ~0u) {
+  int re[bb::kAntennas], im[bb::kAntennas];
+  unsigned beats = n_sc * streams;
+  for (unsigned n = first; n < std::min(beats, end); ++n) {
+    make_samples(static_cast<int>(n + pkt), re, im);
+    run.front.chan_accept(re, im, chan_user(n / streams, n % streams, pkt), n + 1 == beats, run.cycle);
+    run.step();
+  }
+}
+
+void step_data(Stepper& run, unsigned pkt, unsigned n_sc, bool flag = false) {
+  int re[bb::kAntennas], im[bb::kAntennas];
+  for (unsigned sc = 0; sc < n_sc; ++sc) {
+    make_samples(static_cast<int>(sc + 1), re, im);
+    run.front.rx_accept(re, im, rx_user(sc, 0, pkt, flag), sc + 1 == n_sc, run.cycle);
+    run.step();
+  }
+  run.run_to(run.cycle + 8);
+}
+
+// beats of the packet that left ready and not ready
+void count_out(bb::Top& top, unsigned pkt, unsigned n, unsigned& ready, unsigned& not_ready,
+               unsigned flags_required = 0) {
+  ready = 0;
+  not_ready = 0;
+  bb::OutBeat beat;
+  for (unsigned k = 0; k < n && top.pop(beat); ++k) {
+    if (beat.pkt_id != pkt || (beat.flags & flags_required) != flags_required) continue;
+    if (beat.flags & bb::kFlagNotReady)
+      ++not_ready;
+    else if (beat.ready_known)
+      ++ready;
+  }
+}
+
+// A and B, 4x1 with two subcarriers, take both banks. Their rows are seen
+// written in banks 0 and 1, so A is READY from cycle ready and B from
+// b_later cycles after.
+void hold_banks(Stepper& run, uint64_t& ready, uint64_t b_later = 0);
+
+bb::Desc queue_desc(unsigned pkt, unsigned n_sc, unsigned streams) {
+  bb::Desc desc;
+  desc.pkt_id = pkt;
+  desc.n_sc = n_sc;
+  desc.n_sym = 1;
+  desc.n_streams = streams;
+  desc.g = 1000;
+  desc.deadline = ~uint64_t{0};
+  return desc;
+}
+
+void hold_banks(Stepper& run, uint64_t& ready, uint64_t b_later) {
+  check(run.top.push(queue_desc(0xE0, 2, 1)) && run.top.push(queue_desc(0xE1, 2, 1)), "hold pushes");
+  step_channel(run, 0xE0, 2, 1);
+  step_channel(run, 0xE1, 2, 1);
+  ready = run.cycle + bb::kQrLatency;
+  uint64_t b_ready = ready + b_later;
+  bb::RowWrite write;
+  for (unsigned n = 0; n < 4; ++n) {
+    check(run.top.pop_row((n < 2 ? ready : b_ready) - bb::kReadyAfterRow, n / 2, write), "hold rows");
+    check(write.bank == n / 2 && write.bank_exact, "hold A in bank 0, B in bank 1");
+  }
+}
+
+// A and B hold both banks, READY for 300 cycles and more, with their data
+// not come, so A is overdue. N's start beat, at the input from edge t,
+// gives up B's channel at t and claims its bank at t + 3. With early_data
+// A's data and then B's come first: A keeps its bank and is detected, B is
+// not ready. Otherwise N's opening vector skips both.
+void give_up_run(bool early_data) {
+  Stepper run;
+  uint64_t first_ready = 0;
+  hold_banks(run, first_ready);
+  run.run_to(first_ready + 300);
+  bb::RowWrite write;
+
+  check(run.top.push(queue_desc(0xEF, 3, 2)), "give-up push of N");
+  uint64_t t = run.cycle + 1;
+  step_channel(run, 0xEF, 3, 2, 0, 1);
+  check_eq(run.top.events(bb::kEvPacketSkipped), 1, "give-up skip raised at t");
+  check_eq(run.top.effective_events(bb::kEvPacketSkipped), 0, "give-up skip not in effect at t");
+  step_channel(run, 0xEF, 3, 2, 1, 2);
+  run.run_to(t + 2);
+  check_eq(run.top.effective_events(bb::kEvPacketSkipped), 1, "give-up skip in effect at t + 1");
+  check_eq(run.front.held(0), 2, "give-up start beat still waits at t + 2");
+  run.step();
+  check_eq(run.front.held(0), 1, "give-up start beat claims at t + 3");
+  step_channel(run, 0xEF, 3, 2, 2);
+  check_eq(run.top.queue_size(), 3, "give-up B stays queued");
+  run.run_to(run.cycle + 266);
+  for (unsigned sc = 0; sc < 3; ++sc) {
+    check(run.top.pop_row(t + 3 + 200 + sc, 1, write), "give-up rows of N");
+    check(write.bank == 1 && write.pkt_id == 0xEF, "give-up N in B's bank");
+  }
+
+  unsigned ready = 0, not_ready = 0;
+  if (early_data) {
+    step_data(run, 0xE0, 2);
+    count_out(run.top, 0xE0, 2, ready, not_ready);
+    check(ready == 2, "give-up A keeps its bank and is detected");
+    step_data(run, 0xE1, 2);
+    count_out(run.top, 0xE1, 2, ready, not_ready);
+    check(not_ready == 2, "give-up B's vectors not ready");
+    check_eq(run.top.queue_size(), 1, "give-up A and B left");
+  }
+  step_data(run, 0xEF, 3);
+  count_out(run.top, 0xEF, 3, ready, not_ready);
+  check(ready == 3, "give-up N detected");
+  check_eq(run.top.events(bb::kEvPacketSkipped), early_data ? 1 : 3, "give-up skips");
+  check_eq(run.top.events(bb::kEvNotReady), early_data ? 2 : 0, "give-up NOT_READY");
+  check_eq(run.top.queue_size(), 0, "give-up queue empty at the end");
+}
+
+// An opening vector of A at the join at the edge where N's start beat first
+// waits reaches A, so N waits for A's bank and B keeps its own. One edge
+// later it is too late.
+void give_up_reached(bool same_edge) {
+  Stepper run;
+  uint64_t first_ready = 0;
+  hold_banks(run, first_ready);
+  run.run_to(first_ready + 300);
+  check(run.top.push(queue_desc(0xEF, 3, 2)), "reached push of N");
+  int re[bb::kAntennas], im[bb::kAntennas];
+  make_samples(0xEF, re, im);
+  run.front.chan_accept(re, im, chan_user(0, 0, 0xEF), false, run.cycle);
+  if (!same_edge) run.step();
+  step_data(run, 0xE0, 2);
+  check_eq(run.top.events(bb::kEvPacketSkipped), same_edge ? 0 : 1, "reached give-up only one edge late");
+  check_eq(run.front.held(0), 0, "reached N's start beat claimed");
+  step_channel(run, 0xEF, 3, 2, 1);
+  run.run_to(run.cycle + 266);
+  step_data(run, 0xE1, 2);
+  step_data(run, 0xEF, 3);
+  unsigned ready = 0, not_ready = 0;
+  count_out(run.top, 0xE0, 2, ready, not_ready);
+  check(ready == 2, "reached A detected");
+  count_out(run.top, 0xE1, 2, ready, not_ready);
+  check(same_edge ? ready == 2 : not_ready == 2, "reached B detected only without the give-up");
+  count_out(run.top, 0xEF, 3, ready, not_ready);
+  check(ready == 3, "reached N detected");
+}
+
+// In a queue of two full of READY bank holders that the data side has not
+// reached, a push is refused until the earlier one is overdue and then
+// evicts the later one, whose bank is FREE two edges after the push.
+void give_up_reduced() {
+  Stepper run;
+  bb::Config config;
+  config.tree.k = 2;
+  config.tree.window = 2;
+  config.max_subcarriers = 16;
+  config.queue_depth = 2;
+  run.top.configure(config);
+  run.front.reset();
+  uint64_t first_ready = 0;
+  hold_banks(run, first_ready);
+  run.run_to(first_ready + 2 * 2 + bb::kDataLate - 1);
+  check(!run.top.push(queue_desc(0xEF, 3, 2)), "reduced push refused before A is overdue");
+  check_eq(run.top.events(bb::kEvQueueOverflow), 1, "reduced overflow before A is overdue");
+  run.step();
+  uint64_t push = run.cycle;
+  check(run.top.push(queue_desc(0xEF, 3, 2)), "reduced push of N evicts B");
+  check_eq(run.top.events(bb::kEvQueueOverflow), 1, "reduced no overflow at the eviction");
+  check_eq(run.top.events(bb::kEvPacketSkipped), 1, "reduced eviction skip");
+  check_eq(run.top.queue_size(), 2, "reduced A and N queued");
+  step_channel(run, 0xEF, 3, 2, 0, 1);
+  run.run_to(push + 2);
+  check_eq(run.front.held(0), 1, "reduced start beat waits through the release edge");
+  run.step();
+  check_eq(run.front.held(0), 0, "reduced start beat claims at push + 3");
+  step_channel(run, 0xEF, 3, 2, 1);
+  run.run_to(run.cycle + 266);
+  step_data(run, 0xE1, 2);
+  check_eq(run.top.events(bb::kEvFramingDrop), 2, "reduced B's data framed as never pushed");
+  step_data(run, 0xEF, 3);
+  unsigned ready = 0, not_ready = 0;
+  count_out(run.top, 0xEF, 3, ready, not_ready);
+  check(ready == 3, "reduced N detected");
+  check_eq(run.top.events(bb::kEvPacketSkipped), 2, "reduced A skipped by N's data");
+}
+
+// N's start beat waits from well before A is overdue, and B's channel is
+// given up exactly at the edge A becomes overdue, r + 2 N_sc + 256 for A's
+// first READY cycle r. With B's bank still FILL then, the give-up waits for
+// B's first READY cycle.
+void give_up_overdue(bool b_late) {
+  Stepper run;
+  uint64_t ready = 0;
+  uint64_t late = 2 * 2 + bb::kDataLate;
+  hold_banks(run, ready, b_late ? late + 40 : 0);
+  uint64_t due = b_late ? ready + late + 40 : ready + late;
+  run.run_to(ready + 100);
+  check(run.top.push(queue_desc(0xEF, 3, 2)), "overdue push of N");
+  step_channel(run, 0xEF, 3, 2, 0, 2);
+  run.run_to(due - 1);
+  check_eq(run.top.events(bb::kEvPacketSkipped), 0, "overdue no give-up before the edge");
+  check_eq(run.front.held(0), 2, "overdue start beat waits");
+  run.step();
+  check_eq(run.top.events(bb::kEvPacketSkipped), 1, "overdue give-up at the edge");
+  run.run_to(due + 2);
+  check_eq(run.front.held(0), 2, "overdue start beat waits through the release edge");
+  run.step();
+  check_eq(run.front.held(0), 1, "overdue claim three edges after the give-up");
+}
+
+// A missed descriptor is not stale while its start beat waits at the
+// channel input from before the deadline, or while its opening vector
+// waits at the join (for the enable or for its a-priori beat).
+void waiting_keeps(int waiter) {
+  Stepper run;
+  bb::Desc missed = queue_desc(0xC0, 2, 1);
+  missed.deadline = 40;
+  check(run.top.push(missed), "keeps push");
+  for (unsigned id = 0xC1; id <= 0xC3; ++id) check(run.top.push(queue_desc(id, 2, 1)), "keeps pushes");
+  int re[bb::kAntennas], im[bb::kAntennas];
+  make_samples(1, re, im);
+  if (waiter == 1) {
+    run.front.write_ctrl(0);
+    run.step();
+    run.front.chan_accept(re, im, chan_user(0, 0, 0xC0), false, run.cycle);
+  }
+  run.run_to(60);
+  if (waiter == 2) run.front.write_ctrl(0);
+  if (waiter == 3) run.front.write_prior_wait(100);
+  if (waiter >= 2) run.front.rx_accept(re, im, rx_user(0, 0, 0xC0, waiter == 3), false, run.cycle);
+  run.run_to(70);
+  bool taken = run.top.push(queue_desc(0xCF, 2, 1));
+  check(waiter == 0 ? taken : !taken, "keeps push evicts only without a waiting beat");
+  check_eq(run.top.events(bb::kEvQueueOverflow), waiter == 0 ? 0 : 1, "keeps overflow");
+}
+
+// Beats of a descriptor that B's opening vector skips are older there, so
+// they are dropped and B's vectors take their own beats.
+void prior_skipped() {
+  Stepper run;
+  check(run.top.push(queue_desc(0xE9, 3, 2)) && run.top.push(queue_desc(0xEA, 3, 2)), "skipped pushes");
+  step_channel(run, 0xE9, 3, 2);
+  step_channel(run, 0xEA, 3, 2);
+  run.run_to(run.cycle + 300);
+  run.front.write_prior_wait(20);
+  for (unsigned sc = 0; sc < 3; ++sc) {
+    run.prior(sc, 0, 0xE9);
+    run.step();
+  }
+  int re[bb::kAntennas], im[bb::kAntennas];
+  make_samples(1, re, im);
+  for (unsigned sc = 0; sc < 3; ++sc) {
+    run.front.rx_accept(re, im, rx_user(sc, 0, 0xEA, true), sc == 2, run.cycle);
+    run.prior(sc, 0, 0xEA);
+    run.step();
+  }
+  run.run_to(run.cycle + 30);
+  check_eq(run.top.events(bb::kEvAprioriError), 3, "skipped beats of X dropped as older");
+  check_eq(run.top.events(bb::kEvPacketSkipped), 1, "skipped X by B's opening vector");
+  unsigned used = 0, not_ready = 0;
+  count_out(run.top, 0xEA, 3, used, not_ready, bb::kFlagAprioriUsed);
+  check(used == 3, "skipped B's vectors joined with their own beats");
+  check_eq(run.front.held(2), 0, "skipped no beat left");
+}
+
 // The Givens rounds follow from the row count, and give the table of the
 // specification for eight rows and release 2.0's pairs for four.
 // The schedule the rule builds for 12 rows against the table of the
@@ -1441,6 +1704,15 @@ int main() {
   top_tree();
   queue_full_push();
   prior_packets();
+  give_up_run(false);
+  give_up_run(true);
+  give_up_reached(true);
+  give_up_reached(false);
+  give_up_reduced();
+  give_up_overdue(false);
+  give_up_overdue(true);
+  for (int waiter = 0; waiter < 4; ++waiter) waiting_keeps(waiter);
+  prior_skipped();
   qr_schedule_table();
   staging_and_mode();
   build_figures();

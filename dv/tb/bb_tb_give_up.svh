@@ -1,0 +1,419 @@
+// Banks taken from packets whose data has not come, included in the testbench module
+
+// every channel transfer, by cycle
+longint chan_transfers[$];
+
+always @(negedge clk) if (!in_reset && chan_tvalid && chan_tready) chan_transfers.push_back(cyc);
+
+// Two 4x1 QPSK packets of two subcarriers claim both banks. Returns once
+// both are READY.
+task automatic hold_both_banks(input int unsigned id_a, input int unsigned id_b,
+                               output bb_packet a, output bb_packet b);
+  longint t;
+  int k;
+  next_id = id_a;
+  a = new_packet(2, 1, 1, '{0, 0, 0, 0});
+  next_id = id_b;
+  b = new_packet(2, 1, 1, '{0, 0, 0, 0});
+  push_packet(a);
+  push_packet(b);
+  k = chan_tlast_cycles.size();
+  queue_chan(a, full_rate());
+  queue_chan(b, full_rate());
+  wait_chan_last(k + 1, t);
+  wait_until_cycle(qr_ready_cycle(b, t));
+endtask
+
+// A start beat that still waits after this many cycles waits for good here,
+// and the test stops at once rather than at the watchdog.
+localparam int unsigned CLAIM_LIMIT = 600;
+
+task automatic claim_fault(input bb_packet p);
+  $fatal(1, "FAIL %s: the start beat of %02h took no bank within %0d cycles", test_name, p.id(),
+         CLAIM_LIMIT);
+endtask
+
+// a packet's channel back to back, its start beat transferred at edge start
+task automatic send_chan_at(input bb_packet p, input longint start, output int first);
+  longint limit;
+  first = chan_transfers.size();
+  require(cyc + 2 < start, $sformatf("channel of %02h planned for %0d, already at %0d", p.id(),
+                                     start, cyc));
+  queue_chan(p, full_rate());
+  u_chan_src.pending[u_chan_src.pending.size()-p.chan_total()].at_cycle = start;
+  limit = start + CLAIM_LIMIT;
+  do @(negedge clk); while (chan_transfers.size() < first + int'(p.chan_total()) && cyc < limit);
+  if (chan_transfers.size() < first + int'(p.chan_total())) claim_fault(p);
+endtask
+
+// the channel TLAST of p, the k-th since reset, at the port
+task automatic chan_last_of(input bb_packet p, input int k, output longint cycle);
+  longint limit;
+  limit = cyc + CLAIM_LIMIT;
+  do @(negedge clk); while (chan_tlast_cycles.size() <= k && cyc < limit);
+  if (chan_tlast_cycles.size() <= k) claim_fault(p);
+  cycle = chan_tlast_cycles[k];
+endtask
+
+// Beats 0 and 1 pass the port at start and start + 1 and fill the slice.
+// Beat 2 passes in the cycle after the start beat claims its bank.
+task automatic expect_claim(input string what, input int first, input longint start,
+                            input longint claim);
+  $display("figures: %s: first three channel beats at %0d, %0d, %0d, claim planned at edge %0d",
+           what, chan_transfers[first], chan_transfers[first+1], chan_transfers[first+2], claim);
+  require(chan_transfers[first] == start && chan_transfers[first+1] == start + 1, $sformatf(
+          "%s: start beat and beat 1 passed the port at %0d and %0d, planned %0d and %0d", what,
+          chan_transfers[first], chan_transfers[first+1], start, start + 1));
+  require(chan_transfers[first+2] == claim + 1, $sformatf(
+          "%s: beat 2 passed the port at %0d, so the bank was claimed at %0d, expected %0d", what,
+          chan_transfers[first+2], chan_transfers[first+2] - 1, claim));
+endtask
+
+// stage a descriptor and push it with its access cycle ending at edge push_edge
+task automatic push_at(input bb_desc_t d, input longint push_edge, output bit accepted);
+  int n;
+  apb_write(REG_DESC_ID, 32'(d.pkt_id));
+  apb_write(REG_DESC_NSC, 32'(d.n_sc));
+  apb_write(REG_DESC_NSYM, 32'(d.n_sym));
+  apb_write(REG_DESC_STREAMS, streams_word(d));
+  apb_write(REG_DESC_G, g_word(d));
+  apb_write(REG_DESC_DL_LO, d.deadline[31:0]);
+  apb_write(REG_DESC_DL_HI, d.deadline[63:32]);
+  if (staged.n_rx != d.n_rx || staged.qr_mmse != d.qr_mmse) apb_write(REG_DESC_NRX, nrx_word(d));
+  n = push_results.size();
+  wait_until_cycle(push_edge - 2);
+  apb_write(REG_DESC_PUSH, 32'h1);
+  require(apb_setup_cycle + 1 == push_edge, $sformatf(
+          "push of %02h: access cycle ended at %0d, planned %0d", d.pkt_id, apb_setup_cycle + 1,
+          push_edge));
+  accepted = push_results.size() > n && push_results[n] != 0;
+endtask
+
+function automatic logic [31:0] last_event_of(input int code, input int unsigned id);
+  return {16'h0, 8'(id), 8'(code)};
+endfunction
+
+// the vectors of one packet, the first transferred at edge start, then the output drained
+task automatic send_data_at(input bb_packet p, input longint start);
+  queue_symbols(p, 0, p.n_sym, full_rate(), start);
+  drain();
+endtask
+
+// The packet after N, pushed once the queue is empty and detected
+task automatic run_after(input string what, input int unsigned id);
+  bb_packet m;
+  longint t;
+  int k;
+  wait_cycles(300);
+  next_id = id;
+  m = new_packet(2, 1, 1, '{0, 0, 0, 0});
+  push_packet(m);
+  k = chan_tlast_cycles.size();
+  queue_chan(m, full_rate());
+  wait_chan_last(k, t);
+  send_data_at(m, t + 266);
+  require(sb.ready_of(m.id()) == 2 && sb.not_ready_of(m.id()) == 0,
+          $sformatf("%s: M not detected", what));
+endtask
+
+// 40. A and B hold both banks, READY, and their data never comes. N's start
+// beat waits from edge t: B's channel is given up at t (irq in t + 3), its
+// bank is FREE at t + 2 and N claims it at t + 3. N's opening vector skips
+// A and B, N is detected, and so is the packet M that follows.
+task automatic test_bank_give_up();
+  bb_packet a;
+  bb_packet b;
+  bb_packet n;
+  longint start;
+  longint t;
+  int first;
+  hold_both_banks(8'hE0, 8'hE1, a, b);
+  wait_cycles(300);
+  next_id = 8'hEF;
+  n = new_packet(3, 1, 2, '{0, 0, 0, 0});
+  push_packet(n);
+  irq_for(BB_EV_PACKET_SKIPPED);
+
+  start = cyc + 20;
+  t     = start + 1;
+  send_chan_at(n, start, first);
+  expect_claim("give-up", first, start, t + 3);
+  expect_irq_edge("PACKET_SKIPPED of B's channel", BB_EV_PACKET_SKIPPED, t + 1);
+  expect_event(BB_EV_PACKET_SKIPPED, 1);
+  apb_check(REG_LAST_EVENT, last_event_of(BB_EV_PACKET_SKIPPED, b.id()),
+            "give-up: LAST_EVENT names B");
+  apb_check(REG_QUEUE_STATUS, 32'd3, "give-up: B stays queued");
+
+  // B left when N's opening vector finished it, so A's skip takes effect last
+  send_data_at(n, chan_transfers[$] + 266);
+  require(sb.ready_of(n.id()) == 3 && sb.not_ready_of(n.id()) == 0, "give-up: N not detected");
+  expect_event(BB_EV_PACKET_SKIPPED, 3);
+  apb_check(REG_LAST_EVENT, last_event_of(BB_EV_PACKET_SKIPPED, a.id()),
+            "give-up: LAST_EVENT names A after N's opening vector");
+  apb_check(REG_QUEUE_STATUS, 32'd0, "give-up: queue empty after N");
+
+  run_after("give-up", 8'hEE);
+  expect_event(BB_EV_PACKET_SKIPPED, 3);
+  expect_event(BB_EV_NOT_READY, 0);
+  expect_event(BB_EV_QUEUE_OVERFLOW, 0);
+  expect_event(BB_EV_FRAMING_DROP, 0);
+endtask
+
+// 41. In the reduced build's queue of two, the push of N evicts B, the later
+// holder: PACKET_SKIPPED, no QUEUE_OVERFLOW, and B's bank FREE at the second
+// edge after the push. N's start beat, at the input from that edge, claims
+// it at the next one.
+task automatic test_bank_give_up_reduced();
+  bb_packet a;
+  bb_packet b;
+  bb_packet n;
+  bit accepted;
+  longint push_edge;
+  int first;
+  hold_both_banks(8'hE0, 8'hE1, a, b);
+  wait_cycles(300);
+  next_id = 8'hEF;
+  n = new_packet(3, 1, 2, '{0, 0, 0, 0});
+  irq_for(BB_EV_PACKET_SKIPPED);
+
+  push_edge = cyc + 60;
+  fork
+    begin
+      push_at(n.desc, push_edge, accepted);
+      require(accepted, "reduced give-up: the model refused the push of N");
+      expect_event(BB_EV_QUEUE_OVERFLOW, 0);
+    end
+    send_chan_at(n, push_edge + 1, first);
+  join
+  expect_claim("reduced give-up", first, push_edge + 1, push_edge + 3);
+  expect_irq_edge("PACKET_SKIPPED of the evicted B", BB_EV_PACKET_SKIPPED, push_edge + 1);
+  expect_event(BB_EV_PACKET_SKIPPED, 1);
+  apb_check(REG_LAST_EVENT, last_event_of(BB_EV_PACKET_SKIPPED, b.id()),
+            "reduced give-up: LAST_EVENT names B");
+  apb_check(REG_QUEUE_STATUS, 32'd2, "reduced give-up: A and N queued");
+
+  send_data_at(n, chan_transfers[$] + 266);
+  require(sb.ready_of(n.id()) == 3 && sb.not_ready_of(n.id()) == 0,
+          "reduced give-up: N not detected");
+  expect_event(BB_EV_PACKET_SKIPPED, 2);
+  apb_check(REG_LAST_EVENT, last_event_of(BB_EV_PACKET_SKIPPED, a.id()),
+            "reduced give-up: LAST_EVENT names A after N's opening vector");
+  apb_check(REG_QUEUE_STATUS, 32'd0, "reduced give-up: queue empty after N");
+
+  run_after("reduced give-up", 8'hEE);
+  expect_event(BB_EV_PACKET_SKIPPED, 2);
+  expect_event(BB_EV_NOT_READY, 0);
+  expect_event(BB_EV_QUEUE_OVERFLOW, 0);
+  expect_event(BB_EV_FRAMING_DROP, 0);
+endtask
+
+// 42. N's channel takes B's bank, and the earlier holder A keeps its own:
+// A's data then comes and is detected. B's data comes too and is not
+// ready, and N is detected.
+task automatic test_bank_give_up_keep();
+  bb_packet a;
+  bb_packet b;
+  bb_packet n;
+  longint t;
+  int k;
+  hold_both_banks(8'hE0, 8'hE1, a, b);
+  wait_cycles(300);
+  next_id = 8'hEF;
+  n = new_packet(3, 1, 2, '{0, 0, 0, 0});
+  push_packet(n);
+  k = chan_tlast_cycles.size();
+  queue_chan(n, full_rate());
+  chan_last_of(n, k, t);
+  wait_cycles(10);
+  expect_event(BB_EV_PACKET_SKIPPED, 1);
+  apb_check(REG_QUEUE_STATUS, 32'd3, "keep: A, B and N queued");
+
+  send_data_at(a, -1);
+  require(sb.ready_of(a.id()) == 2 && sb.not_ready_of(a.id()) == 0, "keep: A not detected");
+  apb_check(REG_QUEUE_STATUS, 32'd2, "keep: A left after its data");
+  send_data_at(b, -1);
+  require(sb.not_ready_of(b.id()) == 2, "keep: B's vectors not all not ready");
+  expect_event(BB_EV_NOT_READY, 2);
+  apb_check(REG_QUEUE_STATUS, 32'd1, "keep: B left after its data");
+
+  send_data_at(n, qr_ready_cycle(n, t) + 60);
+  require(sb.ready_of(n.id()) == 3 && sb.not_ready_of(n.id()) == 0, "keep: N not detected");
+  expect_event(BB_EV_PACKET_SKIPPED, 1);
+  apb_check(REG_LAST_EVENT, last_event_of(BB_EV_NOT_READY, b.id()),
+            "keep: LAST_EVENT names B's NOT_READY");
+  apb_check(REG_QUEUE_STATUS, 32'd0, "keep: queue empty at the end");
+endtask
+
+// 43. A's data is open and long, so C's start beat waits for A's bank and
+// no channel is given up. C's deadline passes while it waits, which does
+// not make C stale: a push into the full queue is refused. D's deadline
+// passes with no channel start, and the next push evicts D. A's last symbol
+// frees its bank, and C is detected late. E, the pushed packet, is detected.
+task automatic test_bank_wait_open();
+  bb_packet a;
+  bb_packet b;
+  bb_packet c;
+  bb_packet d;
+  bb_packet e;
+  bit accepted;
+  longint t;
+  longint c_deadline;
+  longint d_deadline;
+  int k;
+  next_id = 8'hE0;
+  a = new_packet(4, 2, 1, '{0, 0, 0, 0});
+  b = new_packet(2, 1, 1, '{0, 0, 0, 0});
+  c = new_packet(2, 1, 1, '{0, 0, 0, 0});
+  d = new_packet(2, 1, 1, '{0, 0, 0, 0});
+  e = new_packet(2, 1, 1, '{0, 0, 0, 0});
+  push_packet(a);
+  push_packet(b);
+  k = chan_tlast_cycles.size();
+  queue_chan(a, full_rate());
+  queue_chan(b, full_rate());
+  wait_chan_last(k + 1, t);
+  queue_symbols(a, 0, 1, full_rate(), qr_ready_cycle(b, t));
+  join_quiet();
+
+  // C waits behind the open A, D never comes
+  c_deadline = cyc + 150;
+  d_deadline = cyc + 400;
+  c.desc.deadline = 64'(sb.stamp_of(c_deadline));
+  d.desc.deadline = 64'(sb.stamp_of(d_deadline));
+  push_packet(c);
+  push_packet(d);
+  queue_chan(c, full_rate());
+  wait_until_cycle(c_deadline + 10);
+  require(u_chan_src.idle() && sb.ready_of(a.id()) == 4,
+          "wait open: C's channel not in its slice or A's first symbol not out");
+  expect_event(BB_EV_PACKET_SKIPPED, 0);
+  expect_count(BB_EV_DEADLINE_MISS, 1);
+  apb_check(REG_LAST_EVENT, last_event_of(BB_EV_DEADLINE_MISS, c.id()),
+            "wait open: LAST_EVENT names C's miss");
+
+  push_desc(e.desc, accepted);
+  require(!accepted, "wait open: the model took a push while C's start beat waits");
+  wait_cycles(4);
+  expect_event(BB_EV_QUEUE_OVERFLOW, 1);
+  apb_check(REG_QUEUE_STATUS, 32'd4, "wait open: full queue after the refused push");
+
+  wait_until_cycle(d_deadline + 10);
+  expect_count(BB_EV_DEADLINE_MISS, 2);
+  push_desc(e.desc, accepted);
+  require(accepted, "wait open: the model refused the push that evicts D");
+  wait_cycles(4);
+  expect_event(BB_EV_QUEUE_OVERFLOW, 1);
+  expect_event(BB_EV_PACKET_SKIPPED, 1);
+  apb_check(REG_LAST_EVENT, last_event_of(BB_EV_PACKET_SKIPPED, d.id()),
+            "wait open: LAST_EVENT names the evicted D");
+  apb_check(REG_QUEUE_STATUS, 32'd4, "wait open: full queue after the eviction");
+
+  // A's last symbol, then B and C, then E
+  queue_symbols(a, 1, 1, full_rate());
+  join_quiet();
+  t = cyc;
+  send_data_at(b, -1);
+  send_data_at(c, t + 300);
+  k = chan_tlast_cycles.size();
+  queue_chan(e, full_rate());
+  wait_chan_last(k, t);
+  send_data_at(e, qr_ready_cycle(e, t));
+  require(sb.ready_of(a.id()) == 8 && sb.ready_of(b.id()) == 2 && sb.ready_of(c.id()) == 2 &&
+              sb.ready_of(e.id()) == 2 && sb.not_ready_out == 0,
+          "wait open: A, B, C and E not all detected");
+  expect_event(BB_EV_PACKET_SKIPPED, 1);
+  expect_event(BB_EV_QUEUE_OVERFLOW, 1);
+  expect_count(BB_EV_DEADLINE_MISS, 2);
+  apb_check(REG_QUEUE_STATUS, 32'd0, "wait open: queue empty at the end");
+endtask
+
+// 44. A and B hold both banks, READY, and their data has not come. The
+// start beat of C (deadline 120 cycles after its push) waits until A is
+// overdue and then takes B's bank. C's deadline passes while it waits,
+// which does not make C stale, and E's push evicts B, whose channel was
+// given up. A's data is detected and B's is framed as never pushed. D
+// claims A's bank, and E's start beat waits while D's bank fills. Once it
+// is READY, C is overdue and E takes D's bank. C is detected, D is not
+// ready, and so is E, whose data comes 246 cycles after its channel passed
+// the port, before its own QR can be done.
+task automatic test_bank_give_up_deadline();
+  bb_packet a;
+  bb_packet b;
+  bb_packet c;
+  bb_packet d;
+  bb_packet e;
+  bit accepted;
+  longint start;
+  longint deadline;
+  longint t;
+  int k;
+  hold_both_banks(8'hE4, 8'hE5, a, b);
+  next_id = 8'hE6;
+  c = new_packet(3, 1, 2, '{0, 0, 0, 0});
+  d = new_packet(2, 1, 1, '{0, 0, 0, 0});
+  e = new_packet(2, 1, 1, '{0, 0, 0, 0});
+  deadline = cyc + 120;
+  c.desc.deadline = 64'(sb.stamp_of(deadline));
+  push_packet(c);
+  push_packet(d);
+  k = chan_tlast_cycles.size();
+  queue_chan(c, full_rate());
+  chan_last_of(c, k, t);
+  wait_until_cycle(deadline + 10);
+  expect_count(BB_EV_DEADLINE_MISS, 1);
+  expect_event(BB_EV_PACKET_SKIPPED, 1);
+
+  push_desc(e.desc, accepted);
+  require(accepted, "give-up deadline: the model refused the push of E");
+  wait_cycles(4);
+  expect_event(BB_EV_QUEUE_OVERFLOW, 0);
+  expect_event(BB_EV_PACKET_SKIPPED, 2);
+  apb_check(REG_LAST_EVENT, last_event_of(BB_EV_PACKET_SKIPPED, b.id()),
+            "give-up deadline: LAST_EVENT names the evicted B");
+  apb_check(REG_QUEUE_STATUS, 32'd4, "give-up deadline: A, C, D and E queued");
+
+  send_data_at(a, -1);
+  send_data_at(b, -1);
+  expect_event(BB_EV_FRAMING_DROP, 2);
+  wait_cycles(20);
+  k = chan_tlast_cycles.size();
+  queue_chan(d, full_rate());
+  queue_chan(e, full_rate());
+  chan_last_of(e, k + 1, t);
+  wait_cycles(10);
+  expect_event(BB_EV_PACKET_SKIPPED, 2);
+
+  // D's bank is READY by t + 2 N_sc + 200, and C is overdue long before
+  start = t + 246;
+  wait_until_cycle(t + 2 * longint'(d.n_sc) + 210);
+  expect_event(BB_EV_PACKET_SKIPPED, 3);
+  apb_check(REG_LAST_EVENT, last_event_of(BB_EV_PACKET_SKIPPED, d.id()),
+            "give-up deadline: LAST_EVENT names D, whose channel E took");
+
+  queue_symbols(c, 0, 1, full_rate(), start);
+  queue_symbols(d, 0, 1, full_rate());
+  queue_symbols(e, 0, 1, full_rate());
+  drain();
+  require(sb.ready_of(a.id()) == 2 && sb.not_ready_of(a.id()) == 0, "give-up deadline: A not detected");
+  require(sb.ready_of(c.id()) == 3 && sb.not_ready_of(c.id()) == 0, "give-up deadline: C not detected");
+  require(sb.not_ready_of(d.id()) == 2, "give-up deadline: D's vectors not all not ready");
+  require(sb.not_ready_of(e.id()) == 2, "give-up deadline: E's vectors not all not ready");
+  expect_event(BB_EV_NOT_READY, 4);
+  expect_event(BB_EV_PACKET_SKIPPED, 3);
+  expect_count(BB_EV_DEADLINE_MISS, 1);
+
+  // E leaves once its bank has been READY for a cycle
+  wait_until_cycle(qr_ready_cycle(e, t) + 2 * longint'(d.n_sc) + 220);
+  apb_check(REG_QUEUE_STATUS, 32'd0, "give-up deadline: queue empty at the end");
+endtask
+
+task automatic run_give_up_test(input string name);
+  case (name)
+    "bank_give_up": fork test_bank_give_up(); join
+    "bank_give_up_reduced": fork test_bank_give_up_reduced(); join
+    "bank_give_up_keep": fork test_bank_give_up_keep(); join
+    "bank_wait_open": fork test_bank_wait_open(); join
+    "bank_give_up_deadline": fork test_bank_give_up_deadline(); join
+    default: $fatal(1, "FAIL: unknown test %s", name);
+  endcase
+endtask
