@@ -7,7 +7,8 @@ plan against the requirements added the cases S1 to S5. A review of the
 landed RTL and benches added the cases C1 to C20, and the code review of
 release 1.0 the cases C21 and C22. The review of the 4096-QAM change added
 R12, the review of the eight-antenna change R13 to R16, and the review
-of the MMSE-regularized QR R17 to R19. The cases C3 to
+of the MMSE-regularized QR R17 to R19, and the review of the rules for
+packets whose data does not come R20 to R30. The cases C3 to
 C5 were found by the tests written for C2 and the first-cycle accesses, C13
 by the constrained-random test, C14 by the gate-level reset check, C17 by a
 proof, C18 by the event timing test, C19 by the synthesis of one K-best
@@ -257,6 +258,100 @@ Runs that have not been made are said so in their row.
        zero-forcing accuracy points are run again.
      - Every zero-forcing top-level test against the new model;
        ``make accuracy`` at every earlier point.
+   * - R20
+     - A third packet's start beat that gave up a bank at the first edge it
+       waited would take B's bank although A's data comes one edge later,
+       and in a burst of channels sent ahead of their data only the first
+       and last packets would keep their channels.
+     - high
+     - A channel is given up only while both banks are READY, the data side
+       has reached neither packet and the earlier one is overdue, its bank
+       READY for 2 N_sc + 256 cycles. A source that keeps to the QR bound
+       starts its data long before, so channels sent ahead lose nothing.
+       The rule and its cost to a late source are in Known issues.
+     - ``unit_front`` (the third start beat waits up to the overdue edge
+       and the first data then keeps every bank, and the give-up one edge
+       later), ``top_bank_give_up``, and the 24 other top-level tests that
+       send channels ahead of their data (``top_errors``, ``top_events``,
+       ``top_random_s1`` and others), which pass with their stimulus
+       unchanged.
+   * - R21
+     - In the reduced build a push into a queue full of the two bank holders
+       evicts the later one although its data comes in order.
+     - high
+     - The eviction needs both banks READY and the earlier packet overdue,
+       as for a give-up. A host that waits for QUEUE_STATUS to show room
+       loses nothing, and the rule is listed in Known issues.
+     - ``top_bank_give_up_reduced``; ``room_reduced`` of
+       ``dv/formal/bb_queue.sby``.
+   * - R22
+     - A packet whose bank was READY at its deadline and whose channel is
+       given up later would raise DEADLINE_MISS once its bank is FREE,
+       against "deadline reached before the bank is READY".
+     - high
+     - A descriptor whose channel has been given up raises no DEADLINE_MISS
+       from the give-up on, which PACKET_SKIPPED already reports.
+     - ``top_bank_give_up_no_miss`` (both orders).
+   * - R23
+     - In the reduced build, a start beat that waits one edge after a push
+       evicted the later holder could give up the evicted packet's bank a
+       second time.
+     - medium
+     - The rule counts only the banks of two queued packets. The evicted
+       packet's bank is on its way back, and the start beat claims it.
+     - ``top_bank_give_up_reduced`` (claim at the push edge + 3, one
+       PACKET_SKIPPED).
+   * - R24
+     - The example placed the give-up at the edge at which N's start beat
+       arrives, one edge before it can wait at the slice head.
+     - medium
+     - The example now has the start beat at the head in the cycle before
+       edge t.
+     - ``top_bank_give_up`` (give-up at t, claim at t + 3).
+   * - R25
+     - Whether a start beat gives up a bank while the enable is low was not
+       said.
+     - medium
+     - The give-up needs the enable high.
+     - ``top_bank_give_up_enable``.
+   * - R26
+     - A missed descriptor whose start beat waits for the QR's pacing, not
+       for a bank or the enable, was not covered by the rule that a waiting
+       start beat keeps its descriptor.
+     - medium
+     - A start beat held at the slice head has started its channel, whatever
+       it waits for.
+     - ``prove`` of ``dv/formal/bb_queue.sby`` (``a_evict_waiting`` for every
+       input), ``top_bank_wait_open``.
+   * - R27
+     - The opening vector of the start beat's own packet can finish its data
+       between the give-up and the claim, and the text said both that the
+       beat claims the bank and that a finished packet's channel is dropped.
+     - medium
+     - The channel is then dropped (CHANNEL_DROP) instead of claiming.
+     - ``top_bank_give_up_drop``.
+   * - R28
+     - The edge at which a given-up descriptor leaves the queue, and from
+       which a push may evict it, was not fixed.
+     - medium
+     - It is stale from the edge at which its bank returns to FREE and
+       leaves at the later of that edge and the edge at which its data is
+       finished.
+     - ``top_bank_give_up_stale``.
+   * - R29
+     - A reduced-build push could evict a holder whose channel is still
+       coming in, and the READY edge of its bank would then be undefined.
+     - medium
+     - The eviction needs both banks READY, so a filling bank is never
+       taken, and the same holds for a give-up.
+     - ``room_reduced`` of ``dv/formal/bb_queue.sby`` (``a_evict_rule``).
+   * - R30
+     - Wording: an opening vector was said to start a channel, the a-priori
+       rule for skipped descriptors read as circular, and LAST_EVENT did not
+       name a given-up descriptor.
+     - low
+     - Reworded in the specification.
+     - ``top_prior_skipped_beat`` and ``top_bank_give_up`` (LAST_EVENT).
    * - S1
      - After a mid-traffic reset, channel 7 is the next channel to start, so
        it takes descriptor 6, and data 6 is detected with channel 7 without

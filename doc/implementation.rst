@@ -144,13 +144,13 @@ cycle has a timed path from ``rst_n`` that meets the clock.
    * - ``s_axis_chan_tready``
      - 186.8
    * - ``s_axis_rx_tready``
-     - 293.7
+     - 285.4
    * - ``s_axis_prior_tready``
-     - 216.7
+     - 299.2
    * - ``pready``
      - 523.5
    * - ``m_axis_llr_tvalid``
-     - 180.7
+     - 111.6
    * - ``irq``
      - 382.3
 
@@ -184,9 +184,9 @@ has to buffer and resize these paths, and only a layout can settle them.
    * - ``bb_mimo_top``, K-best levels as black boxes with their timing
        model, each Givens step built once
      - ``make synth-top SYNTH_KEEP=bb_qr_op``
-     - 5,403,280
-     - 1,002,866
-     - 1,305,775
+     - 5,402,546
+     - 1,002,871
+     - 1,305,752
      - -99
    * - ``bb_qr``, the whole QR of twelve rows
      - ``make synth-unit-bb_qr``
@@ -345,10 +345,10 @@ has to buffer and resize these paths, and only a layout can settle them.
      - 2,865
      - 20
    * - ``bb_ingest``, with the input slices and the queue
-     - ``make synth-units``
-     - 19,990
-     - 5,997
-     - 3,043
+     - ``make synth-unit-bb_ingest``
+     - 20,949
+     - 6,034
+     - 3,140
      - -6
    * - ``bb_output``
      - ``make synth-units``
@@ -357,10 +357,10 @@ has to buffer and resize these paths, and only a layout can settle them.
      - 3,699
      - -9
    * - ``bb_desc_queue``
-     - ``make synth-units``
-     - 4,122
-     - 689
-     - 642
+     - ``make synth-unit-bb_desc_queue``
+     - 4,641
+     - 726
+     - 692
      - -1
    * - ``bb_regs``
      - ``make synth-units``
@@ -396,10 +396,14 @@ reports, layouts part from its estimate. The rotation stream meets after
 layout.
 
 Seven of the small units (the channel memory, survivor memory, ingest,
-output, queue, register block and time base) now have their latest path on
-the recovery of a register from ``rst_n``, which arrives 600 ps after the
-edge, and six of them miss by 1 to 9 ps. Every one of them meets after
-layout (the survivor memory at K = 2), with 97 ps or more to spare at WC.
+output, queue, register block and time base) have their latest path on the
+recovery of a register from ``rst_n``, which arrives 600 ps after the edge,
+and six of them miss by 1 to 9 ps. The queue's next path, from an entry
+through the channel side's match to ``ev_queue_overflow``, misses by
+0.3 ps, because a start beat that waits on its match keeps that entry from
+eviction (``make synth-unit-bb_desc_queue``). Every one of these units
+meets after layout (the survivor memory at K = 2), with 97 ps or more to
+spare at WC.
 
 Not run at all: the whole block in one run, which ran out of memory on a
 24 GB machine, the flat top with the level's timing model (below), hold
@@ -504,10 +508,11 @@ keeps the logs, the reports, the final timing report, the routed netlist and
 the synthesis stages that ``make equivalence`` reads. A unit that fails keeps
 every file unless ``PNR_KEEP_FAILED=0`` is given, and ``PNR_KEEP=1`` keeps
 every file of every unit, as a GDS merge or a new timing run needs. This
-takes the folder of ``bb_desc_queue`` from 154 MB to 7.9 MB and that of
-``bb_timebase`` from 29 MB to 1 MB (``make pnr-UNIT`` with and without
-``PNR_KEEP=1``). A passing ``make equivalence-UNIT`` also removes its copies
-of the netlists.
+takes the folder of ``bb_desc_queue`` from 171 MB to 8.7 MB, as
+``pnr/prune.py`` counts them in ``make pnr-bb_desc_queue``, and that of
+``bb_timebase`` from 29 MB to 1 MB (``make pnr-bb_timebase`` with and
+without ``PNR_KEEP=1``). A passing ``make equivalence-UNIT`` also removes
+its copies of the netlists.
 
 ``make equivalence`` proves every routed netlist equal to its RTL, with the
 memory macros compared at their pins, and fails unless every unit passed.
@@ -696,16 +701,16 @@ layout with the present files.
      - 5.7
      - ``pnr-bb_regs``
    * - ``bb_desc_queue``
-     - 5,572
-     - 766
-     - 162.4 / 0.0
-     - 11.6
+     - 6,089
+     - 815
+     - 116.7 / 0.0
+     - 8.3
      - ``pnr-bb_desc_queue``
    * - ``bb_ingest``, with the input slices and the queue
-     - 36,941
-     - 4,525
-     - 128.6 / 0.0
-     - 3.1
+     - 39,954
+     - 4,797
+     - 163.9 / 0.0
+     - 3.9
      - ``pnr-bb_ingest``
    * - ``bb_output``, 8 fakeregfile_128x64
      - 19,479
@@ -876,10 +881,12 @@ registers of the top (``events`` and ``chan_end_rows`` of the ingest,
 ``out_valid`` and ``bank_*`` of the channel memory). Timed to the output
 delay, these paths would need most of the cycle after the 600 ps of the
 input, and the repair would build deep buffer trees on ``rst_n`` for them,
-so they are cut (see Constraints). The ingest's reset reaches its 869
-cleared registers through a tree of four to five levels, with 1,075.7 ps of
-recovery slack at WC, and the channel memory's inputs from the QR keep
-235 ps on their way to the far macro columns.
+so they are cut (see Constraints). The ingest's reset passes four hold
+buffers at the port and then reaches the asynchronous pins of its 906
+cleared registers through a buffer tree, with 1,036.1 ps of recovery slack
+at WC, and
+the channel memory's inputs from the QR keep 235 ps on their way to the far
+macro columns.
 
 The detailed routes take back some of the hold that the repair on global
 routes leaves, so the full channel memory and Givens step 5 repair hold
@@ -923,19 +930,22 @@ Every flop of the netlist starts at X, with no random start state, and the
 cells have no timing. The testbench takes the netlist in place of the RTL
 when ``BB_NETLIST`` names its top module.
 
-The reduced netlist has 5,829,759 cells and 1,005,686 registers, most of
+The reduced netlist has 5,758,492 cells and 1,005,723 registers, most of
 them in the QR of twelve rows, which the reduced build keeps at full size.
-It misses 480 MHz by 57 ps by the synthesis estimate of the layout, on the
-recovery of a register of the register block (``load_lo_q[0]``) from the
-reset synchronizer's output, which the estimate takes through the whole
-block's reset tree. The ideal-clock slack of the same run is -456 ps.
+It misses 480 MHz by 140 ps by the synthesis estimate of the layout, on a
+path from ``lead_q`` of Givens step 9 into the first rotation stage of step
+10 (``g_row[2].g_givens.g_col[2].u_rot_re``), a path between two steps that
+no layout times (see Known issues in the README). The recovery of a register
+of the register block (``load_lo_q[0]``) from the reset synchronizer's
+output, which the estimate takes through the whole block's reset tree,
+misses by 73 ps. The ideal-clock slack of the same run is -501 ps.
 
 All five tests pass, the three below on the netlist, and the qpsk and reset
 benches also on the RTL (``gls_rtl_qpsk_4x2``, ``gls_rtl_reset_x``). Note
 that the bench draws its seed from the simulator when ``+SEED`` is not
-given, and the RTL run of the qpsk bench got a different one (1592116982)
-from the netlist runs (1876180677), so their stimulus differs. It passes
-with 32 of 32 vectors and a latency of 104 to 106.
+given, and the RTL run of the qpsk bench got a different one (1093478669)
+from the netlist runs (1592116982), so their stimulus differs. It passes
+with 32 of 32 vectors and a latency of 104 to 108.
 
 .. list-table::
    :header-rows: 1
@@ -948,7 +958,7 @@ with 32 of 32 vectors and a latency of 104 to 106.
      - ``qpsk_4x2`` on ``bb_tb_reduced`` with N_sc = 16: one 4x2 QPSK packet
        of two symbols, every LLR beat bit-exact against the model at K = 2,
        window 2
-     - passes, 32 of 32 vectors, latency 104 to 105 (104 with the buffer
+     - passes, 32 of 32 vectors, latency 104 to 106 (104 with the buffer
        empty)
    * - ``gls_reduced``
      - ``top_reduced`` on the netlist
@@ -989,7 +999,7 @@ other jobs, and are meant for planning a run.
      - 10.6 minutes on two threads (``SYNTH_THREADS=2``), 991 s of CPU
    * - ``make synth-top SYNTH_KEEP=bb_qr_op``
      - 7.3 GB
-     - 10.4 minutes on two threads (``SYNTH_THREADS=2``), 907 s of CPU
+     - 13.7 minutes on two threads (``SYNTH_THREADS=2``), 1,377 s of CPU
    * - ``make synth-top``, flat
      - over 9.7 GB
      - did not finish
@@ -1016,11 +1026,11 @@ other jobs, and are meant for planning a run.
      - 0.1 to 2.8 GB
      - 1 s to 2.1 minutes
    * - ``make synth-reset``
-     - 1.5 GB
-     - 5 minutes on two threads (``SYNTH_THREADS=2``) beside three layouts
+     - 1.1 GB
+     - 74 s on two threads (``SYNTH_THREADS=2``), 89 s of CPU
    * - ``make gls``, synthesis of ``bb_mimo_top_reduced``
-     - 18.7 GB
-     - 15 minutes on two threads (``SYNTH_THREADS=2``), 1,392 s of CPU
+     - 19.1 GB
+     - 16 minutes on two threads (``SYNTH_THREADS=2``)
    * - ``make gls``, one netlist simulation alone
      - 6.8 to 7.7 GB, and 12.9 GB (``gls_qpsk_4x2``) and 13.6 GB
        (``gls_reduced``) with the simulator's build check running beside it

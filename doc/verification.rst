@@ -101,8 +101,22 @@ The bench follows the meeting rules of the specification exactly. The
 STATUS bases of a W1C are taken before the events of the write's own edge,
 and a counter clear in the model keeps the increments of its own edge. The
 model holds a channel start beat while both banks are claimed by packets
-whose data is not finished, so ``top_settings_bank_wait`` can check that a
-waiting start beat takes the settings of the cycle it claims a bank.
+whose data is not finished. When both banks are READY, the data side has
+reached neither packet and the earlier one is overdue, the model gives up
+the later packet's channel at that edge and claims its bank three edges
+later. The model takes a bank's first READY cycle from the QR's last row
+write that the bench saw, two cycles after it, because the specification
+bounds the QR time but does not fix it. A packet whose rows were not seen
+written (the netlist bench) never counts as READY for this.
+``top_settings_bank_wait`` holds its third start beat behind two READY
+packets whose data comes within the QR bound, so no channel is given up and
+the beat takes the settings of the cycle it claims a bank.
+
+The model also tracks the start beat that waits at the channel input and
+the opening vector that waits at the join, because each keeps its
+descriptor from being stale. A push into a full reduced queue of two such
+bank holders evicts the later one, whose bank counts as held for two more
+edges.
 
 Random test
 -----------
@@ -268,9 +282,96 @@ QUEUE_STATUS, all eleven counters and LAST_EVENT at every quiet point, the
 flags of every vector, and that a packet whose descriptor has gone gives no
 output. A wrong expectation in this model (the newest evicted instead of
 the oldest) failed seed 3 on LAST_EVENT, APRIORI_ERROR and QUEUE_STATUS.
-They do not send a push at the same edge as a channel or data event, a
-missed descriptor whose start beat waits for a bank, or a beat of a
-descriptor that an opening vector skips.
+The rounds send each packet's data before the next channel and push only
+while at most one bank is held, so no channel is given up and the bench's
+queue needs no overdue time. They do not send a push at the same edge as a
+channel or data event, a missed descriptor whose start beat waits for a
+bank, or a beat of a descriptor that an opening vector skips. The tests
+below cover the last two.
+
+Banks taken from packets whose data has not come are checked by the tests
+in this table. Each one compares every output vector with the model and
+checks the counters, LAST_EVENT and QUEUE_STATUS that the specification
+gives. Packets A and B are 4x1 with two subcarriers. Their channels are
+READY for at least 300 cycles before the third packet comes, so A is
+overdue (2 N_sc + 256 cycles), except in ``top_bank_give_up_deadline``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it drives and checks
+   * - ``top_bank_give_up``
+     - A and B send no data. N (4x2, three subcarriers) sends its six
+       channel beats back to back from edge t - 1. B's channel must be given
+       up at t (``irq`` for PACKET_SKIPPED from t + 3), and N's third beat
+       must pass the port at t + 4, so N claimed B's bank at t + 3. N's
+       opening vector skips A and B, N is detected, and LAST_EVENT names A.
+       A packet M that follows is detected too
+   * - ``top_bank_give_up_reduced``
+     - the same on the reduced build. The push of N must evict B with no
+       QUEUE_OVERFLOW (``irq`` from the push edge + 3), and N's start beat,
+       sent one edge after the push, must claim B's bank at the push edge + 3
+   * - ``top_bank_give_up_keep``
+     - after N's channel has taken B's bank, A's data must be detected and
+       B's must come out not ready without another skip, then N is detected
+   * - ``top_bank_wait_open``
+     - A's data is open (first of two symbols) when C's start beat comes, so
+       C waits for A's bank with no skip. C's deadline passes while it waits
+       (DEADLINE_MISS), and a push into the full queue must be refused. Once
+       D's deadline passes with no channel start, the next push must evict
+       D, not C. C and the pushed packet are detected
+   * - ``top_bank_give_up_deadline``
+     - C's start beat (deadline 120 cycles after its push) comes once A and
+       B are READY and waits until A is overdue, then takes B's bank. C
+       misses its deadline while it waits. E's push must evict B, whose
+       channel was given up, and B's data is dropped for framing. D then
+       claims A's bank, and E's start beat must wait while D's bank fills,
+       then take it once it is READY (C is overdue by then). E's vectors,
+       which come 246 cycles after its channel, must be not ready, and so
+       must D's. C is detected
+   * - ``top_bank_give_up_no_miss``
+     - in one run B's deadline passes while its bank is READY and B is given
+       up later, and in the other B is given up first and its deadline
+       passes while it is still queued. B must raise no DEADLINE_MISS in
+       either. N, whose start beat takes B's bank, misses its own deadline,
+       so the counter must read one and ``irq`` must rise for N's miss alone
+   * - ``top_bank_give_up_enable``
+     - N's start beat comes while the enable is low, and no channel may be
+       given up while it stays low. The CTRL write that sets it takes effect
+       at edge w, so B's channel must be given up at w + 1 and N must claim
+       B's bank at w + 4
+   * - ``top_bank_give_up_drop``
+     - N (4x3, one subcarrier, one symbol) gives up B at t, and N's only
+       vector, sent at t, is joined at t + 1 and skips A and B. N's data is
+       then finished before the claim, so its start beat must leave the
+       slice at t + 2 with CHANNEL_DROP (named by LAST_EVENT in a read set
+       up in t + 3) and claim nothing. Two packets that follow must each
+       claim a bank without waiting
+   * - ``top_bank_give_up_stale``
+     - the queue holds A, B, N and X when N gives up B at t. A push at t + 1
+       must be refused, and LAST_EVENT names its QUEUE_OVERFLOW because B's
+       skip takes effect at the same edge. The next push, at t + 7, must
+       evict B. In a second run the push at t + 2, where B's bank returns
+       to FREE, must evict B. B has two PACKET_SKIPPED and N claims at t + 3
+       in both runs, and N, X and the pushed packet are detected
+   * - ``top_join_wait_keep``
+     - a full queue whose head missed its deadline before any channel start.
+       Its opening vector waits at the join, once for the enable and once
+       for its a-priori beat with PRIOR_WAIT at 400, and a push meanwhile
+       must be refused. Once its data is finished, the push evicts it
+   * - ``top_prior_skipped_beat``
+     - X and B are 4x2 with three subcarriers, PRIOR_WAIT is 20 and the LLRs
+       extrinsic. The decoder sends X's three beats and X's data never
+       comes. B's three flagged vectors follow with their beats behind X's.
+       X's beats must be dropped as older at B's opening vector (three
+       APRIORI_ERROR) and B's vectors must use their own beats.
+       ``top_prior_skipped_beat_reduced`` does the same on the reduced build
+
+``top_queue_tag_reuse`` sends its last channel only once the data of the two
+packets ahead of it has come, because that data comes long after their
+banks are READY and the first of them would be overdue.
 
 ``top_index_not_ready`` sends a vector beyond N_sc
 in a packet whose channel never came, which must carry both flags and count
@@ -389,6 +490,10 @@ Features against tests
      - ``top_errors``, ``top_reset_mid_packet``, ``top_tuser_unchecked``,
        ``top_random_s*``; ``unit_front`` (cover points ``event_code``,
        ``channel_length_x_antennas``)
+   * - a start beat waiting for a bank, which takes the earlier holder's
+       bank when that packet's data comes in time and the later holder's
+       bank, given up, once the earlier one is overdue
+     - ``unit_front``
    * - deadlines and the time base, loads included
      - ``top_errors``, ``top_random_s*`` (cover point ``event_code``)
    * - output buffer, 64-beat stall tolerance, overrun markers
@@ -448,6 +553,22 @@ Features against tests
        beats and pushes into a full queue, each followed by a packet that
        must be detected
      - ``top_queue_random_s1`` to ``_s3``, ``top_queue_random_reduced_s1``
+   * - a start beat that takes the later holder's bank once the earlier
+       holder is overdue, the claim three edges later, the earlier holder's
+       bank kept, a bank still FILL not taken, and the reduced queue's
+       eviction of the later holder
+     - ``top_bank_give_up``, ``top_bank_give_up_reduced``,
+       ``top_bank_give_up_keep``, ``top_bank_give_up_deadline``
+   * - no DEADLINE_MISS for a given-up descriptor, no give-up while the
+       enable is low, a start beat dropped when its data finishes before the
+       claim, and the edge from which a given-up descriptor can be evicted
+     - ``top_bank_give_up_no_miss``, ``top_bank_give_up_enable``,
+       ``top_bank_give_up_drop``, ``top_bank_give_up_stale``
+   * - a start beat that waits for an open packet's bank, and a waiting start
+       beat or opening vector that keeps a missed descriptor from eviction
+     - ``top_bank_wait_open``, ``top_join_wait_keep``
+   * - a-priori beats of a descriptor that an opening vector skips
+     - ``top_prior_skipped_beat``, ``top_prior_skipped_beat_reduced``
    * - a vector beyond N_sc in a packet that is not ready and in one that is,
        two descriptors leaving at one channel skip
      - ``top_index_not_ready``
@@ -799,7 +920,10 @@ words. A proof with a net left free holds for every value the real logic
 could give it. ``vector`` also leaves the queue's answers and the bank
 status free, and ``bank_prove`` and ``queue_prove`` the outputs of the
 register block and the QR, so the QR's writes are proved in
-``bb_qr_bank.sby`` instead.
+``bb_qr_bank.sby`` instead. ``queue_prove`` also leaves the queue's overdue
+flags free, so a channel may be given up in any cycle in which the other
+conditions hold. The count behind the flags runs for up to 8,448 cycles,
+which the proof did not finish within several minutes with the count in.
 
 Descriptor queue
 ~~~~~~~~~~~~~~~~
@@ -1214,14 +1338,15 @@ branches of ``rtl/``   90%          100.0% (550 of 550 arms)
 cover points           every bin    every bin of the 9 cover points hit
 =====================  ===========  =========================================
 
-The coverage run leaves out 21 of the 111 tests. On the data of a run of all
+The coverage run leaves out 23 of the 123 tests. On the data of a run of all
 100 tests of an earlier version they added no line, branch arm or bin to
-what the others hit, and together they cost 61% of its CPU. The eleven
-tests added since (the stale-queue, late a-priori and random queue tests)
-were not checked this way, and their three on the reduced bench are left
-out as every reduced test is. We checked the 100 tests one file a
-test, by merging every subset below and comparing the points, hits and bins
-with the whole. ``make test`` still runs every one of them in the simulator.
+what the others hit, and together they cost 61% of its CPU. The 23 tests
+added since (the stale-queue, late a-priori, random queue, bank give-up and
+waiting-beat tests) were not checked this way, and their five on the
+reduced bench are left out as every reduced test is. We checked the 100
+tests one file a test, by merging every subset below and comparing the
+points, hits and bins with the whole. ``make test`` still runs every one of
+them in the simulator.
 The CPU below is from that run (three jobs at a time beside other work),
 which took 9,962 s of CPU in all:
 
@@ -1360,9 +1485,12 @@ These checks are missing or weaker than they look:
   the bench's choice, not the specification's, and the second relies on the
   QR writing a row 180 cycles after it takes the matrix. A packet that
   writes no row has its bank checked only when bank 0 was clearly free.
+* The model takes a bank's first READY cycle from the block's own last row
+  write, so the edge at which a holder becomes overdue is held to the
+  specification only as far as the QR bound checks that write.
 * ``make test-verilator`` has not run the whole suite on this version.
-  ``make coverage`` runs 90 of the 111 tests in Verilator in each CI run,
-  and the 21 of ``COV_LEAVE_OUT`` run in the simulator only (see Code
+  ``make coverage`` runs 100 of the 123 tests in Verilator in each CI run,
+  and the 23 of ``COV_LEAVE_OUT`` run in the simulator only (see Code
   coverage). Its one whole run, of the 49 tests of the time, passed. It came before
   the reduced build's shorter level latency, the queue's list of departed
   descriptors and the 14 top-level tests of ``dv/tb/bb_tb_spec.svh``.
