@@ -772,7 +772,7 @@ Formal proofs
 The proofs cover what a bench would reach only by chance. The properties
 are clocked assertions in checkers that are bound into the design, so every
 top-level test checks them too, each of one expression over shadow state
-with the synchronized reset in ``disable iff``. ``make formal`` runs the 17
+with the synchronized reset in ``disable iff``. ``make formal`` runs the 21
 tasks below, each as a solver run of its own on one core, longest first, so
 every timeout counts from its own task's start. A task that fails, times out
 or ends undecided fails the target, and so does a task of the ``.sby`` files
@@ -782,35 +782,42 @@ that is missing from the Makefile's lists.
 ``formal-qr-bank`` run one file each. ``make formal-vector`` (the vector
 path to depth 141) and ``make formal-cordic`` (the CORDIC stages and word
 ranges) run outside CI, because the two-core run has no room for them. The
-times below are from one ``make formal CORES=3`` on this version, which
-passed in 527 s of wall time and 1,070 s of CPU beside other jobs (load
-average about 20 on eight cores).
+times below are from one ``make formal CORES=3`` on the version before the
+bank give-up, which passed in 527 s of wall time and 1,070 s of CPU beside
+other jobs (load average about 20 on eight cores). The rows of ``bb_queue``
+are from its tasks run alone, two at a time on two cores, after the give-up
+was added, and each took about 0.2 GB.
 
-================  ================  ===================  =========  ======  =====
-File              Task              Engine               Depth      Wall    CPU
-================  ================  ===================  =========  ======  =====
-``bb_mimo``       ``vector``        abc bmc3 -g          124        404 s   287 s
-``bb_mimo``       ``bank_prove``    abc pdr              unbounded  20 s    12 s
-``bb_mimo``       ``queue_prove``   abc pdr              unbounded  27 s    16 s
-``bb_qr_bank``    ``qr_prove``      abc pdr              unbounded  208 s   183 s
-``bb_qr_bank``    ``qr_count``      smtbmc bitwuzla      unbounded  94 s    75 s
-``bb_qr_bank``    ``fill_prove``    smtbmc yices         unbounded  15 s    8 s
-``bb_queue``      ``prove``         abc pdr              unbounded  71 s    41 s
-``bb_queue``      ``room``          abc pdr              unbounded  121 s   66 s
-``bb_queue``      ``room_reduced``  abc pdr              unbounded  8 s     7 s
-``bb_output``     ``order4``        abc bmc3 -c          19         161 s   88 s
-``bb_output``     ``latency4``      abc bmc3 -c          19         33 s    19 s
-``bb_output``     ``progress4``     abc bmc3 -c          24         100 s   95 s
-``bb_output``     ``hold4``         abc pdr              unbounded  19 s    11 s
-``bb_output``     ``order2``        abc bmc3 -c          17         63 s    37 s
-``bb_output``     ``latency2``      abc bmc3 -c          19         113 s   61 s
-``bb_output``     ``progress2``     abc bmc3 -c          21         97 s    52 s
-``bb_output``     ``hold2``         abc pdr              unbounded  17 s    10 s
-================  ================  ===================  =========  ======  =====
+================  ===================  ===================  =========  ======  =====
+File              Task                 Engine               Depth      Wall    CPU
+================  ===================  ===================  =========  ======  =====
+``bb_mimo``       ``vector``           abc bmc3 -g          124        404 s   287 s
+``bb_mimo``       ``bank_prove``       abc pdr              unbounded  20 s    12 s
+``bb_mimo``       ``queue_prove``      abc pdr              unbounded  27 s    16 s
+``bb_qr_bank``    ``qr_prove``         abc pdr              unbounded  208 s   183 s
+``bb_qr_bank``    ``qr_count``         smtbmc bitwuzla      unbounded  94 s    75 s
+``bb_qr_bank``    ``fill_prove``       smtbmc yices         unbounded  15 s    8 s
+``bb_queue``      ``prove``            abc pdr              unbounded  141 s   142 s
+``bb_queue``      ``skips``            abc pdr              unbounded  296 s   296 s
+``bb_queue``      ``room``             abc pdr              unbounded  200 s   201 s
+``bb_queue``      ``release``          abc pdr              unbounded  84 s    85 s
+``bb_queue``      ``room_reduced``     abc pdr              unbounded  12 s    12 s
+``bb_queue``      ``release_reduced``  abc pdr              unbounded  14 s    14 s
+``bb_queue``      ``overdue``          smtbmc yices         unbounded  2 s     3 s
+``bb_queue``      ``overdue_reduced``  smtbmc yices         unbounded  1 s     1 s
+``bb_output``     ``order4``           abc bmc3 -c          19         161 s   88 s
+``bb_output``     ``latency4``         abc bmc3 -c          19         33 s    19 s
+``bb_output``     ``progress4``        abc bmc3 -c          24         100 s   95 s
+``bb_output``     ``hold4``            abc pdr              unbounded  19 s    11 s
+``bb_output``     ``order2``           abc bmc3 -c          17         63 s    37 s
+``bb_output``     ``latency2``         abc bmc3 -c          19         113 s   61 s
+``bb_output``     ``progress2``        abc bmc3 -c          21         97 s    52 s
+``bb_output``     ``hold2``            abc pdr              unbounded  17 s    10 s
+================  ===================  ===================  =========  ======  =====
 
 ``vector_apb`` of ``bb_mimo`` (abc bmc3 -g, depth 141) passed in 603 s of
 wall time and 571 s of CPU in ``make formal-vector`` (``CORES=2``) on this
-version, beside other jobs, with a peak of 1.19 GB. Its timeout is two hours, that of the queue tasks 15
+version, beside other jobs, with a peak of 1.19 GB. Its timeout is two hours, that of the queue tasks other than ``skips`` 15
 minutes and that of the others 30 minutes. The bounded tasks of
 ``bb_output`` run on CaDiCaL (``-c``), which was about five times faster
 than the default solver on ``latency2``.
@@ -859,8 +866,10 @@ checkers are bound by ``dv/formal/bb_props_bind.sv``.
        descriptor once, by a take or a skip, and an entry leaves only when
        both sides are done with it. A data release names at most one entry,
        the one the data side finished two cycles before if it is still
-       queued.
-     - ``queue_prove``, and ``bb_queue.sby`` at the product's size
+       queued. Evictions, the bank give-up, ``bank_data_done``,
+       PACKET_SKIPPED and ``prior_ahead_hit`` follow the rules of Descriptor
+       queue below.
+     - ``queue_prove``, and ``bb_queue.sby`` at both sizes
    * - ``bb_desc_queue`` (own assertions)
      - The tags of the queued entries are distinct. The count matches the
        valid entries, which are packed at the bottom, at most one entry is
@@ -928,29 +937,131 @@ which the proof did not finish within several minutes with the count in.
 Descriptor queue
 ~~~~~~~~~~~~~~~~
 
-``dv/formal/bb_queue.sby`` proves the product's descriptor queue alone, with
-four entries and eight tags, every input free and a reset allowed in any
-cycle after the first. The reduced top has a two-entry queue, so this is
-where the product's size is proved. The ingest's own guarantees are assumed:
+``dv/formal/bb_queue.sby`` proves the descriptor queue alone, with every
+input free and a reset allowed in any cycle after the first. ``prove``,
+``skips``, ``room``, ``release`` and ``overdue`` take the product's size
+(four entries and eight tags), and ``room_reduced``, ``release_reduced``
+and ``overdue_reduced`` the reduced build's (two entries and four tags).
+The reduced top has a two-entry queue, so this is where the product's size
+is proved. The checker keeps its own
+record of every queued descriptor, built from the pushes, takes, skips,
+finishes, releases and evictions, and holds the queue's outputs to the rules
+of Packets and descriptors, Channel input and A-priori input in the interface
+specification. The ingest's and the channel memory's own guarantees are
+assumed:
 
 * the data side opens a packet only on a hit and while no packet is open,
   and finishes only the packet it has open or opens in that cycle,
+* an opening vector is shown at the join (``data_probe_open``) only while no
+  packet is open, and also in the cycle of its take,
 * the release of a finished packet comes exactly two cycles after the
   finish, with the tag the queue gave for it,
 * the channel side takes an entry only on a hit, and claims a bank only
-  when no entry holds it or its holder releases it in that cycle.
+  when no entry holds it or its holder releases it in that cycle, and never
+  a bank that an eviction handed back before its release,
+* a start beat waits for a bank (``chan_bank_wait``) only at the head of the
+  channel input (``chan_probe_start``), untaken, on a hit whose data is not
+  finished, and while both banks are held or handed back,
+* the channel memory releases a bank only in the cycle after
+  ``bank_data_done`` asked for it, and once for each request, and shows a
+  bank READY only while an entry holds it or an eviction handed it back,
+  never in the cycle after its release.
 
 Each assumption is an assertion in ``bb_desc_queue`` or ``bb_queue_props``,
 so every top-level simulation and ``queue_prove`` check it against the real
-ingest. On an earlier version, a tag counter put in place of the lowest
-free tag made ``prove`` fail ``a_tags_distinct`` at step 17.
+ingest and channel memory. On an earlier version, a tag counter put in place
+of the lowest free tag made ``prove`` fail ``a_tags_distinct`` at step 17.
 
-``room`` and ``room_reduced`` (at the reduced build's size) assume that
-pushes come at least two cycles apart, as APB writes make them, and prove
-``a_gone_room``: the list of departed descriptors always has room for a
-finished entry with an event still to raise, so none is held in the queue.
-``prove`` leaves that assertion out, because with a push in every cycle the
-list can fill. The spacing is asserted in ``bb_regs``
+The checker proves these rules of the bank give-up, the waiting beats and
+the events:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``a_bank_done``
+     - ``bank_data_done`` is high for a bank exactly while its holder's data
+       is released, its holder's channel is given up or its holder was
+       evicted, until the bank's release. A channel is given up at the
+       first edge at which a start beat waits for a bank while both banks
+       are READY for two holders that keep their banks, the data side has
+       reached neither, and the earlier one is overdue. It is the later
+       holder's.
+   * - ``a_overdue``
+     - The queue's age of a bank counts the cycles it has been READY before
+       this one and saturates, and the bank's overdue flag is set exactly
+       when that age reaches 2 N_sc + 256 of its holder. The other
+       assertions take the flag from the queue.
+   * - ``a_give_up_done``, ``a_done_held``
+     - In the cycle after a give-up the later holder's bank is asked back,
+       and a bank stays asked back until its release.
+   * - ``a_ask_later_holder``, ``a_evict_later_holder``
+     - A bank whose holder's data is not released is asked back only after
+       that holder was the later of two holders that the data side had not
+       reached. An evicted holder is always such a later holder.
+   * - ``a_give_up_no_bank``
+     - The data side sees no bank for a packet whose channel was given up.
+   * - ``a_give_up_progress``
+     - A start beat that gives up a bank, or waits while the data side has
+       reached neither holder and a READY bank is on its way back after a
+       give-up or an eviction, waits at most three cycles in all.
+   * - ``a_skip_order``
+     - PACKET_SKIPPED is raised once for every skip, eviction and give-up,
+       at one edge after another while any is owed, in the order that Time
+       base and events gives and with the packet id of its descriptor.
+   * - ``a_evict_rule``, ``a_evict_progress``
+     - A valid push into a full queue evicts the oldest stale descriptor.
+       With none, a queue of two that is full of holders the data side has
+       not reached, both READY and the earlier one overdue, evicts the later
+       one. The holders and the staleness are judged with the edge's own
+       events applied.
+   * - ``a_evict_keeps_waiting``
+     - No eviction takes the descriptor that a waiting opening vector
+       matches, nor one whose data is not finished that a waiting start
+       beat matches.
+   * - ``a_prior_skipped``, ``a_prior_later``
+     - ``prior_ahead_hit`` is high exactly when a descriptor with the
+       a-priori beat's packet id has not been reached by the data side. The
+       descriptors that an opening vector at the join skips count as
+       reached. A beat of the opening vector's own packet is ordered by
+       symbol and subcarrier, so it is not checked there.
+
+``release`` and ``release_reduced`` model the channel memory as
+``bb_chan_mem`` answers the queue. A claimed bank fills until the prover
+ends the fill, stays READY until its release, and is released in the cycle
+after ``bank_data_done`` once it is READY or ends its fill. In the other
+tasks ``bank_ready`` and ``bank_release`` are free apart from the guarantee
+above, so a bank may stay asked for ever, and they leave
+``a_give_up_progress`` out. The bound of three cycles is the request, the
+release and the cycle that ends with the bank FREE, after which the start
+beat no longer waits.
+
+``a_skip_order`` also holds the checker's record (packet ids, the take,
+bank and give-up flags, and the skips that queued and departed descriptors
+still owe) to the queue's own flags. The prover takes each assertion alone,
+and at the product's size it did not close the order within 15 minutes
+without them, so they are one assertion. Even so the order takes two to
+three times as long as the rest of a task at that size, so there it is the
+task ``skips`` alone, with a timeout of 30 minutes, and ``prove``, ``room``
+and ``release`` leave it out. The reduced tasks keep it.
+
+``a_overdue`` compares the queue's age and overdue flag of each bank with
+their values one cycle before, so it holds by induction over three steps,
+which the induction of ``smtbmc`` with Yices proves in seconds. PDR had not
+closed it after 8 minutes, so it has the tasks ``overdue`` and
+``overdue_reduced`` of its own. The other tasks leave it out and cut the
+overdue flags free (``cutpoint``), which drops the age counters from their
+proofs and took ``skips`` from 20 minutes to 5 to 7 minutes.
+
+``room``, ``release``, ``room_reduced`` and ``release_reduced`` assume that
+pushes come at least two cycles apart, as APB writes make them, and ``room``
+and ``room_reduced`` prove ``a_gone_room``: the list of departed descriptors
+always has room for a finished entry with an event still to raise, so none
+is held in the queue. ``prove``, ``skips`` and the overdue tasks allow a
+push in every cycle, so ``prove`` leaves that assertion out, because the
+list can then fill. The spacing is asserted in ``bb_regs``
 (``desc_push |=> !desc_push``) in every simulation but not proved, since it
 rests on the host keeping to the APB protocol.
 

@@ -224,6 +224,8 @@ module bb_desc_queue #(
   // entries reached by the data side, and entries matched by waiting beats
   // An opening vector at the join reaches its match and everything ahead of
   // it, also while it waits for the enable or an a-priori beat.
+  // A vector taken at this edge no longer waits, so its finish at the edge
+  // counts for the staleness of a push at the same edge.
   logic [DEPTH-1:0] data_reached;
   logic [DEPTH-1:0] open_waiting;
   logic [DEPTH-1:0] start_waiting;
@@ -232,7 +234,7 @@ module bb_desc_queue #(
     for (int s = 0; s < DEPTH; s++) begin
       data_reached[s] = entry_q[s].data_taken ||
           (data_probe_open && data_hit && (IDX_W'(s) <= data_idx));
-      open_waiting[s] = data_probe_open && data_hit && (data_idx == IDX_W'(s));
+      open_waiting[s] = data_probe_open && !data_take && data_hit && (data_idx == IDX_W'(s));
       start_waiting[s] = chan_probe_start && chan_hit && (chan_idx == IDX_W'(s));
     end
   end
@@ -281,7 +283,7 @@ module bb_desc_queue #(
         end else if (!(&age_q[b])) begin
           age_q[b] <= age_q[b] + 1'b1;
         end
-        overdue_q[b] <= bank_ready[b] && (age_q[b] + 1'b1 >= late_at[b]);
+        overdue_q[b] <= bank_ready[b] && ({1'b0, age_q[b]} + 1'b1 >= {1'b0, late_at[b]});
       end
     end
   end
