@@ -327,7 +327,7 @@ mutants-prove:
 	$(PYTHON) dv/mutants/prove.py
 
 # proofs: the LLR output at skid depths 4 and 2, the reduced top with its
-# datapath cut, the product's descriptor queue alone, and the QR with the
+# datapath cut, the descriptor queue alone at both sizes, and the QR with the
 # banks it fills; every task must pass
 # Every task is a run of its own on one core, taken from the job server under
 # CI, so that its timeout counts from its own start and it has a core to
@@ -335,10 +335,11 @@ mutants-prove:
 # task sharing its core, would let the solver spend less CPU than the timeout
 # allows. The longest tasks start first.
 FORMAL_DIR   := $(BUILD)/formal
-FORMAL_TASKS := bb_mimo:vector bb_qr_bank:qr_prove bb_output:progress4 bb_qr_bank:qr_count \
-  bb_output:order4 bb_output:latency2 bb_queue:room bb_output:progress2 bb_queue:prove \
-  bb_output:order2 bb_output:latency4 bb_mimo:queue_prove bb_mimo:bank_prove bb_output:hold4 \
-  bb_output:hold2 bb_qr_bank:fill_prove bb_queue:room_reduced
+FORMAL_TASKS := bb_mimo:vector bb_queue:skips bb_qr_bank:qr_prove bb_output:progress4 \
+  bb_qr_bank:qr_count bb_output:order4 bb_output:latency2 bb_queue:room bb_queue:prove \
+  bb_queue:release bb_output:progress2 bb_output:order2 bb_output:latency4 bb_mimo:queue_prove \
+  bb_mimo:bank_prove bb_output:hold4 bb_output:hold2 bb_qr_bank:fill_prove \
+  bb_queue:release_reduced bb_queue:room_reduced bb_queue:overdue bb_queue:overdue_reduced
 # The CORDIC stages of the rotation cell and the vectoring unit against the
 # reference iterations take about 6 minutes of CPU, so they run outside CI,
 # in formal-cordic. The units' own assertions check the same in every
@@ -402,9 +403,11 @@ formal-top:
 	mkdir -p $(BUILD)/formal
 	MAKEFLAGS= sby -f -j 3 --prefix $(BUILD)/formal/bb_mimo dv/formal/bb_mimo.sby
 
+# the queue's tasks of FORMAL_TASKS, each a run of its own as in formal
+QUEUE_DIR := $(BUILD)/formal_queue
 formal-queue:
-	mkdir -p $(BUILD)/formal
-	MAKEFLAGS= sby -f -j 2 --prefix $(BUILD)/formal/bb_queue dv/formal/bb_queue.sby
+	$(call formal_list,$(filter bb_queue:%,$(FORMAL_TASKS)),$(QUEUE_DIR))
+	$(PYTHON) dv/run_suite.py --list $(QUEUE_DIR)/tasks.list --logs $(QUEUE_DIR)/logs --jobs $(CORES)
 
 formal-qr-bank:
 	mkdir -p $(BUILD)/formal

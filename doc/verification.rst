@@ -785,25 +785,26 @@ ranges) run outside CI, because the two-core run has no room for them. The
 times below are from one ``make formal CORES=3`` on the version before the
 bank give-up, which passed in 527 s of wall time and 1,070 s of CPU beside
 other jobs (load average about 20 on eight cores). The rows of ``bb_queue``
-are from its tasks run alone, two at a time on two cores, after the give-up
-was added, and each took about 0.2 GB.
+are from ``make formal-queue CORES=2`` on this version, two tasks at a time
+beside other jobs, and each took about 0.2 GB. ``queue_prove`` took 73 s
+alone on this version.
 
 ================  ===================  ===================  =========  ======  =====
 File              Task                 Engine               Depth      Wall    CPU
 ================  ===================  ===================  =========  ======  =====
 ``bb_mimo``       ``vector``           abc bmc3 -g          124        404 s   287 s
 ``bb_mimo``       ``bank_prove``       abc pdr              unbounded  20 s    12 s
-``bb_mimo``       ``queue_prove``      abc pdr              unbounded  27 s    16 s
+``bb_mimo``       ``queue_prove``      abc pdr              unbounded  73 s    72 s
 ``bb_qr_bank``    ``qr_prove``         abc pdr              unbounded  208 s   183 s
 ``bb_qr_bank``    ``qr_count``         smtbmc bitwuzla      unbounded  94 s    75 s
 ``bb_qr_bank``    ``fill_prove``       smtbmc yices         unbounded  15 s    8 s
-``bb_queue``      ``prove``            abc pdr              unbounded  141 s   142 s
-``bb_queue``      ``skips``            abc pdr              unbounded  296 s   296 s
-``bb_queue``      ``room``             abc pdr              unbounded  200 s   201 s
-``bb_queue``      ``release``          abc pdr              unbounded  84 s    85 s
-``bb_queue``      ``room_reduced``     abc pdr              unbounded  12 s    12 s
-``bb_queue``      ``release_reduced``  abc pdr              unbounded  14 s    14 s
-``bb_queue``      ``overdue``          smtbmc yices         unbounded  2 s     3 s
+``bb_queue``      ``prove``            abc pdr              unbounded  253 s   251 s
+``bb_queue``      ``skips``            abc pdr              unbounded  678 s   671 s
+``bb_queue``      ``room``             abc pdr              unbounded  182 s   179 s
+``bb_queue``      ``release``          abc pdr              unbounded  119 s   118 s
+``bb_queue``      ``room_reduced``     abc pdr              unbounded  11 s    11 s
+``bb_queue``      ``release_reduced``  abc pdr              unbounded  10 s    10 s
+``bb_queue``      ``overdue``          smtbmc yices         unbounded  2 s     2 s
 ``bb_queue``      ``overdue_reduced``  smtbmc yices         unbounded  1 s     1 s
 ``bb_output``     ``order4``           abc bmc3 -c          19         161 s   88 s
 ``bb_output``     ``latency4``         abc bmc3 -c          19         33 s    19 s
@@ -929,10 +930,7 @@ words. A proof with a net left free holds for every value the real logic
 could give it. ``vector`` also leaves the queue's answers and the bank
 status free, and ``bank_prove`` and ``queue_prove`` the outputs of the
 register block and the QR, so the QR's writes are proved in
-``bb_qr_bank.sby`` instead. ``queue_prove`` also leaves the queue's overdue
-flags free, so a channel may be given up in any cycle in which the other
-conditions hold. The count behind the flags runs for up to 8,448 cycles,
-which the proof did not finish within several minutes with the count in.
+``bb_qr_bank.sby`` instead.
 
 Descriptor queue
 ~~~~~~~~~~~~~~~~

@@ -51,9 +51,6 @@ vector_path: cutpoint w:u_dut.u_top.bank_ready w:u_dut.u_top.bank_rows w:u_dut.u
 bank_prove: cutpoint w:u_dut.u_top.desc_push w:u_dut.u_top.desc w:u_dut.u_top.enable w:u_dut.u_top.settings w:u_dut.u_top.prior_wait w:u_dut.u_top.time_base
 queue_prove: cutpoint w:u_dut.u_top.desc_push w:u_dut.u_top.desc w:u_dut.u_top.enable w:u_dut.u_top.settings w:u_dut.u_top.prior_wait w:u_dut.u_top.time_base
 queue_prove: cutpoint w:u_dut.u_top.qr_out_valid w:u_dut.u_top.qr_out_rsp w:u_dut.u_top.qr_in_ready
-# The overdue flags of the banks are cut as well, so a give-up is checked at
-# any time and not only after its count, which the proof cannot span.
-queue_prove: cutpoint w:u_dut.u_top.u_ingest.u_queue.overdue_q
 bank_prove: cutpoint w:u_dut.u_top.qr_out_valid w:u_dut.u_top.qr_out_rsp w:u_dut.u_top.qr_in_ready
 
 vector_path: chformal -remove c:*u_bank_props* c:*u_queue_props*

@@ -31,6 +31,8 @@ module bb_queue_formal
     input logic [   TAG_W-1:0] data_release_tag,
     input logic                data_probe_open,
 
+    input logic [BB_PKT_W-1:0] prior_probe_id,
+
     input logic [1:0] bank_ready,
     input logic [1:0] bank_release
 );
@@ -51,6 +53,7 @@ module bb_queue_formal
   logic                data_open_has_bank;
   logic                data_open_bank;
   logic [   TAG_W-1:0] data_open_tag;
+  logic                prior_ahead_hit;
   logic [         1:0] bank_data_done;
   logic                ev_deadline_miss;
   logic [BB_PKT_W-1:0] ev_deadline_pkt;
@@ -95,6 +98,8 @@ module bb_queue_formal
       .data_release      (data_release),
       .data_release_tag  (data_release_tag),
       .data_probe_open   (data_probe_open),
+      .prior_probe_id    (prior_probe_id),
+      .prior_ahead_hit   (prior_ahead_hit),
       .bank_ready        (bank_ready),
       .bank_release      (bank_release),
       .bank_data_done    (bank_data_done),
@@ -123,13 +128,6 @@ module bb_queue_formal
     end
   end
 
-  // A start beat waits for a bank only while it is at the head, and the data
-  // side opens a packet only with the opening vector at the join.
-  always_comb begin
-    assume (!chan_bank_wait || chan_probe_start);
-    assume (!data_take || data_probe_open);
-  end
-
 `ifdef QUEUE_PUSH_SPACED
   // an APB write takes a setup and an access cycle
   logic push_1q;
@@ -143,41 +141,100 @@ module bb_queue_formal
   end
 `endif
 
+`ifdef QUEUE_BANK_MODEL
+  // Channel memory as bb_chan_mem answers the queue. A claimed bank fills
+  // until the prover ends the fill, and stays READY until its release. The
+  // release is registered and follows bank_data_done while the bank is READY
+  // or ends its fill. The ingest claims only a FREE bank.
+  typedef enum logic [1:0] {
+    BANK_FREE,
+    BANK_FILL,
+    BANK_READY
+  } bank_state_t;
+
+  // the prover drives this undriven choice freely
+  (* anyseq *) logic [1:0] fill_done;
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    bank_state_t state_q;
+    logic        release_q;
+    logic        claim;
+
+    assign claim = chan_take && chan_hit && !chan_take_drop && (chan_take_bank == 1'(b));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q   <= BANK_FREE;
+        release_q <= 1'b0;
+      end else begin
+        unique case (state_q)
+          BANK_FREE:  if (claim) state_q <= BANK_FILL;
+          BANK_FILL:  if (fill_done[b]) state_q <= BANK_READY;
+          BANK_READY: if (release_q) state_q <= BANK_FREE;
+          default:    state_q <= BANK_FREE;
+        endcase
+        release_q <= bank_data_done[b] && !release_q &&
+            ((state_q == BANK_READY) || ((state_q == BANK_FILL) && fill_done[b]));
+      end
+    end
+
+    always_comb begin
+      assume (bank_release[b] == release_q);
+      assume (bank_ready[b] == (state_q == BANK_READY));
+      assume (!claim || state_q == BANK_FREE);
+    end
+  end
+`endif
+
 endmodule
 
 bind bb_desc_queue bb_queue_props #(
     .CFG    (CFG),
-    .ENTRY_W($bits(entry_t))
+    .ENTRY_W($bits(entry_t)),
+    .GONE_W ($bits(gone_t))
 ) u_queue_props (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .desc_push       (desc_push),
-    .desc            (desc),
-    .valid_q         (valid_q),
-    .entry_q         (entry_q),
-    .entry_upd       (entry_upd),
-    .count_q         (count_q),
-    .chan_take       (chan_take),
-    .chan_hit        (chan_hit),
-    .chan_idx        (chan_idx),
-    .chan_skip       (chan_skip),
-    .chan_take_drop  (chan_take_drop),
-    .chan_take_bank  (chan_take_bank),
-    .chan_probe_start(chan_probe_start),
-    .data_take       (data_take),
-    .data_hit        (data_hit),
-    .data_idx        (data_idx),
-    .data_skip       (data_skip),
-    .data_hit_tag    (data_hit_tag),
-    .open_any        (open_any),
-    .data_open_tag   (data_open_tag),
-    .data_finish     (data_finish),
-    .data_release    (data_release),
-    .data_release_tag(data_release_tag),
-    .data_probe_open (data_probe_open),
-    .bank_release    (bank_release),
-    .bank_ready      (bank_ready),
-    .overdue         (overdue_q),
-    .leave           (leave),
-    .evict           (evict)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .desc_push         (desc_push),
+    .desc              (desc),
+    .valid_q           (valid_q),
+    .entry_q           (entry_q),
+    .entry_upd         (entry_upd),
+    .count_q           (count_q),
+    .chan_probe_id     (chan_probe_id),
+    .chan_probe_start  (chan_probe_start),
+    .chan_bank_wait    (chan_bank_wait),
+    .chan_take         (chan_take),
+    .chan_hit          (chan_hit),
+    .chan_idx          (chan_idx),
+    .chan_skip         (chan_skip),
+    .chan_take_drop    (chan_take_drop),
+    .chan_take_bank    (chan_take_bank),
+    .data_probe_id     (data_probe_id),
+    .data_probe_open   (data_probe_open),
+    .data_take         (data_take),
+    .data_hit          (data_hit),
+    .data_idx          (data_idx),
+    .data_skip         (data_skip),
+    .data_hit_has_bank (data_hit_has_bank),
+    .data_hit_tag      (data_hit_tag),
+    .open_any          (open_any),
+    .data_open_has_bank(data_open_has_bank),
+    .data_open_tag     (data_open_tag),
+    .data_finish       (data_finish),
+    .data_release      (data_release),
+    .data_release_tag  (data_release_tag),
+    .prior_probe_id    (prior_probe_id),
+    .prior_ahead_hit   (prior_ahead_hit),
+    .bank_ready        (bank_ready),
+    .bank_release      (bank_release),
+    .bank_data_done    (bank_data_done),
+    .overdue_q         (overdue_q),
+    .age_q             (age_q),
+    .ev_packet_skipped (ev_packet_skipped),
+    .ev_skipped_pkt    (ev_skipped_pkt),
+    .leave             (leave),
+    .evict             (evict),
+    .gone_valid_q      (gone_valid_q),
+    .gone_q            (gone_q)
 );
