@@ -14,7 +14,11 @@ None of these targets is part of CI, and ``tools/README.rst`` names the tool
 behind each step. This version's QR has twelve rows (the eight antennas and
 the four D rows of MMSE mode) and a Givens schedule of 14 steps of 12 cycles
 each. Every layout unit was laid out on this version with the constraints
-below, and every synthesis figure is of this version with them.
+below, and every synthesis figure is of this version with them, except
+those of ``make synth-top``, ``make synth-reset`` and ``make gls``. These
+three ran with earlier versions of the descriptor queue of this release,
+which differ from this one in the waiting-beat and overdue terms of
+``bb_desc_queue`` alone.
 
 Constraints
 -----------
@@ -346,9 +350,9 @@ has to buffer and resize these paths, and only a layout can settle them.
      - 20
    * - ``bb_ingest``, with the input slices and the queue
      - ``make synth-unit-bb_ingest``
-     - 20,949
+     - 20,729
      - 6,034
-     - 3,140
+     - 3,134
      - -6
    * - ``bb_output``
      - ``make synth-units``
@@ -358,9 +362,9 @@ has to buffer and resize these paths, and only a layout can settle them.
      - -9
    * - ``bb_desc_queue``
      - ``make synth-unit-bb_desc_queue``
-     - 4,641
+     - 4,694
      - 726
-     - 692
+     - 705
      - -1
    * - ``bb_regs``
      - ``make synth-units``
@@ -399,9 +403,8 @@ Seven of the small units (the channel memory, survivor memory, ingest,
 output, queue, register block and time base) have their latest path on the
 recovery of a register from ``rst_n``, which arrives 600 ps after the edge,
 and six of them miss by 1 to 9 ps. The queue's next path, from an entry
-through the channel side's match to ``ev_queue_overflow``, misses by
-0.3 ps, because a start beat that waits on its match keeps that entry from
-eviction (``make synth-unit-bb_desc_queue``). Every one of these units
+through the channel side's match to ``ev_queue_overflow``, meets with
+5.6 ps (``make synth-unit-bb_desc_queue``). Every one of these units
 meets after layout (the survivor memory at K = 2), with 97 ps or more to
 spare at WC.
 
@@ -508,7 +511,7 @@ keeps the logs, the reports, the final timing report, the routed netlist and
 the synthesis stages that ``make equivalence`` reads. A unit that fails keeps
 every file unless ``PNR_KEEP_FAILED=0`` is given, and ``PNR_KEEP=1`` keeps
 every file of every unit, as a GDS merge or a new timing run needs. This
-takes the folder of ``bb_desc_queue`` from 171 MB to 8.7 MB, as
+takes the folder of ``bb_desc_queue`` from 176 MB to 9.3 MB, as
 ``pnr/prune.py`` counts them in ``make pnr-bb_desc_queue``, and that of
 ``bb_timebase`` from 29 MB to 1 MB (``make pnr-bb_timebase`` with and
 without ``PNR_KEEP=1``). A passing ``make equivalence-UNIT`` also removes
@@ -701,16 +704,16 @@ layout with the present files.
      - 5.7
      - ``pnr-bb_regs``
    * - ``bb_desc_queue``
-     - 6,089
-     - 815
-     - 116.7 / 0.0
-     - 8.3
+     - 6,218
+     - 835
+     - 113.9 / 0.0
+     - 9.4
      - ``pnr-bb_desc_queue``
    * - ``bb_ingest``, with the input slices and the queue
-     - 39,954
-     - 4,797
-     - 163.9 / 0.0
-     - 3.9
+     - 37,543
+     - 4,569
+     - 120.9 / 0.0
+     - 4.7
      - ``pnr-bb_ingest``
    * - ``bb_output``, 8 fakeregfile_128x64
      - 19,479
@@ -883,7 +886,7 @@ delay, these paths would need most of the cycle after the 600 ps of the
 input, and the repair would build deep buffer trees on ``rst_n`` for them,
 so they are cut (see Constraints). The ingest's reset passes four hold
 buffers at the port and then reaches the asynchronous pins of its 906
-cleared registers through a buffer tree, with 1,036.1 ps of recovery slack
+cleared registers through a buffer tree, with 1,029.0 ps of recovery slack
 at WC, and
 the channel memory's inputs from the QR keep 235 ps on their way to the far
 macro columns.

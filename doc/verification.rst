@@ -309,6 +309,9 @@ overdue (2 N_sc + 256 cycles), except in ``top_bank_give_up_deadline``.
        must pass the port at t + 4, so N claimed B's bank at t + 3. N's
        opening vector skips A and B, N is detected, and LAST_EVENT names A.
        A packet M that follows is detected too
+   * - ``top_bank_give_up_long``
+     - the same with A and B READY for 40,000 cycles before N comes, longer
+       than the queue's 15-bit age counter runs, so A must still be overdue
    * - ``top_bank_give_up_reduced``
      - the same on the reduced build. The push of N must evict B with no
        QUEUE_OVERFLOW (``irq`` from the push edge + 3), and N's start beat,
@@ -557,8 +560,9 @@ Features against tests
        holder is overdue, the claim three edges later, the earlier holder's
        bank kept, a bank still FILL not taken, and the reduced queue's
        eviction of the later holder
-     - ``top_bank_give_up``, ``top_bank_give_up_reduced``,
-       ``top_bank_give_up_keep``, ``top_bank_give_up_deadline``
+     - ``top_bank_give_up``, ``top_bank_give_up_long``,
+       ``top_bank_give_up_reduced``, ``top_bank_give_up_keep``,
+       ``top_bank_give_up_deadline``
    * - no DEADLINE_MISS for a given-up descriptor, no give-up while the
        enable is low, a start beat dropped when its data finishes before the
        claim, and the edge from which a given-up descriptor can be evicted
@@ -1306,19 +1310,19 @@ as ``qr_plan`` in ``bb_qr_pkg`` does, and it stops unless that schedule has
 the 14 steps, 42 phase vectorings and 38 pairs that the package's own check
 requires.
 
-Of the 39 faults, 34 are killed by their tests, M10, M20 and M24 are proved
+Of the 45 faults, 40 are killed by their tests, M10, M20 and M24 are proved
 equivalent, and M32 and M48 are waived as equivalent on reading:
 
 ======  ====  =======  ======  ======  ======
 Unit    Rows  Control  Killed  Proved  Waived
 ======  ====  =======  ======  ======  ======
-front   10    2        9       0       1
+front   16    4        15      0       1
 kbest   5     3        4       0       1
 lane    5     2        4       1       0
 output  5     3        4       1       0
 qr      9     3        8       1       0
 top     5     3        5       0       0
-all     39    16       34      3       2
+all     45    18       40      3       2
 ======  ====  =======  ======  ======  ======
 
 Five lie in the code for eight antennas: M05 (the rotation's sum over eight
@@ -1348,6 +1352,31 @@ QR mode register in ``bb_ingest_chan``. That register is read only inside a
 packet, and the cycle that opens a packet loads it from the descriptor, so
 no test can see the fault. eqy cannot prove it either, because its
 partitions start from any state, and M48 is waived.
+
+A draw with the seed ``butterbur-mutants-9`` placed six faults in the bank
+give-up and the waiting beats, one from each of six pools: the give-up rule
+with the data side's reach, the banks' age counters, the a-priori probe, the
+keep of a descriptor whose opening vector waits at the join, the keep of one
+whose start beat waits at the channel input, and the probes of the channel
+and data sides. ``unit_front`` never pushes into a full queue while a beat
+waits, so the two keeps name the top-level tests that do
+(``top_join_wait_keep`` and ``top_bank_wait_open``). All six are killed:
+
+* M49 gives up every entry while the give-up rule does not hold, and the
+  queue's assertion that only the later keeper is given up fails.
+* M50 sets the age of a bank that is not READY to all ones, so the count
+  starts saturated. M54 reports a start beat only outside CHAN_IDLE. In both
+  the bank is never given up, and ``unit_front`` finds no claim and no skip
+  at the edges it expects.
+* M51 lets an a-priori beat count as newer for any other packet ahead of
+  the data side, and ``unit_front`` finds the wrong flags on a vector.
+* M52 and M53 widen the stale test, and the queue's assertion that a
+  waiting beat keeps its descriptor fails, beside the bound queue checks.
+
+The rows in ``bb_desc_queue``, ``bb_ingest_chan`` and ``bb_ingest_data``
+were run again on this version, and so were M01, M05, M29 and M30, whose
+benches changed. The new code moved the lines of M03, M04, M34, M37, M38,
+M39 and M48 and of two exclusions, and their rows were moved with them.
 
 Running the suite
 -----------------
@@ -1436,20 +1465,31 @@ against 90% each and the cover points against the rule of Cover points
 above. Verilator counts procedural statements only, so the line figure
 leaves out every ``assign``. Lines that no test can reach are left out in
 ``dv/coverage/exclusions.txt``, each with its reason, and the annotated
-sources are written to ``build/coverage/report/annotated``. On this version,
-with the 90 tests of the shorter list:
+sources are written to ``build/coverage/report/annotated``. On the version
+before the overdue compare of the queue was widened (see below), with the 96
+tests that passed there:
 
 =====================  ===========  =========================================
 Figure                 Target       Measured
 =====================  ===========  =========================================
-lines of ``rtl/``      90%          100.0% (1,262 of 1,262)
-branches of ``rtl/``   90%          100.0% (550 of 550 arms)
+lines of ``rtl/``      90%          100.0% (1,293 of 1,293)
+branches of ``rtl/``   90%          99.8% (563 of 564 arms)
 cover points           every bin    every bin of the 9 cover points hit
 =====================  ===========  =========================================
 
-The coverage run leaves out 23 of the 123 tests. On the data of a run of all
+The saturation of a bank's age counter in ``bb_desc_queue`` (the else of
+``if (!(&age_q[b]))``), which a bank reaches after 32,767 cycles of READY,
+is hit only by ``top_bank_give_up_long``, which holds both banks for 40,000
+cycles. That test found the count plus one in the overdue compare wrapping
+to zero at saturation, and it passes since the compare was widened.
+
+The holder eviction of the reduced queue (``g_holder_evict``) is built only
+in the reduced build, whose bench is not built for coverage, so none of its
+points is counted. ``top_bank_give_up_reduced`` runs it in the simulator.
+
+The coverage run leaves out 23 of the 124 tests. On the data of a run of all
 100 tests of an earlier version they added no line, branch arm or bin to
-what the others hit, and together they cost 61% of its CPU. The 23 tests
+what the others hit, and together they cost 61% of its CPU. The 24 tests
 added since (the stale-queue, late a-priori, random queue, bank give-up and
 waiting-beat tests) were not checked this way, and their five on the
 reduced bench are left out as every reduced test is. We checked the 100
@@ -1598,7 +1638,7 @@ These checks are missing or weaker than they look:
   write, so the edge at which a holder becomes overdue is held to the
   specification only as far as the QR bound checks that write.
 * ``make test-verilator`` has not run the whole suite on this version.
-  ``make coverage`` runs 100 of the 123 tests in Verilator in each CI run,
+  ``make coverage`` runs 101 of the 124 tests in Verilator in each CI run,
   and the 23 of ``COV_LEAVE_OUT`` run in the simulator only (see Code
   coverage). Its one whole run, of the 49 tests of the time, passed. It came before
   the reduced build's shorter level latency, the queue's list of departed

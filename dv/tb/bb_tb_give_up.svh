@@ -126,8 +126,10 @@ endtask
 // 40. A and B hold both banks, READY, and their data never comes. N's start
 // beat waits from edge t: B's channel is given up at t (irq in t + 3), its
 // bank is FREE at t + 2 and N claims it at t + 3. N's opening vector skips
-// A and B, N is detected, and so is the packet M that follows.
-task automatic test_bank_give_up();
+// A and B, N is detected, and so is the packet M that follows. With a hold
+// of 40,000 cycles (bank_give_up_long) A has been READY for longer than the
+// 15-bit age counter runs, and is still overdue.
+task automatic test_bank_give_up(input int unsigned hold = 300);
   bb_packet a;
   bb_packet b;
   bb_packet n;
@@ -135,7 +137,7 @@ task automatic test_bank_give_up();
   longint t;
   int first;
   hold_both_banks(8'hE0, 8'hE1, a, b);
-  wait_cycles(300);
+  wait_cycles(hold);
   next_id = 8'hEF;
   n = new_packet(3, 1, 2, '{0, 0, 0, 0});
   push_packet(n);
@@ -691,6 +693,7 @@ endtask
 task automatic run_give_up_test(input string name);
   case (name)
     "bank_give_up": fork test_bank_give_up(); join
+    "bank_give_up_long": fork test_bank_give_up(40000); join
     "bank_give_up_reduced": fork test_bank_give_up_reduced(); join
     "bank_give_up_keep": fork test_bank_give_up_keep(); join
     "bank_wait_open": fork test_bank_wait_open(); join

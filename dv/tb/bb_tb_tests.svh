@@ -1364,7 +1364,7 @@ task automatic run_test(input string name);
     "prior_skipped_beat_reduced": fork run_stale_test(name); join
     "bank_give_up", "bank_give_up_reduced", "bank_give_up_keep", "bank_wait_open",
     "bank_give_up_deadline", "bank_give_up_no_miss", "bank_give_up_enable", "bank_give_up_drop",
-    "bank_give_up_stale": fork run_give_up_test(name); join
+    "bank_give_up_stale", "bank_give_up_long": fork run_give_up_test(name); join
     // random_<suffix>: one seed of the random test, the seed from +SEED
     default:
     if (name.len() > 13 && name.substr(0, 12) == "queue_random_") fork test_queue_random(); join
