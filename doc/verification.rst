@@ -820,9 +820,9 @@ File              Task                 Engine               Depth      Wall    C
 ``bb_output``     ``hold2``            abc pdr              unbounded  17 s    10 s
 ================  ===================  ===================  =========  ======  =====
 
-``vector_apb`` of ``bb_mimo`` (abc bmc3 -g, depth 141) passed in 603 s of
-wall time and 571 s of CPU in ``make formal-vector`` (``CORES=2``) on this
-version, beside other jobs, with a peak of 1.19 GB. Its timeout is two hours, that of the queue tasks other than ``skips`` 15
+``vector_apb`` of ``bb_mimo`` (abc bmc3 -g, depth 141) passed in 643 s of
+wall time and 649 s of CPU in ``make formal-vector`` on this version, with
+nothing else running and a peak of 1.19 GB. Its timeout is two hours, that of the queue tasks other than ``skips`` 15
 minutes and that of the others 30 minutes. The bounded tasks of
 ``bb_output`` run on CaDiCaL (``-c``), which was about five times faster
 than the default solver on ``latency2``.
@@ -1465,15 +1465,14 @@ against 90% each and the cover points against the rule of Cover points
 above. Verilator counts procedural statements only, so the line figure
 leaves out every ``assign``. Lines that no test can reach are left out in
 ``dv/coverage/exclusions.txt``, each with its reason, and the annotated
-sources are written to ``build/coverage/report/annotated``. On the version
-before the overdue compare of the queue was widened (see below), with the 96
-tests that passed there:
+sources are written to ``build/coverage/report/annotated``. On this version,
+in the CI run with its 101 tests:
 
 =====================  ===========  =========================================
 Figure                 Target       Measured
 =====================  ===========  =========================================
 lines of ``rtl/``      90%          100.0% (1,293 of 1,293)
-branches of ``rtl/``   90%          99.8% (563 of 564 arms)
+branches of ``rtl/``   90%          100.0% (564 of 564 arms)
 cover points           every bin    every bin of the 9 cover points hit
 =====================  ===========  =========================================
 
@@ -1550,8 +1549,8 @@ and the vector proof, and ``mutants`` waits for ``mutants-prove``. Each
 target writes its own log (``build/ci_<target>.log``) and runs to its end,
 the logs are printed whole at the end, and the run fails when any target
 fails. It must finish within 120 minutes on two cores, and we keep 90
-minutes as our margin. On this version it passed in 4,926 s (82 minutes)
-with 9,816 s of CPU, run as ``HOME=$(mktemp -d) taskset -c 0,1 bash
+minutes as our margin. On this version it passed in 4,893 s (82 minutes)
+with 9,759 s of CPU, run as ``HOME=$(mktemp -d) taskset -c 0,1 bash
 .ci/run`` in a clean clone with nothing else on the machine. A target's
 wall time includes the time its jobs waited for a token, and its CPU is the
 user and system time of its own jobs.
@@ -1559,14 +1558,14 @@ user and system time of its own jobs.
 ======================  ========  ========
 Target                  Wall      CPU
 ======================  ========  ========
-``make coverage``       4,755 s   5,139 s
-``make test``           4,862 s   1,975 s
-``make formal``         2,712 s   827 s
-``make mutants-prove``  2,389 s   465 s
-``make mutants``        1,322 s   1,055 s
-``make elab``           2,007 s   5 s
-``make lint``           536 s     346 s
-whole run               4,926 s   9,816 s
+``make coverage``       4,712 s   4,919 s
+``make test``           4,841 s   1,925 s
+``make formal``         2,706 s   1,223 s
+``make mutants-prove``  2,536 s   412 s
+``make mutants``        1,137 s   939 s
+``make elab``           2,050 s   4 s
+``make lint``           539 s     334 s
+whole run               4,893 s   9,759 s
 ======================  ========  ========
 
 Memory is shared out beside the tokens. A job that can take more than about
@@ -1619,12 +1618,15 @@ one eqy run of ``make mutants-prove`` (``M10``)     1.6 GB
 What is run and what is not
 ---------------------------
 
-On this version CI ran as above: all 111 tests in the simulator and 90 of
+On this version CI ran as above: all 124 tests in the simulator and 101 of
 them again under coverage in Verilator, lint and the whole-design read, all
-17 proof tasks and the 39 planted faults. Outside CI, ``make formal-cordic``
-(40 tasks) passed. ``make formal-vector``, ``make fixed-point`` and ``make
-accuracy`` passed on this version, and so did ``make gls`` (five tests). The random test was not run on further seeds on
-this version.
+21 proof tasks and the 45 planted faults. Outside CI, ``make
+formal-vector`` passed on this version (below). ``make formal-cordic`` (40 tasks), ``make fixed-point`` and ``make
+accuracy`` passed on the version before the bank give-up and were not run
+again, because the change touches only the descriptor queue and the ingest.
+``make gls`` (five tests) passed on a version of the give-up that differs
+from this one in two lines of ``bb_desc_queue``. The random test was not run
+on further seeds on this version.
 
 These checks are missing or weaker than they look:
 
