@@ -1,9 +1,9 @@
 Butterbur-MIMO implementation
 =============================
 
-We implement the block on ASAP7 at 480 MHz. The whole block is about
-sixteen million cells, because one K-best level alone synthesizes to about
-812,000, the two lanes hold eight levels each, and the QR of twelve rows is
+We implement the block on ASAP7 at 480 MHz. The whole block is over
+eighteen million cells, because one K-best level alone synthesizes to about
+864,000, the two lanes hold eight levels each, and the QR of twelve rows is
 about five million. No single synthesis or layout run on our 24 GB machines
 takes that much. Synthesis therefore runs unit by unit, with the top taking
 the K-best levels as black boxes, and layout runs unit by unit, some units
