@@ -12,9 +12,10 @@
 // A valid push into a full queue evicts the oldest stale entry, one that holds
 // no bank, has no data open and can no longer be detected, and takes its place.
 // A start beat that waits for a bank while the data side has reached neither
-// bank holder gives up the channel of the later one, whose bank then goes back
-// as if its data were done. In a queue of two the later holder is evicted
-// instead when a push finds no stale entry.
+// bank holder gives up the channel of the earlier one once its data is
+// overdue, and its bank then goes back as if its data were done. In a queue
+// of two the earlier, overdue holder is evicted instead when a push finds no
+// stale entry.
 module bb_desc_queue #(
     parameter bb_pkg::bb_cfg_t CFG = bb_pkg::BB_CFG_PRODUCT,
     parameter type desc_t = bb_pkg::bb_desc_t,
@@ -63,6 +64,7 @@ module bb_desc_queue #(
     input  logic              data_release,
     input  logic  [TAG_W-1:0] data_release_tag,
     input  logic              data_probe_open,
+    input  logic              data_head_valid,
 
     // a-priori side
     input  logic [PKT_W-1:0] prior_probe_id,
@@ -257,11 +259,16 @@ module bb_desc_queue #(
   // data overdue per bank
   // A bank's packet is overdue once the bank has been READY for 2 N_sc +
   // BB_DATA_LATE cycles, which is later than a source that keeps to the QR
-  // bound ever sends the first vector. The age counts the cycles before this
-  // one, and the compare is registered off the path to the give-up.
+  // bound ever sends the first vector. Only cycles with the data input idle
+  // count, so a packet whose data queues behind a late packet's data does
+  // not become overdue meanwhile. The age counts the cycles before this one,
+  // and the compare is registered off the path to the give-up.
   logic [1:0][AGE_W-1:0] age_q;
   logic [1:0][AGE_W-1:0] late_at;
   logic [1:0]            overdue_q;
+  logic                  data_idle;
+
+  assign data_idle = !data_head_valid && !open_any;
 
   always_comb begin
     late_at = '0;
@@ -280,19 +287,21 @@ module bb_desc_queue #(
       for (int b = 0; b < 2; b++) begin
         if (!bank_ready[b]) begin
           age_q[b] <= '0;
-        end else if (!(&age_q[b])) begin
+        end else if (data_idle && !(&age_q[b])) begin
           age_q[b] <= age_q[b] + 1'b1;
         end
-        overdue_q[b] <= bank_ready[b] && ({1'b0, age_q[b]} + 1'b1 >= {1'b0, late_at[b]});
+        overdue_q[b] <= bank_ready[b] &&
+            ({1'b0, age_q[b]} + {{AGE_W{1'b0}}, data_idle} >= {1'b0, late_at[b]});
       end
     end
   end
 
   // bank give-up
   // An entry keeps its bank while it holds it and has not been given up. The
-  // given-up entry leaves the keepers at once, so a start beat that goes on
-  // waiting for the bank gives up no second one. The older keeper's data must
-  // be overdue, so a source that sends its channels ahead loses nothing.
+  // older keeper is given up once its data is overdue, because the packet
+  // behind it may have become READY only now, with its data still on time.
+  // The given-up entry leaves the keepers at once, so a start beat that goes
+  // on waiting for the bank gives up no second one.
   logic [DEPTH-1:0] keeps;
   logic [DEPTH-1:0] keep_first;
   logic [DEPTH-1:0] give_up;
@@ -312,7 +321,7 @@ module bb_desc_queue #(
     give_up = '0;
     if (chan_bank_wait && ($countones(keeps) == 2) && (&bank_ready) && first_overdue &&
         ((keep_first & data_reached) == '0)) begin
-      give_up = keeps & ~keep_first;
+      give_up = keep_first;
     end
   end
 
@@ -547,10 +556,11 @@ module bb_desc_queue #(
     evict_pick = stale & ~(stale - 1'b1);
   end
 
-  // eviction of the later bank holder, queue of two only
+  // eviction of the overdue bank holder, queue of two only
   // Two packets whose data the data side has not reached can fill such a
-  // queue for good. Their entries are gone once the later one is evicted, so
-  // its bank is handed back here until the channel memory releases it.
+  // queue for good. The older one is evicted once its data is overdue, and
+  // with its entry gone its bank is handed back here until the channel
+  // memory releases it.
   if (CFG.desc_depth <= 2) begin : g_holder_evict
     logic       holders_full;
     logic       holder_taken;
@@ -558,7 +568,7 @@ module bb_desc_queue #(
 
     assign holders_full = desc_push && queue_full && !desc_bad && (stale == '0) && (DEPTH == 2) &&
         (&bank_held) && (&bank_ready) && overdue_q[entry_q[0].bank] && !data_reached[0];
-    assign holder_pick = holders_full ? DEPTH'(1) << (DEPTH - 1) : '0;
+    assign holder_pick = holders_full ? DEPTH'(1) : '0;
     assign holder_taken = (evict & holder_pick) != '0;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -566,7 +576,7 @@ module bb_desc_queue #(
         returned_q <= '0;
       end else begin
         for (int b = 0; b < 2; b++) begin
-          if (holder_taken && (entry_upd[DEPTH-1].bank == 1'(b))) begin
+          if (holder_taken && (entry_upd[0].bank == 1'(b))) begin
             returned_q[b] <= 1'b1;
           end else if (bank_release[b]) begin
             returned_q[b] <= 1'b0;
@@ -582,7 +592,7 @@ module bb_desc_queue #(
     a_evict_holder :
     assert property (@(posedge clk) disable iff (!rst_n) !holder_taken || (queue_full &&
                      (valid_q & ~bank_held) == '0 && (valid_q & data_reached) == '0 &&
-                     evict == holder_pick && holder_pick[DEPTH-1]));
+                     evict == holder_pick && holder_pick[0]));
 
     // a bank handed back is not claimed again before its release
     a_ingest_claim_returned :
@@ -829,7 +839,7 @@ module bb_desc_queue #(
   a_evict_single :
   assert property (@(posedge clk) disable iff (!rst_n) (evict & (evict - 1'b1)) == '0);
 
-  // Only the eviction of the later holder in a queue of two takes a bank.
+  // Only the eviction of the overdue holder in a queue of two takes a bank.
   a_evict_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (evict & ((bank_held & ~holder_pick) | open_flags(entry_upd) | done)) == '0);
@@ -844,12 +854,13 @@ module bb_desc_queue #(
   assert property (@(posedge clk) disable iff (!rst_n) (evict & open_waiting) == '0 &&
                    (evict & start_waiting & ~settled_flags(entry_upd)) == '0);
 
-  // The later of two keepers is given up, once, and only while the data side
-  // has reached neither.
-  a_give_up_later :
+  // The older of two keepers is given up, once, only while its data is
+  // overdue and the data side has reached neither.
+  a_give_up_overdue :
   assert property (@(posedge clk) disable iff (!rst_n) (give_up & (give_up - 1'b1)) == '0 &&
                    (give_up & ~keeps) == '0 && (give_up & given_flags(entry_q)) == '0 &&
-                   (give_up == '0 || ((keeps & (give_up - 1'b1)) != '0 &&
+                   (give_up == '0 || ((keeps & (give_up - 1'b1)) == '0 &&
+                   $countones(keeps) == 2 && first_overdue &&
                    (keeps & data_reached) == '0 && chan_bank_wait)));
 
   // a given-up entry hands its bank back until the release

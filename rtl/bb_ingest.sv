@@ -240,6 +240,7 @@ module bb_ingest #(
       .data_release      (data_release),
       .data_release_tag  (data_release_tag),
       .data_probe_open   (data_probe_open),
+      .data_head_valid   (rx_valid),
       .prior_probe_id    (prior_head.user.pkt_id),
       .prior_ahead_hit   (prior_ahead_hit),
       .bank_ready        (bank_ready),

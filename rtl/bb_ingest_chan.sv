@@ -8,7 +8,8 @@
 // which paces the input to the QR rate. Length errors and a beat of the wrong
 // antenna group end the packet early or discard the beats past its end.
 // A start beat that waits at the head tells the queue so, and one that waits
-// for a bank lets the queue give up the later bank holder's channel.
+// for a bank lets the queue give up the channel of a bank holder whose data
+// is overdue.
 module bb_ingest_chan #(
     parameter type req_t = bb_pkg::bb_qr_req_t,
     parameter type desc_t = bb_pkg::bb_desc_t,
