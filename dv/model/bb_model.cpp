@@ -989,6 +989,8 @@ void Top::reset() {
   edges_marked_ = false;
   releasing_.clear();
   now_ = 0;
+  idle_runs_.clear();
+  idle_end_ = 0;
   join_present_ = false;
   join_user_ = 0;
   chan_waiting_ = false;
@@ -997,8 +999,9 @@ void Top::reset() {
 
 // A packet whose channel was given up leaves at the later of its bank's
 // release and its data's finish, so the release edge retires it too.
-void Top::mark_edge(uint64_t cycle) {
+void Top::mark_edge(uint64_t cycle, bool data_held) {
   now_ = cycle;
+  idle_mark(cycle, !data_held && !data_packet_);
   releasing_.erase(std::remove_if(releasing_.begin(), releasing_.end(),
                                   [cycle](const std::shared_ptr<Packet>& packet) {
                                     return packet->free_edge < cycle;
@@ -1108,9 +1111,44 @@ bool Top::ready_now(const Packet& packet) const {
   return packet.ready_cycle != kNever && now_ >= packet.ready_cycle;
 }
 
+// The edge ends the cycle now_, whose idle state is known but not counted,
+// so the age runs over cycles ready_cycle to now_ - 1.
 bool Top::overdue(const Packet& packet) const {
-  return ready_now(packet) && !reached(packet) &&
-         now_ >= packet.ready_cycle + 2 * uint64_t{packet.desc.n_sc} + kDataLate;
+  if (!ready_now(packet) || reached(packet)) return false;
+  uint64_t idle = idle_before(now_) - idle_before(packet.ready_cycle);
+  return idle >= 2 * uint64_t{packet.desc.n_sc} + kDataLate;
+}
+
+// cycles up to and including cycle take the given state
+void Top::idle_mark(uint64_t cycle, bool idle) {
+  if (cycle < idle_end_) return;
+  if (idle_runs_.empty() || idle_runs_.back().idle != idle) {
+    IdleRun run;
+    run.start = idle_end_;
+    run.idle = idle;
+    run.before = idle_before(idle_end_);
+    idle_runs_.push_back(run);
+  }
+  idle_end_ = cycle + 1;
+
+  // A packet counts from its first READY cycle, which is never before its claim.
+  uint64_t keep = now_;
+  for (const auto& packet : queue_) {
+    if (packet->ready_cycle != kNever)
+      keep = std::min(keep, packet->ready_cycle);
+    else if (packet->chan == ChanState::kOpen || packet->chan == ChanState::kComplete)
+      keep = std::min(keep, packet->claim_cycle);
+  }
+  while (idle_runs_.size() > 1 && idle_runs_[1].start <= keep) idle_runs_.pop_front();
+}
+
+// idle cycles before the given one, from the oldest run kept
+uint64_t Top::idle_before(uint64_t cycle) const {
+  if (idle_runs_.empty()) return 0;
+  cycle = std::min(cycle, idle_end_);
+  for (auto run = idle_runs_.rbegin(); run != idle_runs_.rend(); ++run)
+    if (run->start <= cycle) return run->before + (run->idle ? cycle - run->start : 0);
+  return idle_runs_.front().before;
 }
 
 // The data side has reached the descriptors it opened or skipped, and those
@@ -1189,17 +1227,19 @@ bool Top::push(const Desc& desc) {
       departed_.push_back(oldest);
       count(kEvPacketSkipped);
       full = false;
-    } else if (config_.queue_depth <= kBanks && !queue_.empty()) {
+    } else if (config_.queue_depth <= kBanks && queue_.size() == kBanks) {
       // A queue of two full of READY bank holders that the data side has
-      // not reached, the earlier one overdue, gives up the later one.
+      // not reached, the earlier one overdue, evicts the overdue one. A
+      // descriptor that leaves at this edge still fills its slot but was
+      // reached, so nothing is evicted then.
       bool holders = overdue(*queue_.front());
       for (const auto& packet : queue_)
         if (!holds_bank(*packet) || !ready_now(*packet) || reached(*packet)) holders = false;
       if (holders) {
-        std::shared_ptr<Packet> later = queue_.back();
-        queue_.pop_back();
-        departed_.push_back(later);
-        give_up(later, now_ + 2);
+        std::shared_ptr<Packet> earlier = queue_.front();
+        queue_.pop_front();
+        departed_.push_back(earlier);
+        give_up(earlier, now_ + 2);
         full = false;
       }
     }
@@ -1310,7 +1350,7 @@ bool Top::chan_start_hold(unsigned user, bool enabled) {
   for (const auto& holder : holders)
     if (!ready_now(*holder) || reached(*holder)) return true;
   if (!overdue(*holders.front())) return true;
-  give_up(holders.back(), now_ + 2);
+  give_up(holders.front(), now_ + 2);
   return true;
 }
 
@@ -1870,7 +1910,7 @@ int Front::held(int port) const {
 }
 
 Joined Front::edge(uint64_t cycle) {
-  top_.mark_edge(cycle);
+  top_.mark_edge(cycle, !data_.empty());
   top_.deadline_edge(cycle);
   bool at_join = !data_.empty() && data_.front().cycle < cycle;
   top_.join_head(at_join, at_join ? data_.front().user : 0);

@@ -33,7 +33,7 @@ constexpr unsigned kQrLatency = 180;
 
 // A bank is READY from the second cycle after its last row write, and the
 // earlier of two bank holders is overdue once READY for 2 N_sc + kDataLate
-// cycles with its data not reached.
+// cycles in which the data input was idle, with its data not reached.
 constexpr unsigned kReadyAfterRow = 2;
 constexpr unsigned kDataLate = 256;
 
@@ -377,7 +377,7 @@ class Top {
   // The start beat at the channel input at this edge, as chan_start_waits
   // decides, but a start beat that waits for a bank while both banks are
   // READY for packets the data side has reached neither of, the earlier one
-  // overdue, takes the later holder's bank (its channel is given up).
+  // overdue, takes the bank of that earlier holder (its channel is given up).
   // Returns true while the beat waits.
   bool chan_start_hold(unsigned user, bool enabled);
 
@@ -408,9 +408,12 @@ class Top {
   // Called as each edge begins. A counter clear at the edge keeps the
   // events that take effect from this edge on, so an event of the same edge
   // counts. The edge's cycle times the release of a bank taken from its
-  // holder, and the transaction level leaves it out.
+  // holder, and the transaction level leaves it out. data_held tells whether
+  // the data input slice holds a vector in the cycle that the edge ends,
+  // which with the open data packet gives the idle cycles of the data input.
+  // Cycles between two marked edges take the state of the later one.
   void mark_edge();
-  void mark_edge(uint64_t cycle);
+  void mark_edge(uint64_t cycle, bool data_held);
 
   // The vector at the data join and the beat at the channel input, if any.
   // Front gives the join's vector before the edge's channel beat, so an
@@ -507,6 +510,8 @@ class Top {
   bool reached(const Packet& packet) const;
   bool ready_now(const Packet& packet) const;
   bool overdue(const Packet& packet) const;
+  void idle_mark(uint64_t cycle, bool idle);
+  uint64_t idle_before(uint64_t cycle) const;
   const Packet* join_match() const;
   const Packet* chan_match() const;
   void give_up(const std::shared_ptr<Packet>& packet, uint64_t free_edge);
@@ -539,6 +544,17 @@ class Top {
   // banks that return to FREE at their free_edge
   std::vector<std::shared_ptr<Packet>> releasing_;
   uint64_t now_ = 0;
+
+  // Idle state of the data input as runs of cycles, each with the idle
+  // cycles before it, known up to idle_end_ (exclusive). Runs that no
+  // queued packet can still count from are dropped.
+  struct IdleRun {
+    uint64_t start = 0;
+    bool idle = true;
+    uint64_t before = 0;
+  };
+  std::deque<IdleRun> idle_runs_;
+  uint64_t idle_end_ = 0;
   bool join_present_ = false;
   uint64_t join_user_ = 0;
   bool chan_waiting_ = false;

@@ -1121,10 +1121,10 @@ void hold_banks(Stepper& run, uint64_t& ready, uint64_t b_later) {
 
 // A and B hold both banks, READY for 300 cycles and more, with their data
 // not come, so A is overdue. N's start beat, at the input from edge t,
-// gives up B's channel at t and claims its bank at t + 3. With early_data
-// A's data and then B's come first: A keeps its bank and is detected, B is
-// not ready. Otherwise N's opening vector skips both.
-void give_up_run(bool early_data) {
+// gives up A's channel at t and claims A's bank 0 at t + 3. B keeps bank 1
+// and is detected when its data comes, while A's own vectors are not ready.
+// An opening vector skips A again, and N's skips whatever is left ahead.
+void give_up_run(bool a_data, bool b_data) {
   Stepper run;
   uint64_t first_ready = 0;
   hold_banks(run, first_ready);
@@ -1143,34 +1143,39 @@ void give_up_run(bool early_data) {
   run.step();
   check_eq(run.front.held(0), 1, "give-up start beat claims at t + 3");
   step_channel(run, 0xEF, 3, 2, 2);
-  check_eq(run.top.queue_size(), 3, "give-up B stays queued");
+  check_eq(run.top.queue_size(), 3, "give-up A stays queued");
   run.run_to(run.cycle + 266);
   for (unsigned sc = 0; sc < 3; ++sc) {
-    check(run.top.pop_row(t + 3 + 200 + sc, 1, write), "give-up rows of N");
-    check(write.bank == 1 && write.pkt_id == 0xEF, "give-up N in B's bank");
+    check(run.top.pop_row(t + 3 + 200 + sc, 0, write), "give-up rows of N");
+    check(write.bank == 0 && write.bank_exact && write.pkt_id == 0xEF, "give-up N in A's bank");
   }
 
   unsigned ready = 0, not_ready = 0;
-  if (early_data) {
+  if (a_data) {
     step_data(run, 0xE0, 2);
     count_out(run.top, 0xE0, 2, ready, not_ready);
-    check(ready == 2, "give-up A keeps its bank and is detected");
+    check(not_ready == 2, "give-up A's vectors not ready");
+  }
+  if (b_data) {
     step_data(run, 0xE1, 2);
     count_out(run.top, 0xE1, 2, ready, not_ready);
-    check(not_ready == 2, "give-up B's vectors not ready");
+    check(ready == 2, "give-up B keeps its bank and is detected");
     check_eq(run.top.queue_size(), 1, "give-up A and B left");
   }
   step_data(run, 0xEF, 3);
   count_out(run.top, 0xEF, 3, ready, not_ready);
   check(ready == 3, "give-up N detected");
-  check_eq(run.top.events(bb::kEvPacketSkipped), early_data ? 1 : 3, "give-up skips");
-  check_eq(run.top.events(bb::kEvNotReady), early_data ? 2 : 0, "give-up NOT_READY");
+  int skips = 1 + (a_data ? 0 : 1) + (b_data ? 0 : 1);
+  check_eq(run.top.events(bb::kEvPacketSkipped), skips, "give-up skips");
+  check_eq(run.top.events(bb::kEvNotReady), a_data ? 2 : 0, "give-up NOT_READY");
+  check_eq(run.top.events(bb::kEvChannelDrop), 0, "give-up no CHANNEL_DROP");
   check_eq(run.top.queue_size(), 0, "give-up queue empty at the end");
 }
 
 // An opening vector of A at the join at the edge where N's start beat first
-// waits reaches A, so N waits for A's bank and B keeps its own. One edge
-// later it is too late.
+// waits reaches A, so N waits for A's bank and both are detected. One edge
+// later it is too late, A's channel is given up and its vectors are not
+// ready. B keeps its bank either way.
 void give_up_reached(bool same_edge) {
   Stepper run;
   uint64_t first_ready = 0;
@@ -1190,16 +1195,17 @@ void give_up_reached(bool same_edge) {
   step_data(run, 0xEF, 3);
   unsigned ready = 0, not_ready = 0;
   count_out(run.top, 0xE0, 2, ready, not_ready);
-  check(ready == 2, "reached A detected");
+  check(same_edge ? ready == 2 : not_ready == 2, "reached A detected only without the give-up");
   count_out(run.top, 0xE1, 2, ready, not_ready);
-  check(same_edge ? ready == 2 : not_ready == 2, "reached B detected only without the give-up");
+  check(ready == 2, "reached B detected");
   count_out(run.top, 0xEF, 3, ready, not_ready);
   check(ready == 3, "reached N detected");
 }
 
 // In a queue of two full of READY bank holders that the data side has not
 // reached, a push is refused until the earlier one is overdue and then
-// evicts the later one, whose bank is FREE two edges after the push.
+// evicts that earlier one, whose bank is FREE two edges after the push.
+// A's data is then framed as never pushed, and B is detected.
 void give_up_reduced() {
   Stepper run;
   bb::Config config;
@@ -1216,10 +1222,10 @@ void give_up_reduced() {
   check_eq(run.top.events(bb::kEvQueueOverflow), 1, "reduced overflow before A is overdue");
   run.step();
   uint64_t push = run.cycle;
-  check(run.top.push(queue_desc(0xEF, 3, 2)), "reduced push of N evicts B");
+  check(run.top.push(queue_desc(0xEF, 3, 2)), "reduced push of N evicts A");
   check_eq(run.top.events(bb::kEvQueueOverflow), 1, "reduced no overflow at the eviction");
   check_eq(run.top.events(bb::kEvPacketSkipped), 1, "reduced eviction skip");
-  check_eq(run.top.queue_size(), 2, "reduced A and N queued");
+  check_eq(run.top.queue_size(), 2, "reduced B and N queued");
   step_channel(run, 0xEF, 3, 2, 0, 1);
   run.run_to(push + 2);
   check_eq(run.front.held(0), 1, "reduced start beat waits through the release edge");
@@ -1227,19 +1233,73 @@ void give_up_reduced() {
   check_eq(run.front.held(0), 0, "reduced start beat claims at push + 3");
   step_channel(run, 0xEF, 3, 2, 1);
   run.run_to(run.cycle + 266);
-  step_data(run, 0xE1, 2);
-  check_eq(run.top.events(bb::kEvFramingDrop), 2, "reduced B's data framed as never pushed");
-  step_data(run, 0xEF, 3);
+  bb::RowWrite write;
+  for (unsigned sc = 0; sc < 3; ++sc) {
+    check(run.top.pop_row(push + 3 + 200 + sc, 0, write), "reduced rows of N");
+    check(write.bank == 0 && write.bank_exact && write.pkt_id == 0xEF, "reduced N in A's bank");
+  }
+
   unsigned ready = 0, not_ready = 0;
+  step_data(run, 0xE1, 2);
+  count_out(run.top, 0xE1, 2, ready, not_ready);
+  check(ready == 2, "reduced B keeps its bank and is detected");
+  check_eq(run.top.events(bb::kEvFramingDrop), 0, "reduced no FRAMING_DROP for B");
+  step_data(run, 0xE0, 2);
+  check_eq(run.top.events(bb::kEvFramingDrop), 2, "reduced A's data framed as never pushed");
+  step_data(run, 0xEF, 3);
   count_out(run.top, 0xEF, 3, ready, not_ready);
   check(ready == 3, "reduced N detected");
-  check_eq(run.top.events(bb::kEvPacketSkipped), 2, "reduced A skipped by N's data");
+  check_eq(run.top.events(bb::kEvPacketSkipped), 1, "reduced only the eviction skip");
+  check_eq(run.top.events(bb::kEvNotReady), 0, "reduced no NOT_READY");
+  check_eq(run.top.events(bb::kEvQueueOverflow), 1, "reduced no overflow after the eviction");
+  check_eq(run.top.queue_size(), 0, "reduced queue empty at the end");
 }
 
-// N's start beat waits from well before A is overdue, and B's channel is
+// A's data finishes at the push's edge, so A leaves then but still fills its
+// slot. The data side has reached A, so B is not evicted and the push
+// overflows. The next edge finds room.
+void give_up_reduced_leaving() {
+  Stepper run;
+  bb::Config config;
+  config.tree.k = 2;
+  config.tree.window = 2;
+  config.max_subcarriers = 16;
+  config.queue_depth = 2;
+  run.top.configure(config);
+  run.front.reset();
+  uint64_t first_ready = 0;
+  hold_banks(run, first_ready);
+  run.run_to(first_ready + 300);
+  int re[bb::kAntennas], im[bb::kAntennas];
+  for (unsigned sc = 0; sc < 2; ++sc) {
+    make_samples(static_cast<int>(sc + 1), re, im);
+    run.front.rx_accept(re, im, rx_user(sc, 0, 0xE0, false), sc == 1, run.cycle);
+    run.step();
+  }
+  check_eq(run.top.queue_size(), 1, "leaving A left at this edge");
+  check(!run.top.push(queue_desc(0xEF, 3, 2)), "leaving push refused at A's last edge");
+  check_eq(run.top.events(bb::kEvQueueOverflow), 1, "leaving overflow");
+  check_eq(run.top.events(bb::kEvPacketSkipped), 0, "leaving B not evicted");
+  run.step();
+  check(run.top.push(queue_desc(0xEF, 3, 2)), "leaving push taken an edge later");
+  check_eq(run.top.events(bb::kEvPacketSkipped), 0, "leaving nothing evicted");
+  step_channel(run, 0xEF, 3, 2);
+  run.run_to(run.cycle + 266);
+  step_data(run, 0xE1, 2);
+  step_data(run, 0xEF, 3);
+  unsigned ready = 0, not_ready = 0;
+  count_out(run.top, 0xE0, 2, ready, not_ready);
+  check(ready == 2, "leaving A detected");
+  count_out(run.top, 0xE1, 2, ready, not_ready);
+  check(ready == 2, "leaving B detected");
+  count_out(run.top, 0xEF, 3, ready, not_ready);
+  check(ready == 3, "leaving N detected");
+}
+
+// N's start beat waits from well before A is overdue, and A's channel is
 // given up exactly at the edge A becomes overdue, r + 2 N_sc + 256 for A's
 // first READY cycle r. With B's bank still FILL then, the give-up waits for
-// B's first READY cycle.
+// B's first READY cycle. B is detected afterwards.
 void give_up_overdue(bool b_late) {
   Stepper run;
   uint64_t ready = 0;
@@ -1258,6 +1318,235 @@ void give_up_overdue(bool b_late) {
   check_eq(run.front.held(0), 2, "overdue start beat waits through the release edge");
   run.step();
   check_eq(run.front.held(0), 1, "overdue claim three edges after the give-up");
+  step_channel(run, 0xEF, 3, 2, 2);
+  run.run_to(run.cycle + 266);
+  step_data(run, 0xE1, 2);
+  unsigned detected = 0, not_ready = 0;
+  count_out(run.top, 0xE1, 2, detected, not_ready);
+  check(detected == 2, "overdue B detected");
+  check_eq(run.top.events(bb::kEvPacketSkipped), 2, "overdue B's data skips A");
+}
+
+// One vector at the data input, accepted at the current edge
+void send_vector(Stepper& run, unsigned pkt, unsigned sc, unsigned sym, bool flag, bool last) {
+  int re[bb::kAntennas], im[bb::kAntennas];
+  make_samples(static_cast<int>(sc + sym + 1), re, im);
+  run.front.rx_accept(re, im, rx_user(sc, sym, pkt, flag), last, run.cycle);
+}
+
+// The data slice has room for the vector of the next edge.
+void run_to_room(Stepper& run) {
+  while (run.front.held(1) >= 2) run.step();
+}
+
+// A and B hold both banks and N's start beat waits. The data input is busy
+// for some cycles after A's first READY cycle r, and A's channel is given up
+// exactly when 2 N_sc + 256 idle cycles have passed. A vector dropped for
+// framing at edge p keeps the slice busy in cycle p + 1 only. An open packet
+// with no vector held keeps the input busy as well. Busy cycles before r, or
+// the cycle that the give-up edge itself ends, are not counted.
+void give_up_idle_edge(int busy_kind) {
+  Stepper run;
+  uint64_t ready = 0;
+  bool ahead = busy_kind == 3;
+  if (ahead) check(run.top.push(queue_desc(0xD9, 2, 1)), "idle edge push of X");
+  hold_banks(run, ready);
+  check(run.top.push(queue_desc(0xEF, 3, 2)), "idle edge push of N");
+  step_channel(run, 0xEF, 3, 2, 0, 2);
+  uint64_t busy = 0;
+  uint64_t late = 2 * 2 + bb::kDataLate;
+
+  switch (busy_kind) {
+    case 1:
+      // back to back, one before r
+      run.run_to(ready - 2);
+      send_vector(run, 0x77, 1, 0, false, false);
+      run.run_to(ready + 20);
+      for (unsigned n = 0; n < 12; ++n) {
+        send_vector(run, 0x77, 1, 0, false, false);
+        run.step();
+      }
+      busy = 12;
+      break;
+    case 2:
+      // spaced, and one held only in the cycle that the give-up edge ends
+      for (unsigned n = 0; n < 7; ++n) {
+        run.run_to(ready + 30 + 5 * n);
+        send_vector(run, 0x77, 1, 0, false, false);
+      }
+      busy = 7;
+      run.run_to(ready + late + busy - 1);
+      send_vector(run, 0x77, 1, 0, false, false);
+      break;
+    case 3:
+      // X's data, open for 40 cycles between its two vectors
+      run.run_to(ready + 10);
+      send_vector(run, 0xD9, 0, 0, false, false);
+      run.run_to(ready + 50);
+      send_vector(run, 0xD9, 1, 0, false, true);
+      busy = 41;
+      break;
+    default: break;
+  }
+
+  int skips = ahead ? 1 : 0;
+  uint64_t due = ready + late + busy;
+  run.run_to(due - 1);
+  check_eq(run.top.events(bb::kEvPacketSkipped), skips, "idle edge no give-up one edge early");
+  check_eq(run.front.held(0), 2, "idle edge start beat waits");
+  run.step();
+  check_eq(run.top.events(bb::kEvPacketSkipped), skips + 1, "idle edge give-up at the edge");
+  run.run_to(due + 3);
+  check_eq(run.front.held(0), 1, "idle edge claim three edges after the give-up");
+  if (ahead) {
+    unsigned detected = 0, not_ready = 0;
+    count_out(run.top, 0xD9, 2, detected, not_ready);
+    check(not_ready == 2, "idle edge X not ready");
+  }
+}
+
+// The bug report's product input, with A's data late: A's vector 1 waits
+// for its a-priori beat at the join and B's vectors, sent at B's QR bound,
+// queue behind it. B became READY at 730 and would be overdue at 990 if
+// its age ran while A's data held the input, but it is reached at 999.
+// M's start beat waits for a bank until B's data is done and is detected.
+void idle_late_ahead() {
+  Stepper run;
+  bb::RowWrite write;
+  check(run.top.push(queue_desc(0xC0, 2, 1)), "late ahead push of A");
+  run.run_to(22);
+  step_channel(run, 0xC0, 2, 1);
+  check(run.top.pop_row(205, 0, write) && run.top.pop_row(206, 0, write), "late ahead rows of A");
+  check(write.bank == 0 && write.pkt_id == 0xC0, "late ahead A in bank 0");
+
+  run.run_to(525);
+  check(run.top.push(queue_desc(0xC1, 2, 1)), "late ahead push of B");
+  run.run_to(543);
+  check(run.top.push(queue_desc(0xC2, 2, 1)), "late ahead push of N");
+  step_channel(run, 0xC1, 2, 1);
+  check(run.top.push(queue_desc(0xC3, 2, 1)), "late ahead push of M");
+  step_channel(run, 0xC2, 2, 1);
+  check(run.top.pop_row(727, 1, write) && run.top.pop_row(728, 1, write), "late ahead rows of B");
+  check(write.bank == 1 && write.pkt_id == 0xC1, "late ahead B in bank 1");
+
+  // A given up at 730, N in bank 0 from 733
+  run.run_to(729);
+  check_eq(run.top.events(bb::kEvPacketSkipped), 0, "late ahead no give-up before B is READY");
+  run.step();
+  check_eq(run.top.events(bb::kEvPacketSkipped), 1, "late ahead A given up at 730");
+  run.run_to(733);
+  check_eq(run.front.held(0), 1, "late ahead N claims at 733");
+  step_channel(run, 0xC3, 2, 1, 0, 1);
+  step_channel(run, 0xC3, 2, 1, 1);
+  check(run.top.pop_row(914, 0, write) && run.top.pop_row(916, 0, write), "late ahead rows of N");
+  check(write.bank == 0 && write.bank_exact && write.pkt_id == 0xC2, "late ahead N in bank 0");
+
+  // A's late data, vector 1 flagged with no a-priori beat
+  run.run_to(740);
+  send_vector(run, 0xC0, 0, 0, false, false);
+  run.step();
+  send_vector(run, 0xC0, 1, 0, true, true);
+  run.run_to(751);
+  send_vector(run, 0xC1, 0, 0, false, false);
+  run.run_to(997);
+  check_eq(run.front.held(0), 2, "late ahead M waits for a bank");
+  check_eq(run.top.events(bb::kEvPacketSkipped), 1, "late ahead B kept past its old overdue edge");
+  run_to_room(run);
+  check_eq(static_cast<long long>(run.cycle), 998, "late ahead A's vector 1 joined alone at 998");
+  run.step();
+  send_vector(run, 0xC1, 1, 0, false, true);
+  run.run_to(run.cycle + 1);
+  send_vector(run, 0xC2, 0, 0, false, false);
+  run_to_room(run);
+  run.step();
+  send_vector(run, 0xC2, 1, 0, false, true);
+
+  // M claims B's bank once B's data is done
+  run.run_to(1010);
+  check_eq(run.front.held(0), 0, "late ahead M claimed a bank");
+  run.run_to(1300);
+  check(run.top.pop_row(1190, 1, write) && run.top.pop_row(1192, 1, write), "late ahead rows of M");
+  check(write.pkt_id == 0xC3, "late ahead M's rows");
+  send_vector(run, 0xC3, 0, 0, false, false);
+  run.step();
+  send_vector(run, 0xC3, 1, 0, false, true);
+  run.run_to(run.cycle + 8);
+
+  unsigned ready = 0, not_ready = 0;
+  count_out(run.top, 0xC0, 2, ready, not_ready);
+  check(not_ready == 2, "late ahead A not ready");
+  count_out(run.top, 0xC1, 2, ready, not_ready);
+  check(ready == 2 && not_ready == 0, "late ahead B detected");
+  count_out(run.top, 0xC2, 2, ready, not_ready);
+  check(ready == 2, "late ahead N detected");
+  count_out(run.top, 0xC3, 2, ready, not_ready);
+  check(ready == 2, "late ahead M detected");
+  check_eq(run.top.events(bb::kEvPacketSkipped), 1, "late ahead only A's give-up skip");
+  check_eq(run.top.events(bb::kEvNotReady), 2, "late ahead NOT_READY for A only");
+  check_eq(run.top.events(bb::kEvAprioriError), 1, "late ahead A's missing a-priori beat");
+  check_eq(run.top.events(bb::kEvQueueOverflow), 0, "late ahead no overflow");
+  check_eq(run.top.events(bb::kEvChannelDrop), 0, "late ahead no CHANNEL_DROP");
+  check_eq(run.top.events(bb::kEvFramingDrop), 0, "late ahead no FRAMING_DROP");
+  check_eq(run.top.queue_size(), 0, "late ahead queue empty at the end");
+}
+
+// Reduced build: N's push evicts the overdue A. A's late data then comes
+// back to back, dropped for framing, ahead of B's. A push after B's old
+// overdue edge (READY from 712, so 972) is refused, and B is detected.
+void idle_late_ahead_reduced() {
+  Stepper run;
+  bb::Config config;
+  config.tree.k = 2;
+  config.tree.window = 2;
+  config.max_subcarriers = 16;
+  config.queue_depth = 2;
+  run.top.configure(config);
+  run.front.reset();
+  bb::RowWrite write;
+  check(run.top.push(queue_desc(0xC4, 2, 1)), "late reduced push of A");
+  run.run_to(22);
+  step_channel(run, 0xC4, 2, 1);
+  check(run.top.pop_row(205, 0, write) && run.top.pop_row(206, 0, write), "late reduced rows of A");
+  run.run_to(525);
+  check(run.top.push(queue_desc(0xC5, 2, 1)), "late reduced push of B");
+  run.step();
+  step_channel(run, 0xC5, 2, 1);
+  check(run.top.pop_row(709, 1, write) && run.top.pop_row(710, 1, write), "late reduced rows of B");
+  check(write.bank == 1 && write.pkt_id == 0xC5, "late reduced B in bank 1");
+
+  run.run_to(729);
+  check(run.top.push(queue_desc(0xC6, 2, 1)), "late reduced push of N evicts A");
+  check_eq(run.top.events(bb::kEvPacketSkipped), 1, "late reduced eviction skip");
+  step_channel(run, 0xC6, 2, 1);
+  run.run_to(735);
+  check_eq(run.front.held(0), 0, "late reduced N claimed A's bank");
+  check(run.top.pop_row(913, 0, write) && run.top.pop_row(915, 0, write), "late reduced rows of N");
+  check(write.bank == 0 && write.pkt_id == 0xC6, "late reduced N in bank 0");
+
+  // A's data, 150 symbols of two vectors
+  unsigned a_vectors = 300;
+  for (unsigned n = 0; n < a_vectors; ++n) {
+    send_vector(run, 0xC4, n % 2, n / 2, false, n % 2 == 1);
+    run.step();
+    if (run.cycle == 1000) {
+      check(!run.top.push(queue_desc(0xC7, 2, 1)), "late reduced push refused while B waits behind A");
+      check_eq(run.top.events(bb::kEvQueueOverflow), 1, "late reduced overflow");
+      check_eq(run.top.events(bb::kEvPacketSkipped), 1, "late reduced B not evicted");
+    }
+  }
+  step_data(run, 0xC5, 2);
+  step_data(run, 0xC6, 2);
+
+  unsigned ready = 0, not_ready = 0;
+  count_out(run.top, 0xC5, 2, ready, not_ready);
+  check(ready == 2, "late reduced B detected");
+  count_out(run.top, 0xC6, 2, ready, not_ready);
+  check(ready == 2, "late reduced N detected");
+  check_eq(run.top.events(bb::kEvFramingDrop), a_vectors, "late reduced A's data framed as never pushed");
+  check_eq(run.top.events(bb::kEvNotReady), 0, "late reduced no NOT_READY");
+  check_eq(run.top.events(bb::kEvQueueOverflow), 1, "late reduced one overflow");
+  check_eq(run.top.events(bb::kEvPacketSkipped), 1, "late reduced only the eviction skip");
+  check_eq(run.top.queue_size(), 0, "late reduced queue empty at the end");
 }
 
 // A missed descriptor is not stale while its start beat waits at the
@@ -1704,13 +1993,18 @@ int main() {
   top_tree();
   queue_full_push();
   prior_packets();
-  give_up_run(false);
-  give_up_run(true);
+  give_up_run(false, false);
+  give_up_run(true, true);
+  give_up_run(false, true);
   give_up_reached(true);
   give_up_reached(false);
   give_up_reduced();
+  give_up_reduced_leaving();
   give_up_overdue(false);
   give_up_overdue(true);
+  for (int busy_kind = 0; busy_kind < 4; ++busy_kind) give_up_idle_edge(busy_kind);
+  idle_late_ahead();
+  idle_late_ahead_reduced();
   for (int waiter = 0; waiter < 4; ++waiter) waiting_keeps(waiter);
   prior_skipped();
   qr_schedule_table();
