@@ -56,6 +56,7 @@ bind bb_desc_queue bb_queue_props #(
     .chan_take_bank    (chan_take_bank),
     .data_probe_id     (data_probe_id),
     .data_probe_open   (data_probe_open),
+    .data_head_valid   (data_head_valid),
     .data_take         (data_take),
     .data_hit          (data_hit),
     .data_idx          (data_idx),

@@ -7,10 +7,11 @@
 # memory's release of a bank, so that a start beat that takes a bank from a
 # packet whose data has not come is proved not to wait for ever. At the
 # product's size the order of PACKET_SKIPPED takes two to three times as long
-# as the rest of a task, so there it is a task of its own, skips. a_overdue
-# is inductive within three steps, which k-induction proves in seconds and
-# PDR had not after 8 minutes, so it has the tasks overdue and
-# overdue_reduced.
+# as the rest of a task, so there it is a task of its own, skips. The
+# overdue checks are inductive within three steps, which k-induction proves
+# in seconds and PDR had not after 8 minutes, so they have the tasks overdue
+# and overdue_reduced. a_open_follows tripled the time of prove, so prove
+# leaves it to room and release.
 [tasks]
 prove pdr
 skips pdr
@@ -48,13 +49,13 @@ hierarchy -top bb_queue_formal
 # asked for ever, so only the release tasks keep a_give_up_progress.
 chformal -assert2assume c:*a_ingest_* c:*a_mem_* c:*a_take_needs_hit c:*a_finish_needs_open
 
-# a_overdue proves the overdue flags, and the other tasks take them free,
-# which drops the age counters from their proofs
-pdr: chformal -remove c:*a_overdue
+# a_overdue, a_overdue_kept and a_age_busy prove the overdue flags, and the
+# other tasks take them free, which drops the age counters from their proofs
+pdr: chformal -remove c:*a_overdue c:*a_overdue_kept c:*a_age_busy
 pdr: cutpoint w:u_queue.overdue_q
-prove: chformal -remove c:*a_gone_room c:*a_evict_room c:*a_give_up_progress c:*a_skip_order
+prove: chformal -remove c:*a_open_follows c:*a_gone_room c:*a_evict_room c:*a_give_up_progress c:*a_skip_order
 skips: chformal -assert -remove c:* c:*a_skip_order %d
-induction: chformal -assert -remove c:* c:*a_overdue %d
+induction: chformal -assert -remove c:* c:*a_overdue c:*a_overdue_kept %u c:*a_age_busy %u %d
 room: chformal -remove c:*a_give_up_progress c:*a_skip_order
 room_reduced: chformal -remove c:*a_give_up_progress
 release: chformal -remove c:*a_skip_order

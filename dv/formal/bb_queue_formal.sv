@@ -30,6 +30,7 @@ module bb_queue_formal
     input logic                data_release,
     input logic [   TAG_W-1:0] data_release_tag,
     input logic                data_probe_open,
+    input logic                data_head_valid,
 
     input logic [BB_PKT_W-1:0] prior_probe_id,
 
@@ -98,6 +99,7 @@ module bb_queue_formal
       .data_release      (data_release),
       .data_release_tag  (data_release_tag),
       .data_probe_open   (data_probe_open),
+      .data_head_valid   (data_head_valid),
       .prior_probe_id    (prior_probe_id),
       .prior_ahead_hit   (prior_ahead_hit),
       .bank_ready        (bank_ready),
@@ -152,8 +154,10 @@ module bb_queue_formal
     BANK_READY
   } bank_state_t;
 
-  // the prover drives this undriven choice freely
-  (* anyseq *) logic [1:0] fill_done;
+  // The prover drives this undriven choice freely. It is a net, because
+  // the frontend gives an undriven variable the value x, which the
+  // optimizer then folds to a constant, and no bank would ever be READY.
+  (* anyseq *) wire [1:0] fill_done;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     bank_state_t state_q;
@@ -212,6 +216,7 @@ bind bb_desc_queue bb_queue_props #(
     .chan_take_bank    (chan_take_bank),
     .data_probe_id     (data_probe_id),
     .data_probe_open   (data_probe_open),
+    .data_head_valid   (data_head_valid),
     .data_take         (data_take),
     .data_hit          (data_hit),
     .data_idx          (data_idx),

@@ -30,6 +30,7 @@ module bb_queue_props #(
     input logic                              chan_take_bank,
     input logic   [bb_pkg::BB_PKT_W-1:0]     data_probe_id,
     input logic                              data_probe_open,
+    input logic                              data_head_valid,
     input logic                              data_take,
     input logic                              data_hit,
     input logic   [  IDX_W-1:0]              data_idx,
@@ -66,6 +67,7 @@ module bb_queue_props #(
   localparam int unsigned CHAN_TAKEN_BIT = 16;
   localparam int unsigned CHAN_DONE_BIT = 15;
   localparam int unsigned DATA_TAKEN_BIT = 14;
+  localparam int unsigned DATA_OPEN_BIT = 13;
   localparam int unsigned DATA_DONE_BIT = 12;
   localparam int unsigned DATA_RELEASED_BIT = 11;
   localparam int unsigned HAS_BANK_BIT = 10;
@@ -182,66 +184,71 @@ module bb_queue_props #(
   assign start_waits_on = (chan_probe_start && !chan_take) ? chan_first : '0;
   assign open_waits_on  = (data_probe_open && !data_take) ? data_first : '0;
 
-  // Bank holders, and the later of two keepers that the data side has not
-  // reached. A holder keeps its bank until its channel is given up. An opening
-  // vector at the join reaches its match and every entry ahead of it, also in
-  // the cycle of its take. A bank on its way back, after a give-up or an
-  // eviction, is the one that a waiting start beat will claim.
+  // Bank holders, the keepers behind the first, and the earlier of two
+  // keepers that the data side has not reached. A holder keeps its bank until
+  // its channel is given up. An opening vector at the join reaches its match
+  // and every entry ahead of it, also in the cycle of its take. A bank on its
+  // way back, after a give-up or an eviction, is the one that a waiting start
+  // beat will claim.
   logic [DEPTH-1:0] reached;
   logic [DEPTH-1:0] holder;
   logic [DEPTH-1:0] keeper;
-  logic [DEPTH-1:0] later_unreached;
-  logic [      1:0] later_unreached_bank;
+  logic [DEPTH-1:0] unreached;
+  logic [DEPTH-1:0] later_keeper;
+  logic [DEPTH-1:0] earlier_unreached;
   logic [      1:0] bank_busy;
   logic [      1:0] bank_returning;
-  logic             later_bank;
+  logic             returning_bank;
 
   always_comb begin
-    logic earlier;
-    earlier = 1'b0;
-    later_unreached_bank = '0;
     bank_busy = evicted_q;
     bank_returning = evicted_q;
-    later_bank = 1'b0;
     for (int s = 0; s < DEPTH; s++) begin
       reached[s] = shadow_q[s].data_seen ||
           ((data_take || data_probe_open) && (data_first[s] || data_before[s]));
       holder[s] = shadow_valid_q[s] && shadow_q[s].bank_held;
       keeper[s] = holder[s] && !shadow_q[s].given_up;
-      later_unreached[s] = keeper[s] && !reached[s] && earlier;
-      if (later_unreached[s]) begin
-        later_unreached_bank[shadow_q[s].bank] = 1'b1;
-      end
-      if (keeper[s] && !reached[s]) begin
-        earlier = 1'b1;
-      end
       if (holder[s]) begin
         bank_busy[shadow_q[s].bank] = 1'b1;
-        later_bank = shadow_q[s].bank;
       end
       if (holder[s] && shadow_q[s].given_up) begin
         bank_returning[shadow_q[s].bank] = 1'b1;
       end
     end
-    if (bank_returning != '0) begin
-      later_bank = bank_returning[1];
-    end
+    unreached = keeper & ~reached;
+    later_keeper = keeper & (keeper - 1'b1);
+    earlier_unreached = ((unreached & (unreached - 1'b1)) != '0) ?
+        (unreached & ~(unreached - 1'b1)) : '0;
+    returning_bank = bank_returning[1];
   end
 
   // overdue holders
   // A holder is overdue once its bank has been READY for 2 N_sc + 256 cycles
-  // before this one. The queue keeps the age of each bank, which must count
-  // those cycles and saturate, and sets a bank's overdue flag from the age
-  // and the holder of the cycle before. The rules below take the flags.
+  // before this one in which the data input was idle, with no vector at the
+  // head of its slice and no packet open. The queue keeps the age of each
+  // bank, which must count those cycles and saturate, and sets a bank's
+  // overdue flag from the age and the holder of the cycle before. The rules
+  // below take the flags. We take the open packet from the queue, because
+  // the induction that proves these does not close over our record, and
+  // a_open_follows holds the queue's open flags to the record.
   localparam int unsigned LATE = 256;
 
+  logic                  data_idle;
   logic [1:0][AGE_W-1:0] late_age;
   logic [1:0]            age_held;
   logic [1:0][AGE_W-1:0] age_1q;
   logic [1:0][AGE_W-1:0] late_1q;
   logic [1:0]            held_1q;
+  logic [1:0]            held_2q;
+  logic [1:0][AGE_W-1:0] late_2q;
   logic [1:0]            ready_1q;
+  logic [1:0]            overdue_1q;
+  logic                  idle_1q;
   logic [1:0]            overdue_wrong;
+  logic [1:0]            overdue_lost;
+  logic [1:0]            busy_counted;
+
+  assign data_idle = !data_head_valid && !open_any;
 
   always_comb begin
     late_age = '0;
@@ -256,29 +263,52 @@ module bb_queue_props #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_1q   <= '0;
-      late_1q  <= '0;
-      held_1q  <= '0;
-      ready_1q <= '0;
+      age_1q     <= '0;
+      late_1q    <= '0;
+      held_1q    <= '0;
+      held_2q    <= '0;
+      late_2q    <= '0;
+      ready_1q   <= '0;
+      overdue_1q <= '0;
+      idle_1q    <= 1'b0;
     end else begin
-      age_1q   <= age_q;
-      late_1q  <= late_age;
-      held_1q  <= age_held;
-      ready_1q <= bank_ready;
+      age_1q     <= age_q;
+      late_1q    <= late_age;
+      held_1q    <= age_held;
+      held_2q    <= held_1q;
+      late_2q    <= late_1q;
+      ready_1q   <= bank_ready;
+      overdue_1q <= overdue_q;
+      idle_1q    <= data_idle;
     end
   end
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       logic [AGE_W-1:0] age_due;
-      age_due = !ready_1q[b] ? '0 : (age_1q[b] == '1) ? age_1q[b] : age_1q[b] + 1'b1;
+      age_due = !ready_1q[b] ? '0 :
+          (!idle_1q || age_1q[b] == '1) ? age_1q[b] : age_1q[b] + 1'b1;
       overdue_wrong[b] = (age_q[b] != age_due) ||
           (held_1q[b] && (overdue_q[b] != (ready_1q[b] && age_q[b] >= late_1q[b])));
+      overdue_lost[b] = overdue_1q[b] && ready_1q[b] && !overdue_q[b] &&
+          held_2q[b] && held_1q[b] && (late_1q[b] == late_2q[b]);
+      busy_counted[b] = ready_1q[b] && !idle_1q && (age_q[b] != age_1q[b]);
     end
   end
 
   a_overdue :
   assert property (@(posedge clk) disable iff (!rst_n) overdue_wrong == '0);
+
+  // Once set, the flag stays while the bank is READY for the same holder. We
+  // take a holder with the same late time for the same one, because the
+  // induction does not know that a READY bank keeps its holder, and a claim
+  // of a READY bank is ruled out by the ingest's and the memory's guarantees.
+  a_overdue_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) overdue_lost == '0);
+
+  // a busy cycle does not advance the age
+  a_age_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_counted == '0);
 
   logic [DEPTH-1:0] overdue;
 
@@ -290,17 +320,25 @@ module bb_queue_props #(
 
   // The give-up: a start beat waits for a bank while both banks are READY
   // for two keepers that the data side has reached neither of, and the
-  // earlier one is overdue.
-  logic [DEPTH-1:0] keeper_first;
+  // earlier one is overdue. The earlier one's channel is given up.
   logic             wait_unreached;
   logic             give_up_due;
   logic [DEPTH-1:0] give_up;
+  logic [      1:0] overdue_unreached_bank;
 
-  assign keeper_first   = keeper & ~(keeper - 1'b1);
   assign wait_unreached = chan_bank_wait && ((holder & reached) == '0);
-  assign give_up_due    = wait_unreached && (later_unreached != '0) && (&bank_ready) &&
-      ((keeper_first & overdue) != '0);
-  assign give_up        = give_up_due ? later_unreached : '0;
+  assign give_up_due    = wait_unreached && ((earlier_unreached & overdue) != '0) &&
+      (&bank_ready);
+  assign give_up        = give_up_due ? earlier_unreached : '0;
+
+  always_comb begin
+    overdue_unreached_bank = '0;
+    for (int s = 0; s < DEPTH; s++) begin
+      if (earlier_unreached[s] && overdue[s]) begin
+        overdue_unreached_bank[shadow_q[s].bank] = 1'b1;
+      end
+    end
+  end
 
   // PACKET_SKIPPED
   // Every skip, eviction and give-up owes one event. One is raised at every
@@ -513,6 +551,18 @@ module bb_queue_props #(
   assert property (@(posedge clk) disable iff (!rst_n) valid_q == shadow_valid_q
                    && desc_differs == '0);
 
+  // the queue's open flags follow our record
+  logic [DEPTH-1:0] open_differs;
+
+  always_comb begin
+    for (int s = 0; s < DEPTH; s++) begin
+      open_differs[s] = shadow_valid_q[s] && (shadow_q[s].data_open != entry_q[s][DATA_OPEN_BIT]);
+    end
+  end
+
+  a_open_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) open_differs == '0);
+
   // each side reaches a descriptor once, by a take or a skip
   a_reach_once :
   assert property (@(posedge clk) disable iff (!rst_n) reached_twice == '0);
@@ -523,7 +573,7 @@ module bb_queue_props #(
 
   // A valid push into a full queue evicts the oldest stale entry. With none,
   // a queue full of two holders that the data side has not reached, both
-  // READY and the earlier one overdue, gives up the later one. Nothing else
+  // READY and the earlier one overdue, evicts the earlier one. Nothing else
   // evicts. Holders count with the claims and releases of the push's edge
   // applied.
   logic [DEPTH-1:0] stale_oldest;
@@ -539,7 +589,7 @@ module bb_queue_props #(
 
   assign stale_oldest = stale & ~(stale - 1'b1);
   assign holder_evict = ((holder_upd & ~reached) == '1 && (&bank_ready) && overdue[0]) ?
-      DEPTH'(1) << (DEPTH - 1) : '0;
+      DEPTH'(1) : '0;
   assign evict_due    = (stale != '0) ? stale_oldest : holder_evict;
 
   a_evict_rule :
@@ -576,8 +626,9 @@ module bb_queue_props #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    (evict & (open_waits_on | (start_waits_on & ~data_done_upd))) == '0);
 
-  // an evicted holder is the later of two that the data side has not reached
-  a_evict_later_holder :
+  // an evicted holder is the earlier, overdue one of two that the data side
+  // has not reached
+  a_evict_overdue_holder :
   assert property (@(posedge clk) disable iff (!rst_n) (evict & holder_upd & ~holder_evict) == '0);
 
   // a data release names at most one entry
@@ -598,7 +649,7 @@ module bb_queue_props #(
   logic [1:0] done_released;
   logic [1:0] done_1q;
   logic [1:0] release_1q;
-  logic [1:0] later_unreached_bank_1q;
+  logic [1:0] overdue_unreached_bank_1q;
   logic [1:0] give_up_bank;
   logic [1:0] give_up_bank_1q;
 
@@ -621,15 +672,15 @@ module bb_queue_props #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_1q                 <= '0;
-      release_1q              <= '0;
-      later_unreached_bank_1q <= '0;
-      give_up_bank_1q         <= '0;
+      done_1q                   <= '0;
+      release_1q                <= '0;
+      overdue_unreached_bank_1q <= '0;
+      give_up_bank_1q           <= '0;
     end else begin
-      done_1q                 <= bank_data_done;
-      release_1q              <= bank_release;
-      later_unreached_bank_1q <= later_unreached_bank;
-      give_up_bank_1q         <= give_up_bank;
+      done_1q                   <= bank_data_done;
+      release_1q                <= bank_release;
+      overdue_unreached_bank_1q <= overdue_unreached_bank;
+      give_up_bank_1q           <= give_up_bank;
     end
   end
 
@@ -641,17 +692,31 @@ module bb_queue_props #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    (done_1q & ~release_1q & ~bank_data_done) == '0);
 
-  // the later keeper's bank is asked back in the cycle after the give-up
+  // the given-up keeper's bank is asked back in the cycle after the give-up
   a_give_up_done :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (give_up_bank_1q & ~bank_data_done) == '0);
 
   // A bank whose holder's data is not released is asked back only after its
-  // holder was the later of two that the data side had not reached, given up
-  // or evicted.
-  a_ask_later_holder :
+  // holder was the earlier of two that the data side had not reached, with
+  // its data overdue, or was evicted.
+  a_ask_overdue_holder :
   assert property (@(posedge clk) disable iff (!rst_n) (bank_data_done & ~done_1q &
-                   ~done_released & ~later_unreached_bank_1q & ~evicted_q) == '0);
+                   ~done_released & ~overdue_unreached_bank_1q & ~evicted_q) == '0);
+
+  // The later of two keepers is neither given up nor evicted while the
+  // earlier one keeps its bank.
+  logic [DEPTH-1:0] given_up_now;
+
+  always_comb begin
+    for (int s = 0; s < DEPTH; s++) begin
+      given_up_now[s] = valid_q[s] && entry_upd[s][GIVEN_UP_BIT] && !entry_q[s][GIVEN_UP_BIT];
+    end
+  end
+
+  a_later_keeper_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (later_keeper & (given_up_now | evict)) == '0);
 
   // the vectors of a packet whose channel was given up find no bank
   logic [DEPTH-1:0] given_up;
@@ -678,7 +743,7 @@ module bb_queue_props #(
   logic [1:0] wait_ready_q;
 
   assign wait_ready = give_up_due ||
-      (wait_unreached && bank_returning != '0 && bank_ready[later_bank]);
+      (wait_unreached && bank_returning != '0 && bank_ready[returning_bank]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
