@@ -337,6 +337,7 @@ module bb_front_tb;
   longint                ready_cycle          [int];
   longint                first_port_edge      [int];
   longint                last_join_edge       [int];
+  longint                chan_last_edge       [int];
   longint                skip_edge            [$];
   int                    skip_id              [$];
 
@@ -468,7 +469,10 @@ module bb_front_tb;
         else if (vec.y != y_expect.pop_front()) fail("vector entries differ at the ingest output");
       end
       if (chan_tvalid && chan_tready) begin
-        if (chan_q[0].last) last_chan_edge = cycle;
+        if (chan_q[0].last) begin
+          last_chan_edge = cycle;
+          chan_last_edge[chan_q[0].user.pkt_id] = cycle;
+        end
         void'(chan_q.pop_front());
       end
       if (prior_tvalid && prior_tready) void'(prior_q.pop_front());
@@ -918,7 +922,7 @@ module bb_front_tb;
     packet_c n;
     longint  given_up;
     int      queued;
-    $display("give-up: a third channel takes the later bank when the earlier data is overdue");
+    $display("give-up: a third channel takes the earlier bank once its data is overdue");
     clear_events();
     a = new(110, 2, 4, 1, {3'd0, 3'd0, 3'd1, 3'd0}, 16'h0100, 12);
     b = new(111, 1, 3, 1, {3'd0, 3'd0, 3'd0, 3'd2}, 16'h0100, 12);
@@ -937,28 +941,98 @@ module bb_front_tb;
     if (cycle >= given_up - 2 || ready_cycle[b.id] >= given_up)
       fail("both banks not READY with the start beat waiting before a is overdue");
 
-    // b given up at the edge a is overdue, its bank FREE two edges later
+    // a given up at the edge it is overdue, its bank FREE two edges later
     expect_waiting(queued, given_up + 2, "give-up");
     @(negedge clk);
-    if (!claim || claim_id != BB_PKT_W'(n.id) || claim_bank != claim_bank_of[b.id] ||
-        bank_free != (2'b01 << claim_bank_of[b.id]))
+    if (!claim || claim_id != BB_PKT_W'(n.id) || claim_bank != claim_bank_of[a.id] ||
+        bank_free != (2'b01 << claim_bank_of[a.id]))
       fail($sformatf("claim %b of packet %0d on bank %0d with banks free %b in cycle %0d",
                      claim, claim_id, claim_bank, bank_free, cycle + 1));
     repeat (2) @(posedge clk);
-    if (skip_edge.size() != 1 || skip_edge[0] != given_up + 1 || skip_id[0] != b.id)
+    if (skip_edge.size() != 1 || skip_edge[0] != given_up + 1 || skip_id[0] != a.id)
       fail($sformatf("%0d skips, expected one of packet %0d taking effect at edge %0d",
-                     skip_edge.size(), b.id, given_up + 1));
+                     skip_edge.size(), a.id, given_up + 1));
 
-    // a keeps its bank, b's vectors are not ready
+    // b keeps its bank, a's vectors are not ready
     wait_ready(n);
-    send_data(a, a.n_sc);
-    send_data(b, -1);
+    send_data(a, -1);
+    send_data(b, b.n_sc);
     send_data(n, n.n_sc);
     drain();
     wait_idle_queue();
+    expect_requests(b);
+    expect_requests(n);
     expect_events("skipped", 1);
-    expect_events("not_ready", b.n_sc * b.n_sym);
+    expect_events("not_ready", a.n_sc * a.n_sym);
     expect_no_other({"skipped", "not_ready"});
+  endtask
+
+  // The later holder's bank turns READY long after the earlier one is
+  // overdue, so the give-up falls in its first READY cycle. Its data then
+  // comes at its QR bound and must still find its rows.
+  task automatic test_give_up_late_ready();
+    packet_c a;
+    packet_c b;
+    packet_c n;
+    longint  given_up;
+    longint  bound;
+    $display("give-up: the later holder READY just before it, its data at the QR bound");
+    clear_events();
+    a = new(113, 1, 2, 1, {3'd0, 3'd0, 3'd0, 3'd2}, 16'h0100, 12);
+    b = new(114, 1, 2, 1, {3'd0, 3'd0, 3'd0, 3'd1}, 16'h0100, 12);
+    n = new(115, 1, 2, 1, {3'd0, 3'd0, 3'd0, 3'd3}, 16'h0140, 12, 3'd1);
+
+    // a READY and left without data until it is overdue
+    push(a);
+    send_chan(a);
+    wait_ready(a);
+    while (cycle < overdue_edge(a)) @(posedge clk);
+
+    // n's start beat right behind b's channel
+    push(b);
+    push(n);
+    send_chan(b);
+    send_chan(n);
+    while (!(claim_edge.exists(b.id) && u_ingest.chan_valid && claim_id == BB_PKT_W'(n.id)))
+      @(posedge clk);
+    while (!ready_cycle.exists(b.id)) begin
+      @(negedge clk);
+      if (claim || bank_free != 2'b00) fail("start beat of n stopped waiting before b is READY");
+    end
+    given_up = ready_cycle[b.id];
+    if (given_up <= overdue_edge(a)) fail("bank of b READY before a is overdue");
+    expect_waiting(0, given_up + 2, "give-up at the first READY cycle of b");
+    @(negedge clk);
+    if (!claim || claim_id != BB_PKT_W'(n.id) || claim_bank != claim_bank_of[a.id] ||
+        bank_free != (2'b01 << claim_bank_of[a.id]))
+      fail($sformatf("claim %b of packet %0d on bank %0d with banks free %b in cycle %0d",
+                     claim, claim_id, claim_bank, bank_free, cycle + 1));
+    repeat (2) @(posedge clk);
+    if (skip_edge.size() != 1 || skip_edge[0] != given_up + 1 || skip_id[0] != a.id)
+      fail($sformatf("%0d skips, expected one of packet %0d taking effect at edge %0d",
+                     skip_edge.size(), a.id, given_up + 1));
+
+    // b's vectors taken at its QR bound, after the give-up
+    bound = chan_last_edge[b.id] + 2 * b.n_sc + 200;
+    if (cycle >= bound) fail($sformatf("QR bound of b at edge %0d already passed", bound));
+    while (cycle < bound - 1) begin
+      @(posedge clk);
+      #1;
+    end
+    send_data(b, b.n_sc);
+    wait_ready(n);
+    send_data(n, n.n_sc);
+    drain();
+    wait_idle_queue();
+    if (first_port_edge[b.id] != bound)
+      fail($sformatf("b's data came at edge %0d, expected %0d", first_port_edge[b.id], bound));
+
+    // b's opening vector skips a a second time
+    if (skip_id.size() != 2 || skip_id[1] != a.id)
+      fail($sformatf("%0d skips, expected a second one of packet %0d", skip_id.size(), a.id));
+    expect_requests(b);
+    expect_requests(n);
+    expect_no_other({"skipped"});
   endtask
 
   task automatic test_framing();
@@ -1730,6 +1804,7 @@ module bb_front_tb;
 
     test_basic();
     test_give_up();
+    test_give_up_late_ready();
     test_reset();
     settings = '{
         apriori_scale: 3'd1,

@@ -261,6 +261,7 @@ module bb_tb
   longint              framing_drops;
   longint              framing_drop_cycle;
   longint              vector_join_cycle;
+  longint              vector_join_cycles[        $];
   int                  edge_counts       [BB_EVENTS];  // model counts in effect as the edge began
   bit          [  3:0] first_cycle_seen;  // APB access, a-priori, data, channel
 
@@ -432,6 +433,7 @@ module bb_tb
       if (joined == 1) begin
         sb.vector_in(joined_user, joined_last, longint'(input_cycle), longint'(transfer));
         vector_join_cycle = cyc;
+        vector_join_cycles.push_back(cyc);
       end
       else if (joined == 2) begin
         framing_drops++;

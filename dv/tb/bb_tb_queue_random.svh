@@ -192,8 +192,8 @@ function automatic bit expect_push(input bb_desc_t d, input bit valid, input pac
   end
 
   // The oldest stale descriptor makes room. A reduced queue of two bank
-  // holders gives up the later one if the earlier one is overdue, which the
-  // host cannot time, and the rounds push only while at most one bank is held.
+  // holders evicts the earlier one once it is overdue, which the host cannot
+  // time, and the rounds push only while at most one bank is held.
   if (full) begin
     int oldest;
     oldest = -1;
@@ -246,8 +246,8 @@ function automatic side_outcome_t expect_channel(input int unsigned id, input in
     last_event_value = event_word(BB_EV_FRAMING_DROP, id);
     return OUTCOME_FRAMED;
   end
-  // A start beat that finds both banks held waits, and gives up the later
-  // holder only once the earlier one is overdue, so it is not sent.
+  // A start beat that finds both banks held waits, and takes the earlier
+  // holder's bank only once that one is overdue, so it is not sent.
   if (!expected_queue[at].data_done && banks_held() >= 2) return OUTCOME_STUCK;
 
   last_leaving = -1;

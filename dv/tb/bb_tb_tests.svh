@@ -1234,8 +1234,8 @@ task automatic test_queue_tag_reuse();
   queue_symbols(later[7], 0, 2, line_pace(), start);
 
   // The data of the two comes long after their banks are READY, so the first
-  // one is overdue by then, and the last channel would take the second one's
-  // bank. It goes once their data is in.
+  // one is overdue by then, and the last channel would take its bank. It goes
+  // once their data is in.
   join_quiet();
   last = new_packet(32, 2, 4, '{4, 3, 2, 1});
   run_packet(last, chan_pace(), line_pace(), start);
@@ -1282,7 +1282,8 @@ task automatic run_test(input string name);
     "qam4096_reduced":          fork test_qam4096_apriori(); join
     "queue_stale_data_reduced", "queue_stale_missed_reduced", "prior_skipped_beat_reduced":
     fork run_stale_test(name); join
-    "bank_give_up_reduced":     fork run_give_up_test(name); join
+    "bank_give_up_reduced", "bank_give_up_on_time_reduced", "bank_give_up_late_ahead_reduced":
+    fork run_give_up_test(name); join
     default:
     if (name.len() > 13 && name.substr(0, 12) == "queue_random_") fork test_queue_random(); join
     else $fatal(1, "FAIL: test %s is not built into this bench", name);
@@ -1364,7 +1365,9 @@ task automatic run_test(input string name);
     "prior_skipped_beat_reduced": fork run_stale_test(name); join
     "bank_give_up", "bank_give_up_reduced", "bank_give_up_keep", "bank_wait_open",
     "bank_give_up_deadline", "bank_give_up_no_miss", "bank_give_up_enable", "bank_give_up_drop",
-    "bank_give_up_stale", "bank_give_up_long": fork run_give_up_test(name); join
+    "bank_give_up_stale", "bank_give_up_long", "bank_give_up_on_time",
+    "bank_give_up_on_time_reduced", "bank_give_up_late_ahead",
+    "bank_give_up_late_ahead_reduced": fork run_give_up_test(name); join
     // random_<suffix>: one seed of the random test, the seed from +SEED
     default:
     if (name.len() > 13 && name.substr(0, 12) == "queue_random_") fork test_queue_random(); join
