@@ -272,10 +272,11 @@ given up.
 When the channel side reports a start beat that waits for a bank
 (``bank_wait``), two entries keep a bank, both banks are READY, the data
 side has reached neither and the older one is overdue, the queue gives up
-the later of the two. The older one's data is next in line, so it is the
-one we keep. Because the data side walks the queue in order, it is enough to
-test the older one for being reached. The later entry gets its ``given_up``
-flag and a channel skip, which raises PACKET_SKIPPED through the usual issue.
+the older one. Its data is the one that is late, while the later holder may
+have become READY in that very cycle with its data still on time. Because
+the data side walks the queue in order, it is enough to test the older one
+for being reached. The older entry gets its ``given_up`` flag and a channel
+skip, which raises PACKET_SKIPPED through the usual issue.
 It no longer counts as a keeper, so a start beat that goes on waiting gives
 up no second bank. An opening vector of either holder, or of a later packet,
 that waits in the same cycle prevents the give-up. A bank that is still
@@ -283,9 +284,13 @@ filling is never given up, so the QR never writes a bank that another packet
 has claimed.
 
 Each bank has an age counter that runs while the bank is READY and clears
-when it is not, and the compare with 2 N_sc + 256 of the bank's holder is
-registered, so the give-up sees a flag and the counter stays off the path
-to the queue's compaction. The counter saturates at 15 bits, above the
+when it is not. It runs only in cycles in which the data input is idle, with
+no vector at the head of its slice (``data_head_valid``) and no data packet
+open. Otherwise a packet whose data comes in time but waits behind a late
+packet's data, for example a flagged vector that waits 256 cycles for its
+a-priori beat, would become overdue meanwhile. The compare with 2 N_sc + 256
+of the bank's holder is registered, so the give-up sees a flag and the
+counter stays off the path to the queue's compaction. The counter saturates at 15 bits, above the
 largest limit of 8,448 cycles.
 
 The given-up entry then drives ``bank_data_done`` for its bank as if its data
@@ -301,7 +306,7 @@ FREE at t + 2 and the waiting start beat claims it at t + 3.
 In the reduced build the queue holds two entries, so when both hold banks no
 third descriptor can be queued for a start beat to wait on. There a valid
 push that finds no stale entry while both entries hold READY banks, the data
-side has reached neither and the older one is overdue evicts the later
+side has reached neither and the older one is overdue evicts the older
 holder, as it would a stale entry. Its bank has no entry left to drive
 ``bank_data_done``, so a two-bit register in ``g_holder_evict`` keeps it high
 until the bank's release, and the bank is FREE at the second edge after the

@@ -8,7 +8,8 @@ landed RTL and benches added the cases C1 to C20, and the code review of
 release 1.0 the cases C21 and C22. The review of the 4096-QAM change added
 R12, the review of the eight-antenna change R13 to R16, and the review
 of the MMSE-regularized QR R17 to R19, and the review of the rules for
-packets whose data does not come R20 to R30. The cases C3 to
+packets whose data does not come R20 to R30, and a second review of those
+rules R31 to R33. The cases C3 to
 C5 were found by the tests written for C2 and the first-cycle accesses, C13
 by the constrained-random test, C14 by the gate-level reset check, C17 by a
 proof, C18 by the event timing test, C19 by the synthesis of one K-best
@@ -266,9 +267,10 @@ Runs that have not been made are said so in their row.
      - high
      - A channel is given up only while both banks are READY, the data side
        has reached neither packet and the earlier one is overdue, its bank
-       READY for 2 N_sc + 256 cycles. A source that keeps to the QR bound
-       starts its data long before, so channels sent ahead lose nothing.
-       The rule and its cost to a late source are in Known issues.
+       READY for 2 N_sc + 256 cycles, and it is the earlier one's. A source
+       that keeps to the QR bound starts its data long before, so channels
+       sent ahead lose nothing. The rule and its cost to a late source are
+       in Known issues.
      - ``unit_front`` (the third start beat waits up to the overdue edge
        and the first data then keeps every bank, and the give-up one edge
        later), ``top_bank_give_up``, and the 24 other top-level tests that
@@ -280,10 +282,10 @@ Runs that have not been made are said so in their row.
        evicts the later one although its data comes in order.
      - high
      - The eviction needs both banks READY and the earlier packet overdue,
-       as for a give-up. A host that waits for QUEUE_STATUS to show room
-       loses nothing, and the rule is listed in Known issues.
-     - ``top_bank_give_up_reduced``; ``room_reduced`` of
-       ``dv/formal/bb_queue.sby``.
+       as for a give-up, and evicts the earlier, overdue packet, so the
+       later one is detected. The rule is listed in Known issues.
+     - ``top_bank_give_up_reduced``, ``top_bank_give_up_on_time_reduced``;
+       ``room_reduced`` of ``dv/formal/bb_queue.sby``.
    * - R22
      - A packet whose bank was READY at its deadline and whose channel is
        given up later would raise DEADLINE_MISS once its bank is FREE,
@@ -294,8 +296,8 @@ Runs that have not been made are said so in their row.
      - ``top_bank_give_up_no_miss`` (both orders).
    * - R23
      - In the reduced build, a start beat that waits one edge after a push
-       evicted the later holder could give up the evicted packet's bank a
-       second time.
+       evicted a holder could give up the evicted packet's bank a second
+       time.
      - medium
      - The rule counts only the banks of two queued packets. The evicted
        packet's bank is on its way back, and the start beat claims it.
@@ -352,6 +354,37 @@ Runs that have not been made are said so in their row.
      - low
      - Reworded in the specification.
      - ``top_prior_skipped_beat`` and ``top_bank_give_up`` (LAST_EVENT).
+   * - R31
+     - A's data never comes and A is overdue. B's bank turns READY while N's
+       start beat waits, and N takes B's bank at that edge, so B's vectors,
+       sent at B's QR bound, are not ready. In the reduced build a push at
+       that point evicts B, whose vectors are then dropped for framing.
+     - high
+     - The give-up and the reduced build's eviction take the earlier,
+       overdue packet, whose data is the late one, and the later packet
+       keeps its bank.
+     - ``top_bank_give_up_on_time``, ``top_bank_give_up_on_time_reduced``,
+       ``unit_front``; ``a_later_keeper_kept`` in ``release`` and
+       ``release_reduced`` of ``dv/formal/bb_queue.sby``.
+   * - R32
+     - After A is given up, A's data comes late and its last vector waits
+       256 cycles at the join for an a-priori beat. B's first vector comes
+       at B's QR bound but waits in the slice behind it, B becomes overdue
+       meanwhile, and a fourth packet's start beat takes B's bank.
+     - high
+     - The overdue time counts only cycles in which the data input is idle,
+       with no vector in its slice and no data packet open.
+     - ``top_bank_give_up_late_ahead``,
+       ``top_bank_give_up_late_ahead_reduced``; ``a_age_busy`` in
+       ``overdue`` of ``dv/formal/bb_queue.sby``.
+   * - R33
+     - The specification gives neither the edge of the CHANNEL_DROP of a
+       start beat whose data finishes between the give-up and the claim,
+       nor the claim edge when the enable is cleared in that window.
+     - low
+     - Not changed. Both are listed in Known issues.
+     - ``top_bank_give_up_drop`` covers a finish one edge after the
+       give-up. No test clears the enable in the window.
    * - S1
      - After a mid-traffic reset, channel 7 is the next channel to start, so
        it takes descriptor 6, and data 6 is detected with channel 7 without

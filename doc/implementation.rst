@@ -14,11 +14,7 @@ None of these targets is part of CI, and ``tools/README.rst`` names the tool
 behind each step. This version's QR has twelve rows (the eight antennas and
 the four D rows of MMSE mode) and a Givens schedule of 14 steps of 12 cycles
 each. Every layout unit was laid out on this version with the constraints
-below, and every synthesis figure is of this version with them, except
-those of ``make synth-top``, ``make synth-reset`` and ``make gls``. These
-three ran with earlier versions of the descriptor queue of this release,
-which differ from this one in the waiting-beat and overdue terms of
-``bb_desc_queue`` alone.
+below, and every synthesis figure is of this version with them.
 
 Constraints
 -----------
@@ -150,11 +146,11 @@ cycle has a timed path from ``rst_n`` that meets the clock.
    * - ``s_axis_rx_tready``
      - 285.4
    * - ``s_axis_prior_tready``
-     - 299.2
+     - 304.0
    * - ``pready``
      - 523.5
    * - ``m_axis_llr_tvalid``
-     - 111.6
+     - 178.7
    * - ``irq``
      - 382.3
 
@@ -171,7 +167,7 @@ The slack in the table is the synthesis estimate of the layout, which counts
 wires, the clock tree and port buffers. Synthesis trades spare time for
 area, so a unit that meets the clock shows only a few picoseconds of slack
 whatever its logic depth. The plain timing report of the same netlists,
-with ideal clocks and no buffers, is negative in most large units (-980 ps
+with ideal clocks and no buffers, is negative in most large units (-740 ps
 in the top and -387 ps in the whole QR, -433 ps in the K-best
 level and -318 ps in Givens step 5). Layout
 has to buffer and resize these paths, and only a layout can settle them.
@@ -188,9 +184,9 @@ has to buffer and resize these paths, and only a layout can settle them.
    * - ``bb_mimo_top``, K-best levels as black boxes with their timing
        model, each Givens step built once
      - ``make synth-top SYNTH_KEEP=bb_qr_op``
-     - 5,402,546
-     - 1,002,871
-     - 1,305,752
+     - 5,403,623
+     - 1,002,901
+     - 1,305,841
      - -99
    * - ``bb_qr``, the whole QR of twelve rows
      - ``make synth-unit-bb_qr``
@@ -350,9 +346,9 @@ has to buffer and resize these paths, and only a layout can settle them.
      - 20
    * - ``bb_ingest``, with the input slices and the queue
      - ``make synth-unit-bb_ingest``
-     - 20,729
-     - 6,034
-     - 3,134
+     - 20,618
+     - 6,032
+     - 3,122
      - -6
    * - ``bb_output``
      - ``make synth-units``
@@ -362,9 +358,9 @@ has to buffer and resize these paths, and only a layout can settle them.
      - -9
    * - ``bb_desc_queue``
      - ``make synth-unit-bb_desc_queue``
-     - 4,694
-     - 726
-     - 705
+     - 4,508
+     - 724
+     - 688
      - -1
    * - ``bb_regs``
      - ``make synth-units``
@@ -404,7 +400,7 @@ output, queue, register block and time base) have their latest path on the
 recovery of a register from ``rst_n``, which arrives 600 ps after the edge,
 and six of them miss by 1 to 9 ps. The queue's next path, from an entry
 through the channel side's match to ``ev_queue_overflow``, meets with
-5.6 ps (``make synth-unit-bb_desc_queue``). Every one of these units
+4.2 ps (``make synth-unit-bb_desc_queue``). Every one of these units
 meets after layout (the survivor memory at K = 2), with 97 ps or more to
 spare at WC.
 
@@ -511,7 +507,7 @@ keeps the logs, the reports, the final timing report, the routed netlist and
 the synthesis stages that ``make equivalence`` reads. A unit that fails keeps
 every file unless ``PNR_KEEP_FAILED=0`` is given, and ``PNR_KEEP=1`` keeps
 every file of every unit, as a GDS merge or a new timing run needs. This
-takes the folder of ``bb_desc_queue`` from 176 MB to 9.3 MB, as
+takes the folder of ``bb_desc_queue`` from 170 MB to 8.7 MB, as
 ``pnr/prune.py`` counts them in ``make pnr-bb_desc_queue``, and that of
 ``bb_timebase`` from 29 MB to 1 MB (``make pnr-bb_timebase`` with and
 without ``PNR_KEEP=1``). A passing ``make equivalence-UNIT`` also removes
@@ -704,16 +700,16 @@ layout with the present files.
      - 5.7
      - ``pnr-bb_regs``
    * - ``bb_desc_queue``
-     - 6,218
-     - 835
-     - 113.9 / 0.0
-     - 9.4
+     - 6,093
+     - 822
+     - 128.6 / 0.0
+     - 8.4
      - ``pnr-bb_desc_queue``
    * - ``bb_ingest``, with the input slices and the queue
-     - 37,543
-     - 4,569
-     - 120.9 / 0.0
-     - 4.7
+     - 39,167
+     - 4,745
+     - 133.2 / 0.0
+     - 4.1
      - ``pnr-bb_ingest``
    * - ``bb_output``, 8 fakeregfile_128x64
      - 19,479
@@ -884,12 +880,11 @@ registers of the top (``events`` and ``chan_end_rows`` of the ingest,
 ``out_valid`` and ``bank_*`` of the channel memory). Timed to the output
 delay, these paths would need most of the cycle after the 600 ps of the
 input, and the repair would build deep buffer trees on ``rst_n`` for them,
-so they are cut (see Constraints). The ingest's reset passes four hold
-buffers at the port and then reaches the asynchronous pins of its 906
-cleared registers through a buffer tree, with 1,029.0 ps of recovery slack
-at WC, and
-the channel memory's inputs from the QR keep 235 ps on their way to the far
-macro columns.
+so they are cut (see Constraints). The ingest's reset passes five hold
+buffers at the port and then reaches the asynchronous pins of its 904
+cleared registers through a buffer tree, with 1,024.2 ps of recovery slack
+at WC (``make pnr-bb_ingest``). The channel memory's inputs from the QR
+keep 235 ps on their way to the far macro columns.
 
 The detailed routes take back some of the hold that the repair on global
 routes leaves, so the full channel memory and Givens step 5 repair hold
@@ -933,22 +928,22 @@ Every flop of the netlist starts at X, with no random start state, and the
 cells have no timing. The testbench takes the netlist in place of the RTL
 when ``BB_NETLIST`` names its top module.
 
-The reduced netlist has 5,758,492 cells and 1,005,723 registers, most of
+The reduced netlist has 5,828,081 cells and 1,005,721 registers, most of
 them in the QR of twelve rows, which the reduced build keeps at full size.
-It misses 480 MHz by 140 ps by the synthesis estimate of the layout, on a
-path from ``lead_q`` of Givens step 9 into the first rotation stage of step
-10 (``g_row[2].g_givens.g_col[2].u_rot_re``), a path between two steps that
-no layout times (see Known issues in the README). The recovery of a register
-of the register block (``load_lo_q[0]``) from the reset synchronizer's
-output, which the estimate takes through the whole block's reset tree,
-misses by 73 ps. The ideal-clock slack of the same run is -501 ps.
+It misses 480 MHz by 58 ps by the synthesis estimate of the layout, on a
+path from ``lead_q`` of Givens step 3 into the first rotation stage of step
+4 (``g_row[0].g_givens.g_col[2].u_rot_re``), a path between two steps that
+no layout times (see Known issues in the README). The recovery of a queue
+register (``u_queue.entry_q[20]``) from the reset synchronizer's output,
+which the estimate takes through the whole block's reset tree, misses by
+42 ps. The ideal-clock slack of the same run is -391 ps.
 
 All five tests pass, the three below on the netlist, and the qpsk and reset
 benches also on the RTL (``gls_rtl_qpsk_4x2``, ``gls_rtl_reset_x``). Note
 that the bench draws its seed from the simulator when ``+SEED`` is not
-given, and the RTL run of the qpsk bench got a different one (1093478669)
-from the netlist runs (1592116982), so their stimulus differs. It passes
-with 32 of 32 vectors and a latency of 104 to 108.
+given, and the RTL run of the qpsk bench got a different one (4018716994)
+from the netlist runs (1093478669), so their stimulus differs. It passes
+with 32 of 32 vectors and a latency of 104 to 110.
 
 .. list-table::
    :header-rows: 1
@@ -961,7 +956,7 @@ with 32 of 32 vectors and a latency of 104 to 108.
      - ``qpsk_4x2`` on ``bb_tb_reduced`` with N_sc = 16: one 4x2 QPSK packet
        of two symbols, every LLR beat bit-exact against the model at K = 2,
        window 2
-     - passes, 32 of 32 vectors, latency 104 to 106 (104 with the buffer
+     - passes, 32 of 32 vectors, latency 104 to 108 (104 with the buffer
        empty)
    * - ``gls_reduced``
      - ``top_reduced`` on the netlist
@@ -1001,8 +996,8 @@ other jobs, and are meant for planning a run.
      - 15.6 GB
      - 10.6 minutes on two threads (``SYNTH_THREADS=2``), 991 s of CPU
    * - ``make synth-top SYNTH_KEEP=bb_qr_op``
-     - 7.3 GB
-     - 13.7 minutes on two threads (``SYNTH_THREADS=2``), 1,377 s of CPU
+     - 7.4 GB
+     - 15.0 minutes on two threads (``SYNTH_THREADS=2``), 1,481 s of CPU
    * - ``make synth-top``, flat
      - over 9.7 GB
      - did not finish
@@ -1024,16 +1019,16 @@ other jobs, and are meant for planning a run.
      - 4.2 and 3.1 minutes on two cores
    * - ``make pnr-UNIT``, every other unit
      - 0.4 to 0.9 GB
-     - 27 to 87 s on two cores
+     - 27 to 102 s on two cores
    * - ``make equivalence-UNIT``, every other unit
      - 0.1 to 2.8 GB
      - 1 s to 2.1 minutes
    * - ``make synth-reset``
      - 1.1 GB
-     - 74 s on two threads (``SYNTH_THREADS=2``), 89 s of CPU
+     - 86 s on two threads (``SYNTH_THREADS=2``), 98 s of CPU
    * - ``make gls``, synthesis of ``bb_mimo_top_reduced``
-     - 19.1 GB
-     - 16 minutes on two threads (``SYNTH_THREADS=2``)
+     - 19.3 GB
+     - 19 minutes on two threads (``SYNTH_THREADS=2``)
    * - ``make gls``, one netlist simulation alone
      - 6.8 to 7.7 GB, and 12.9 GB (``gls_qpsk_4x2``) and 13.6 GB
        (``gls_reduced``) with the simulator's build check running beside it
@@ -1043,5 +1038,5 @@ other jobs, and are meant for planning a run.
      - 0.9 GB (``gls_rtl_qpsk_4x2``), 0.4 GB (``gls_rtl_reset_x``)
      - 8 s, 1 s
    * - ``make gls`` after the synthesis, five tests two at a time
-     - 16.7 GB for the simulations running together
-     - 142 s on two cores
+     - 10.8 GB for the simulations running together
+     - 100 s on two cores

@@ -312,13 +312,13 @@ for an evicted descriptor are framed as if it had never been pushed.
 A queue that holds only two descriptors (the reduced build) can be full of
 the two packets that hold the banks. If both banks are READY, the data side
 has reached neither packet and the earlier one is overdue (see Channel
-input), a valid push that finds no stale descriptor evicts the later of the
-two instead, with the same
-events, and its bank returns to FREE at the second edge after the push's
-edge. A host of the reduced build that pushes a third descriptor in that
-state loses the later packet, and one that waits for QUEUE_STATUS to show
-room loses none. In a queue of four
-descriptors at most two hold a bank, so this never happens in the product.
+input), a valid push that finds no stale descriptor evicts the earlier,
+overdue packet instead, with the same events, and its bank returns to FREE
+at the second edge after the push's edge. The later packet keeps its bank
+and is detected if its data comes. If the earlier packet's data comes after
+all, its beats are framed as for any evicted descriptor. In a queue
+of four descriptors at most two hold a bank, so this never happens in the
+product.
 
 For example, the queue holds 4x1 descriptors 0xD0 to 0xD3, whose data has
 come and was detected as not ready and whose channels never came. A push of
@@ -360,21 +360,27 @@ channel side has not yet reached, in queue order:
 The two banks hold the channels of at most two packets ahead of the data side.
 The data side has *reached* a descriptor once a vector of it has been joined,
 once an opening vector has skipped it, or while an opening vector that
-matches it or a later descriptor waits at the data join. The earlier of two
-packets that hold the banks is *overdue* once its bank has been READY for
-2 N_sc + 256 cycles (N_sc its own) with its data not reached: if cycle r is
-the first in which its bank is READY, from edge r + 2 N_sc + 256 on. A source
-that keeps to the QR bound sends its first vector long before that. A start
+matches it or a later descriptor waits at the data join. The data input is
+*idle* in a cycle in which its slice holds no vector and no data packet is
+open. The earlier of two packets that hold the banks is *overdue* once its
+bank has been READY for 2 N_sc + 256 cycles (N_sc its own) in which the data
+input was idle, with its data not reached: if cycle r is the first in which
+its bank is READY and the data input stays idle, from edge r + 2 N_sc + 256
+on, and each cycle from r on in which the data input is not idle puts that
+edge one later. Once overdue, a packet stays overdue while its bank is
+READY. A source that keeps to the QR bound sends its first vector long
+before that, also when its vectors queue behind the late data of a packet
+ahead of it. A start
 beat that waits for a bank, with the enable high, while both banks are READY
 for two queued packets that the data side has reached neither of and the
-earlier of which is overdue, takes the bank of the later of the two, whose
-data is not next in line. At the first edge at which the start beat waits
-so, the later packet's channel is given up (PACKET_SKIPPED), its bank
-returns to FREE at the second edge after, and the start beat claims it at
-the edge after that. If the start beat's own
-data is finished before then, its channel is dropped as above (CHANNEL_DROP)
-instead. The earlier
-packet keeps its bank. A bank that is still FILL is never taken, and a start
+earlier of which is overdue, takes the bank of the earlier, overdue packet.
+At the first edge at which the start beat waits so, the earlier packet's
+channel is given up (PACKET_SKIPPED), its bank returns to FREE at the second
+edge after, and the start beat claims it at the edge after that. If the
+start beat's own data is finished before then, its channel is dropped as
+above (CHANNEL_DROP) instead. The later packet keeps its bank, because it
+may have become READY only in that cycle, with its data still on time. A
+bank that is still FILL is never taken, and a start
 beat that waits while the data side has reached a packet that holds a bank
 (its data is open, or finished with the bank not yet FREE) waits for that
 bank.
@@ -382,18 +388,19 @@ bank.
 The descriptor whose channel was given up stays in the queue as one whose
 channel was dropped, so its vectors are not ready if they come. It is stale
 from the edge at which its bank returns to FREE, and it leaves the queue at
-the later of that edge and the edge at which its data is finished. A source
-that sends a packet's channel while the two packets ahead of it hold both
-banks and their data is overdue therefore loses the later of the two, also
-if that data comes after all.
+the later of that edge and the edge at which its data is finished. Only a
+packet whose data is overdue loses its channel. A source whose data comes
+later than that loses that packet, also if the data comes after all, and a
+packet behind it whose channel and data come in time is detected.
 
 For example, 4x1 packets A and B (N_sc = 2) hold both banks, READY for 300
-cycles, and their data never comes. A is overdue. The host pushes N, and N's
+cycles with the data input idle, and their data never comes. A is overdue. The host pushes N, and N's
 start beat is at the head of the channel input slice in the cycle before
-edge t, waiting for a bank. At edge t B's
-channel is given up, its bank is FREE at t + 2 and N claims it at t + 3.
-N's opening vector later skips A and B (PACKET_SKIPPED each, so two for B),
-A's bank returns to FREE, and N is detected.
+edge t, waiting for a bank. At edge t A's channel is given up, its bank is
+FREE at t + 2 and N claims it at t + 3. N's opening vector later skips A and
+B (PACKET_SKIPPED each, so two for A), B's bank returns to FREE, and N is
+detected. Had B's data come before B was overdue, B would have been
+detected too.
 
 A beat of group 1 never starts a packet, so after a reset the second half of
 a column is not taken as a start. While no channel packet is open, every beat

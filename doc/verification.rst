@@ -103,9 +103,10 @@ and a counter clear in the model keeps the increments of its own edge. The
 model holds a channel start beat while both banks are claimed by packets
 whose data is not finished. When both banks are READY, the data side has
 reached neither packet and the earlier one is overdue, the model gives up
-the later packet's channel at that edge and claims its bank three edges
-later. The model takes a bank's first READY cycle from the QR's last row
-write that the bench saw, two cycles after it, because the specification
+the earlier packet's channel at that edge and claims its bank three edges
+later. It counts the overdue time in the cycles in which the bench saw the
+data input slice empty and no data packet open. The model takes a bank's
+first READY cycle from the QR's last row write that the bench saw, two cycles after it, because the specification
 bounds the QR time but does not fix it. A packet whose rows were not seen
 written (the netlist bench) never counts as READY for this.
 ``top_settings_bank_wait`` holds its third start beat behind two READY
@@ -115,8 +116,9 @@ the beat takes the settings of the cycle it claims a bank.
 The model also tracks the start beat that waits at the channel input and
 the opening vector that waits at the join, because each keeps its
 descriptor from being stale. A push into a full reduced queue of two such
-bank holders evicts the later one, whose bank counts as held for two more
-edges.
+bank holders evicts the earlier one, whose bank counts as held for two more
+edges. The queue must hold both at the push's edge, so a push at the edge
+at which the earlier one's data finishes is refused.
 
 Random test
 -----------
@@ -294,7 +296,9 @@ in this table. Each one compares every output vector with the model and
 checks the counters, LAST_EVENT and QUEUE_STATUS that the specification
 gives. Packets A and B are 4x1 with two subcarriers. Their channels are
 READY for at least 300 cycles before the third packet comes, so A is
-overdue (2 N_sc + 256 cycles), except in ``top_bank_give_up_deadline``.
+overdue (2 N_sc + 256 cycles), except in ``top_bank_give_up_deadline``. In
+the two ``top_bank_give_up_on_time`` tests only A's channel is, and B's
+comes just before N's, so only A is overdue when B's bank is READY.
 
 .. list-table::
    :header-rows: 1
@@ -304,21 +308,24 @@ overdue (2 N_sc + 256 cycles), except in ``top_bank_give_up_deadline``.
      - What it drives and checks
    * - ``top_bank_give_up``
      - A and B send no data. N (4x2, three subcarriers) sends its six
-       channel beats back to back from edge t - 1. B's channel must be given
-       up at t (``irq`` for PACKET_SKIPPED from t + 3), and N's third beat
-       must pass the port at t + 4, so N claimed B's bank at t + 3. N's
-       opening vector skips A and B, N is detected, and LAST_EVENT names A.
-       A packet M that follows is detected too
+       channel beats back to back from edge t - 1. A's channel must be given
+       up at t (``irq`` for PACKET_SKIPPED from t + 3, LAST_EVENT names A),
+       and N's third beat must pass the port at t + 4, so N claimed A's bank
+       at t + 3. N's rows go to bank 0. N's opening vector skips A and B, N
+       is detected, and LAST_EVENT names B, whose skip takes effect last
+       because A has left the queue. A packet M that follows is detected too
    * - ``top_bank_give_up_long``
      - the same with A and B READY for 40,000 cycles before N comes, longer
        than the queue's 15-bit age counter runs, so A must still be overdue
    * - ``top_bank_give_up_reduced``
-     - the same on the reduced build. The push of N must evict B with no
+     - the same on the reduced build. The push of N must evict A with no
        QUEUE_OVERFLOW (``irq`` from the push edge + 3), and N's start beat,
-       sent one edge after the push, must claim B's bank at the push edge + 3
+       sent one edge after the push, must claim A's bank at the push edge + 3.
+       N's opening vector skips B
    * - ``top_bank_give_up_keep``
-     - after N's channel has taken B's bank, A's data must be detected and
-       B's must come out not ready without another skip, then N is detected
+     - after N's channel has taken A's bank, A's data must come out not
+       ready without another skip, and B's, whose bank B kept, must be
+       detected. N is detected
    * - ``top_bank_wait_open``
      - A's data is open (first of two symbols) when C's start beat comes, so
        C waits for A's bank with no skip. C's deadline passes while it waits
@@ -327,38 +334,72 @@ overdue (2 N_sc + 256 cycles), except in ``top_bank_give_up_deadline``.
        D, not C. C and the pushed packet are detected
    * - ``top_bank_give_up_deadline``
      - C's start beat (deadline 120 cycles after its push) comes once A and
-       B are READY and waits until A is overdue, then takes B's bank. C
-       misses its deadline while it waits. E's push must evict B, whose
-       channel was given up, and B's data is dropped for framing. D then
-       claims A's bank, and E's start beat must wait while D's bank fills,
-       then take it once it is READY (C is overdue by then). E's vectors,
-       which come 246 cycles after its channel, must be not ready, and so
-       must D's. C is detected
+       B are READY and waits until A is overdue, then takes A's bank. C
+       misses its deadline while it waits. E's push must evict A, whose
+       channel was given up, and A's data is dropped for framing while B's
+       is detected. D then claims B's bank, and E's start beat must wait
+       while D's bank fills and then take C's bank, because C is overdue by
+       then although it has missed its deadline. C's vectors must be not
+       ready, and so must E's, which come 246 cycles after its channel. D is
+       detected
    * - ``top_bank_give_up_no_miss``
-     - in one run B's deadline passes while its bank is READY and B is given
-       up later, and in the other B is given up first and its deadline
-       passes while it is still queued. B must raise no DEADLINE_MISS in
-       either. N, whose start beat takes B's bank, misses its own deadline,
-       so the counter must read one and ``irq`` must rise for N's miss alone
+     - A and B share one deadline. In one run it passes while both banks
+       are READY and A is given up later, and in the other A is given up
+       first and the deadline passes while A is still queued. Neither may
+       raise DEADLINE_MISS. N, whose start beat takes A's bank, misses its
+       own deadline, so the counter must read one and ``irq`` must rise for
+       N's miss alone
    * - ``top_bank_give_up_enable``
      - N's start beat comes while the enable is low, and no channel may be
        given up while it stays low. The CTRL write that sets it takes effect
-       at edge w, so B's channel must be given up at w + 1 and N must claim
-       B's bank at w + 4
+       at edge w, so A's channel must be given up at w + 1 and N must claim
+       A's bank at w + 4
    * - ``top_bank_give_up_drop``
-     - N (4x3, one subcarrier, one symbol) gives up B at t, and N's only
+     - N (4x3, one subcarrier, one symbol) gives up A at t, and N's only
        vector, sent at t, is joined at t + 1 and skips A and B. N's data is
        then finished before the claim, so its start beat must leave the
        slice at t + 2 with CHANNEL_DROP (named by LAST_EVENT in a read set
        up in t + 3) and claim nothing. Two packets that follow must each
        claim a bank without waiting
    * - ``top_bank_give_up_stale``
-     - the queue holds A, B, N and X when N gives up B at t. A push at t + 1
-       must be refused, and LAST_EVENT names its QUEUE_OVERFLOW because B's
+     - the queue holds A, B, N and X when N gives up A at t. A push at t + 1
+       must be refused, and LAST_EVENT names its QUEUE_OVERFLOW because A's
        skip takes effect at the same edge. The next push, at t + 7, must
-       evict B. In a second run the push at t + 2, where B's bank returns
-       to FREE, must evict B. B has two PACKET_SKIPPED and N claims at t + 3
-       in both runs, and N, X and the pushed packet are detected
+       evict A. In a second run the push at t + 2, where A's bank returns
+       to FREE, must evict A. A has two PACKET_SKIPPED and N claims at t + 3
+       in both runs, N's opening vector skips B, and N, X and the pushed
+       packet are detected
+   * - ``top_bank_give_up_on_time``
+     - A claims bank 0 at edge 23 and sends no data. B, pushed at 525,
+       claims bank 1 at 545, and N's two channel beats follow B's. B's bank
+       is READY from 730, where A is overdue and B is not, so A's channel
+       must be given up at 730 (``irq`` from 733) and N must claim bank 0 at
+       733 (channel TREADY high again from 734). B's vectors, joined at 752
+       and 753, must be detected and skip A a second time, and N is
+       detected, with no NOT_READY, FRAMING_DROP or QUEUE_OVERFLOW. The
+       bench also checks the row writes behind each READY cycle
+   * - ``top_bank_give_up_on_time_reduced``
+     - the reduced build's queue of A (bank 0, READY from 208) and B (bank
+       1, READY from 712). The push of N at edge 729 must evict A (``irq``
+       from 732), N's start beat must claim bank 0 at 732, and B's vectors,
+       at B's bound, and N's must be detected with no FRAMING_DROP or
+       NOT_READY
+   * - ``top_bank_give_up_late_ahead``
+     - the input of ``top_bank_give_up_on_time``, and then A's data comes
+       late. A's first vector is joined at 741 (NOT_READY) and its second,
+       flagged with no a-priori beat, waits at the join until 998
+       (APRIORI_ERROR). B's vectors wait in the slice behind it, so B's
+       overdue time stops, and no channel may be given up at 990, where B
+       would be overdue if every READY cycle counted. B's vectors, joined
+       at 999 and 1000, must be detected. A fourth packet M, whose start
+       beat waits from 737, must claim B's bank at 1005, five edges after
+       B's last join, and M and N are detected
+   * - ``top_bank_give_up_late_ahead_reduced``
+     - the reduced build's input of ``top_bank_give_up_on_time_reduced``,
+       and then 300 vectors of the evicted A come back to back from edge
+       740 (FRAMING_DROP each). A push at 1000, after B's bank has been
+       READY for 288 cycles, must be refused (QUEUE_OVERFLOW), and B, whose
+       vectors wait behind A's, and N are detected
    * - ``top_join_wait_keep``
      - a full queue whose head missed its deadline before any channel start.
        Its opening vector waits at the join, once for the enable and once
@@ -493,9 +534,9 @@ Features against tests
      - ``top_errors``, ``top_reset_mid_packet``, ``top_tuser_unchecked``,
        ``top_random_s*``; ``unit_front`` (cover points ``event_code``,
        ``channel_length_x_antennas``)
-   * - a start beat waiting for a bank, which takes the earlier holder's
-       bank when that packet's data comes in time and the later holder's
-       bank, given up, once the earlier one is overdue
+   * - a start beat waiting for a bank, which takes the bank of the earlier
+       holder, given up, once that one is overdue, and none while its data
+       comes in time, also when the later holder turns READY just before
      - ``unit_front``
    * - deadlines and the time base, loads included
      - ``top_errors``, ``top_random_s*`` (cover point ``event_code``)
@@ -556,13 +597,17 @@ Features against tests
        beats and pushes into a full queue, each followed by a packet that
        must be detected
      - ``top_queue_random_s1`` to ``_s3``, ``top_queue_random_reduced_s1``
-   * - a start beat that takes the later holder's bank once the earlier
-       holder is overdue, the claim three edges later, the earlier holder's
-       bank kept, a bank still FILL not taken, and the reduced queue's
-       eviction of the later holder
+   * - a start beat that takes the earlier holder's bank once that holder
+       is overdue, the claim three edges later, the later holder's bank
+       kept and its data detected, a bank still FILL not taken, the reduced
+       queue's eviction of the earlier holder, and an overdue time that
+       stops while the data input is busy
      - ``top_bank_give_up``, ``top_bank_give_up_long``,
        ``top_bank_give_up_reduced``, ``top_bank_give_up_keep``,
-       ``top_bank_give_up_deadline``
+       ``top_bank_give_up_deadline``, ``top_bank_give_up_on_time``,
+       ``top_bank_give_up_on_time_reduced``,
+       ``top_bank_give_up_late_ahead``,
+       ``top_bank_give_up_late_ahead_reduced``
    * - no DEADLINE_MISS for a given-up descriptor, no give-up while the
        enable is low, a start beat dropped when its data finishes before the
        claim, and the edge from which a given-up descriptor can be evicted
@@ -788,28 +833,29 @@ path to depth 141) and ``make formal-cordic`` (the CORDIC stages and word
 ranges) run outside CI, because the two-core run has no room for them. The
 times below are from one ``make formal CORES=3`` on the version before the
 bank give-up, which passed in 527 s of wall time and 1,070 s of CPU beside
-other jobs (load average about 20 on eight cores). The rows of ``bb_queue``
-are from ``make formal-queue CORES=2`` on this version, two tasks at a time
-beside other jobs, and each took about 0.2 GB. ``queue_prove`` took 73 s
-alone on this version.
+other jobs (load average about 20 on eight cores). The rows of ``bb_queue``,
+``bank_prove`` and ``queue_prove`` are from one run of those ten tasks on
+this version, at most three at a time beside other jobs (load average about
+3). PDR times vary by more than a half between runs, and ``skips`` took
+421 s in an earlier run of the same model.
 
 ================  ===================  ===================  =========  ======  =====
 File              Task                 Engine               Depth      Wall    CPU
 ================  ===================  ===================  =========  ======  =====
 ``bb_mimo``       ``vector``           abc bmc3 -g          124        404 s   287 s
-``bb_mimo``       ``bank_prove``       abc pdr              unbounded  20 s    12 s
-``bb_mimo``       ``queue_prove``      abc pdr              unbounded  73 s    72 s
+``bb_mimo``       ``bank_prove``       abc pdr              unbounded  23 s    24 s
+``bb_mimo``       ``queue_prove``      abc pdr              unbounded  146 s   147 s
 ``bb_qr_bank``    ``qr_prove``         abc pdr              unbounded  208 s   183 s
 ``bb_qr_bank``    ``qr_count``         smtbmc bitwuzla      unbounded  94 s    75 s
 ``bb_qr_bank``    ``fill_prove``       smtbmc yices         unbounded  15 s    8 s
-``bb_queue``      ``prove``            abc pdr              unbounded  253 s   251 s
-``bb_queue``      ``skips``            abc pdr              unbounded  678 s   671 s
-``bb_queue``      ``room``             abc pdr              unbounded  182 s   179 s
-``bb_queue``      ``release``          abc pdr              unbounded  119 s   118 s
-``bb_queue``      ``room_reduced``     abc pdr              unbounded  11 s    11 s
-``bb_queue``      ``release_reduced``  abc pdr              unbounded  10 s    10 s
-``bb_queue``      ``overdue``          smtbmc yices         unbounded  2 s     2 s
-``bb_queue``      ``overdue_reduced``  smtbmc yices         unbounded  1 s     1 s
+``bb_queue``      ``prove``            abc pdr              unbounded  170 s   172 s
+``bb_queue``      ``skips``            abc pdr              unbounded  695 s   696 s
+``bb_queue``      ``room``             abc pdr              unbounded  177 s   178 s
+``bb_queue``      ``release``          abc pdr              unbounded  125 s   127 s
+``bb_queue``      ``room_reduced``     abc pdr              unbounded  13 s    14 s
+``bb_queue``      ``release_reduced``  abc pdr              unbounded  15 s    16 s
+``bb_queue``      ``overdue``          smtbmc yices         unbounded  3 s     4 s
+``bb_queue``      ``overdue_reduced``  smtbmc yices         unbounded  2 s     2 s
 ``bb_output``     ``order4``           abc bmc3 -c          19         161 s   88 s
 ``bb_output``     ``latency4``         abc bmc3 -c          19         33 s    19 s
 ``bb_output``     ``progress4``        abc bmc3 -c          24         100 s   95 s
@@ -820,9 +866,9 @@ File              Task                 Engine               Depth      Wall    C
 ``bb_output``     ``hold2``            abc pdr              unbounded  17 s    10 s
 ================  ===================  ===================  =========  ======  =====
 
-``vector_apb`` of ``bb_mimo`` (abc bmc3 -g, depth 141) passed in 643 s of
-wall time and 649 s of CPU in ``make formal-vector`` on this version, with
-nothing else running and a peak of 1.19 GB. Its timeout is two hours, that of the queue tasks other than ``skips`` 15
+``vector_apb`` of ``bb_mimo`` (abc bmc3 -g, depth 141) passed in 718 s of
+wall time and 723 s of CPU in ``make formal-vector`` on this version, beside
+a run of planted faults in its first minutes, with a peak of 1.18 GB. Its timeout is two hours, that of the queue tasks other than ``skips`` 15
 minutes and that of the others 30 minutes. The bounded tasks of
 ``bb_output`` run on CaDiCaL (``-c``), which was about five times faster
 than the default solver on ``latency2``.
@@ -971,7 +1017,10 @@ assumed:
 
 Each assumption is an assertion in ``bb_desc_queue`` or ``bb_queue_props``,
 so every top-level simulation and ``queue_prove`` check it against the real
-ingest and channel memory. On an earlier version, a tag counter put in place
+ingest and channel memory. The head of the data slice (``data_head_valid``)
+is left free with no assumption, so the overdue time is proved for any
+pattern of vectors in the slice, and ``queue_prove`` takes it from the real
+slice. On an earlier version, a tag counter put in place
 of the lowest free tag made ``prove`` fail ``a_tags_distinct`` at step 17.
 
 The checker proves these rules of the bank give-up, the waiting beats and
@@ -989,20 +1038,35 @@ the events:
        evicted, until the bank's release. A channel is given up at the
        first edge at which a start beat waits for a bank while both banks
        are READY for two holders that keep their banks, the data side has
-       reached neither, and the earlier one is overdue. It is the later
+       reached neither, and the earlier one is overdue. It is the earlier
        holder's.
    * - ``a_overdue``
-     - The queue's age of a bank counts the cycles it has been READY before
-       this one and saturates, and the bank's overdue flag is set exactly
-       when that age reaches 2 N_sc + 256 of its holder. The other
-       assertions take the flag from the queue.
+     - The queue's age of a bank counts the cycles before this one in which
+       the bank was READY and the data input was idle (no vector at the head
+       of the data slice and no packet open), and saturates. The bank's
+       overdue flag is set exactly when that age reaches 2 N_sc + 256 of its
+       holder. The other assertions take the flag from the queue.
+   * - ``a_age_busy``, ``a_overdue_kept``
+     - A cycle in which the data input is not idle does not advance the age.
+       Once set, the overdue flag stays set while the bank is READY for the
+       same holder.
+   * - ``a_open_follows``
+     - The queue's open flag of every entry follows the checker's record.
+       ``a_overdue`` takes the open packet from the queue, so this ties its
+       idle cycles to the packet the data side really has open.
    * - ``a_give_up_done``, ``a_done_held``
-     - In the cycle after a give-up the later holder's bank is asked back,
-       and a bank stays asked back until its release.
-   * - ``a_ask_later_holder``, ``a_evict_later_holder``
+     - In the cycle after a give-up the given-up holder's bank is asked
+       back, and a bank stays asked back until its release.
+   * - ``a_ask_overdue_holder``, ``a_evict_overdue_holder``
      - A bank whose holder's data is not released is asked back only after
-       that holder was the later of two holders that the data side had not
-       reached. An evicted holder is always such a later holder.
+       that holder was the earlier of two holders that the data side had not
+       reached, with its data overdue, or after that holder was evicted. An
+       evicted holder is always such an earlier holder.
+   * - ``a_later_keeper_kept``
+     - The later of two holders that keep their banks is neither given up
+       nor evicted while the earlier one keeps its own. A queue of two has no
+       room for the descriptor of a start beat that waits behind two
+       holders, so at that size it is the eviction that this checks.
    * - ``a_give_up_no_bank``
      - The data side sees no bank for a packet whose channel was given up.
    * - ``a_give_up_progress``
@@ -1016,9 +1080,9 @@ the events:
    * - ``a_evict_rule``, ``a_evict_progress``
      - A valid push into a full queue evicts the oldest stale descriptor.
        With none, a queue of two that is full of holders the data side has
-       not reached, both READY and the earlier one overdue, evicts the later
-       one. The holders and the staleness are judged with the edge's own
-       events applied.
+       not reached, both READY and the earlier one overdue, evicts the
+       earlier one. The holders and the staleness are judged with the edge's
+       own events applied.
    * - ``a_evict_keeps_waiting``
      - No eviction takes the descriptor that a waiting opening vector
        matches, nor one whose data is not finished that a waiting start
@@ -1038,7 +1102,13 @@ tasks ``bank_ready`` and ``bank_release`` are free apart from the guarantee
 above, so a bank may stay asked for ever, and they leave
 ``a_give_up_progress`` out. The bound of three cycles is the request, the
 release and the cycle that ends with the bank FREE, after which the start
-beat no longer waits.
+beat no longer waits. The end of the fill is an undriven net that the
+prover drives freely. It must not be a variable, which the frontend reads as
+x and the optimizer folds to a constant, so that no bank ever becomes READY
+and the give-up checks hold vacuously. On this version a cover run of
+``release`` reached a give-up of the earlier holder in step 7 and the
+waiting start beat's claim of its bank in step 10. No cover was run on
+``release_reduced`` on this version, and the covers are not in CI.
 
 ``a_skip_order`` also holds the checker's record (packet ids, the take,
 bank and give-up flags, and the skips that queued and departed descriptors
@@ -1049,11 +1119,19 @@ three times as long as the rest of a task at that size, so there it is the
 task ``skips`` alone, with a timeout of 30 minutes, and ``prove``, ``room``
 and ``release`` leave it out. The reduced tasks keep it.
 
-``a_overdue`` compares the queue's age and overdue flag of each bank with
-their values one cycle before, so it holds by induction over three steps,
-which the induction of ``smtbmc`` with Yices proves in seconds. PDR had not
-closed it after 8 minutes, so it has the tasks ``overdue`` and
-``overdue_reduced`` of its own. The other tasks leave it out and cut the
+``a_overdue``, ``a_age_busy`` and ``a_overdue_kept`` compare the queue's age
+and overdue flag of each bank with their values one and two cycles before,
+so they hold by induction over three steps, which the induction of
+``smtbmc`` with Yices proves in seconds. PDR had not closed ``a_overdue``
+after 8 minutes, so the three have the tasks ``overdue`` and
+``overdue_reduced`` of their own. The induction does not know that a READY
+bank keeps its holder, so ``a_overdue_kept`` takes a holder with the same
+2 N_sc + 256 for the same one. Faults put into a copy of the queue (the age
+counted in every READY cycle, the open packet left out of the idle test, the
+age cleared by a busy cycle, the compare one cycle early after a busy cycle)
+each failed ``overdue``. ``a_open_follows`` took ``prove`` from about 4
+minutes to 11, so ``prove`` leaves it to ``room``, ``release`` and the
+reduced tasks. The other tasks leave it out and cut the
 overdue flags free (``cutpoint``), which drops the age counters from their
 proofs and took ``skips`` from 20 minutes to 5 to 7 minutes.
 
@@ -1310,19 +1388,19 @@ as ``qr_plan`` in ``bb_qr_pkg`` does, and it stops unless that schedule has
 the 14 steps, 42 phase vectorings and 38 pairs that the package's own check
 requires.
 
-Of the 45 faults, 40 are killed by their tests, M10, M20 and M24 are proved
+Of the 50 faults, 45 are killed by their tests, M10, M20 and M24 are proved
 equivalent, and M32 and M48 are waived as equivalent on reading:
 
 ======  ====  =======  ======  ======  ======
 Unit    Rows  Control  Killed  Proved  Waived
 ======  ====  =======  ======  ======  ======
-front   16    4        15      0       1
+front   21    5        20      0       1
 kbest   5     3        4       0       1
 lane    5     2        4       1       0
 output  5     3        4       1       0
 qr      9     3        8       1       0
 top     5     3        5       0       0
-all     45    18       40      3       2
+all     50    19       45      3       2
 ======  ====  =======  ======  ======  ======
 
 Five lie in the code for eight antennas: M05 (the rotation's sum over eight
@@ -1363,7 +1441,7 @@ waits, so the two keeps name the top-level tests that do
 (``top_join_wait_keep`` and ``top_bank_wait_open``). All six are killed:
 
 * M49 gives up every entry while the give-up rule does not hold, and the
-  queue's assertion that only the later keeper is given up fails.
+  queue's assertion that only the earlier, overdue keeper is given up fails.
 * M50 sets the age of a bank that is not READY to all ones, so the count
   starts saturated. M54 reports a start beat only outside CHAN_IDLE. In both
   the bank is never given up, and ``unit_front`` finds no claim and no skip
@@ -1373,10 +1451,26 @@ waits, so the two keeps name the top-level tests that do
 * M52 and M53 widen the stale test, and the queue's assertion that a
   waiting beat keeps its descriptor fails, beside the bound queue checks.
 
-The rows in ``bb_desc_queue``, ``bb_ingest_chan`` and ``bb_ingest_data``
-were run again on this version, and so were M01, M05, M29 and M30, whose
-benches changed. The new code moved the lines of M03, M04, M34, M37, M38,
-M39 and M48 and of two exclusions, and their rows were moved with them.
+A draw with the seed ``butterbur-mutants-10`` placed M55 and M56 in the
+reduced build's eviction of the overdue holder (the pick of entry 0 and the
+bank it hands back), and one with ``butterbur-mutants-11`` placed M57 to
+M59 in the idle test and the age counter. ``top_bank_give_up_on_time_reduced``
+kills M55 (the eviction misses its edge and N never claims) and M56 (B is
+not detected and N's rows go to the wrong bank).
+``top_bank_give_up_late_ahead_reduced`` kills M57, which counts a cycle
+with a vector in the slice as idle, so the push at 1000 evicts B.
+``top_bank_give_up_late_ahead`` kills M58 (the age counts every READY
+cycle, and B is given up at 995) and M59 (every READY bank is overdue at
+once). The queue's bound checks (``a_overdue``, ``a_age_busy``) fail in all
+three. The give-up pick itself (``give_up = keep_first``) holds no operator
+or constant that the fault list can change, so no row lies on it.
+
+Every row in ``bb_desc_queue``, ``bb_ingest_chan`` and ``bb_ingest_data``,
+and every row whose test is ``unit_front`` or a give-up or queue test, was
+run again on this version (``dv/mutants/run.py --all --ids ...``): all are
+killed but the waived M48. The changed lines moved the rows of
+``bb_desc_queue`` and ``bb_ingest_chan`` and two exclusions, and they were
+moved with them.
 
 Running the suite
 -----------------
@@ -1476,21 +1570,20 @@ branches of ``rtl/``   90%          100.0% (564 of 564 arms)
 cover points           every bin    every bin of the 9 cover points hit
 =====================  ===========  =========================================
 
-The saturation of a bank's age counter in ``bb_desc_queue`` (the else of
-``if (!(&age_q[b]))``), which a bank reaches after 32,767 cycles of READY,
-is hit only by ``top_bank_give_up_long``, which holds both banks for 40,000
-cycles. That test found the count plus one in the overdue compare wrapping
+A bank's age counter in ``bb_desc_queue`` saturates after 32,767 idle
+cycles of READY, which only ``top_bank_give_up_long`` reaches, holding both
+banks for 40,000 cycles with the data input idle. That test found the count plus one in the overdue compare wrapping
 to zero at saturation, and it passes since the compare was widened.
 
 The holder eviction of the reduced queue (``g_holder_evict``) is built only
 in the reduced build, whose bench is not built for coverage, so none of its
 points is counted. ``top_bank_give_up_reduced`` runs it in the simulator.
 
-The coverage run leaves out 23 of the 124 tests. On the data of a run of all
+The coverage run leaves out 25 of the 128 tests. On the data of a run of all
 100 tests of an earlier version they added no line, branch arm or bin to
-what the others hit, and together they cost 61% of its CPU. The 24 tests
+what the others hit, and together they cost 61% of its CPU. The 28 tests
 added since (the stale-queue, late a-priori, random queue, bank give-up and
-waiting-beat tests) were not checked this way, and their five on the
+waiting-beat tests) were not checked this way, and their seven on the
 reduced bench are left out as every reduced test is. We checked the 100
 tests one file a test, by merging every subset below and comparing the
 points, hits and bins with the whole. ``make test`` still runs every one of
