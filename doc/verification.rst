@@ -1560,7 +1560,7 @@ above. Verilator counts procedural statements only, so the line figure
 leaves out every ``assign``. Lines that no test can reach are left out in
 ``dv/coverage/exclusions.txt``, each with its reason, and the annotated
 sources are written to ``build/coverage/report/annotated``. On this version,
-in the CI run with its 101 tests:
+in the CI run with its 103 tests:
 
 =====================  ===========  =========================================
 Figure                 Target       Measured
@@ -1642,8 +1642,8 @@ and the vector proof, and ``mutants`` waits for ``mutants-prove``. Each
 target writes its own log (``build/ci_<target>.log``) and runs to its end,
 the logs are printed whole at the end, and the run fails when any target
 fails. It must finish within 120 minutes on two cores, and we keep 90
-minutes as our margin. On this version it passed in 4,893 s (82 minutes)
-with 9,759 s of CPU, run as ``HOME=$(mktemp -d) taskset -c 0,1 bash
+minutes as our margin. On this version it passed in 6,405 s (107 minutes,
+past the margin, see Known issues in the README) with 12,773 s of CPU, run as ``HOME=$(mktemp -d) taskset -c 0,1 bash
 .ci/run`` in a clean clone with nothing else on the machine. A target's
 wall time includes the time its jobs waited for a token, and its CPU is the
 user and system time of its own jobs.
@@ -1651,14 +1651,14 @@ user and system time of its own jobs.
 ======================  ========  ========
 Target                  Wall      CPU
 ======================  ========  ========
-``make coverage``       4,712 s   4,919 s
-``make test``           4,841 s   1,925 s
-``make formal``         2,706 s   1,223 s
-``make mutants-prove``  2,536 s   412 s
-``make mutants``        1,137 s   939 s
-``make elab``           2,050 s   4 s
-``make lint``           539 s     334 s
-whole run               4,893 s   9,759 s
+``make coverage``       6,240 s   6,377 s
+``make test``           6,342 s   2,496 s
+``make formal``         3,582 s   1,733 s
+``make mutants-prove``  3,024 s   519 s
+``make mutants``        1,651 s   1,266 s
+``make elab``           270 s     5 s
+``make lint``           685 s     377 s
+whole run               6,405 s   12,773 s
 ======================  ========  ========
 
 Memory is shared out beside the tokens. A job that can take more than about
@@ -1711,15 +1711,14 @@ one eqy run of ``make mutants-prove`` (``M10``)     1.6 GB
 What is run and what is not
 ---------------------------
 
-On this version CI ran as above: all 124 tests in the simulator and 101 of
+On this version CI ran as above: all 128 tests in the simulator and 103 of
 them again under coverage in Verilator, lint and the whole-design read, all
-21 proof tasks and the 45 planted faults. Outside CI, ``make
-formal-vector`` passed on this version (below). ``make formal-cordic`` (40 tasks), ``make fixed-point`` and ``make
+21 proof tasks and the 50 planted faults. Outside CI, ``make
+formal-vector`` and ``make gls`` (five tests) passed on this version.
+``make formal-cordic`` (40 tasks), ``make fixed-point`` and ``make
 accuracy`` passed on the version before the bank give-up and were not run
-again, because the change touches only the descriptor queue and the ingest.
-``make gls`` (five tests) passed on a version of the give-up that differs
-from this one in two lines of ``bb_desc_queue``. The random test was not run
-on further seeds on this version.
+again, because the changes since touch only the descriptor queue and the
+ingest. The random test was not run on further seeds on this version.
 
 These checks are missing or weaker than they look:
 
@@ -1733,8 +1732,8 @@ These checks are missing or weaker than they look:
   write, so the edge at which a holder becomes overdue is held to the
   specification only as far as the QR bound checks that write.
 * ``make test-verilator`` has not run the whole suite on this version.
-  ``make coverage`` runs 101 of the 124 tests in Verilator in each CI run,
-  and the 23 of ``COV_LEAVE_OUT`` run in the simulator only (see Code
+  ``make coverage`` runs 103 of the 128 tests in Verilator in each CI run,
+  and the 25 of ``COV_LEAVE_OUT`` run in the simulator only (see Code
   coverage). Its one whole run, of the 49 tests of the time, passed. It came before
   the reduced build's shorter level latency, the queue's list of departed
   descriptors and the 14 top-level tests of ``dv/tb/bb_tb_spec.svh``.
